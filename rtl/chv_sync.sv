@@ -1,0 +1,27 @@
+// =============================================================================
+// chv_sync.sv : two-flop synchronizer wrapper
+// =============================================================================
+
+module chv_sync (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_async,
+  output logic o_sync
+);
+
+  logic meta_r;
+  logic sync_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_r <= 1'b0;
+      sync_r <= 1'b0;
+    end else begin
+      meta_r <= i_async;
+      sync_r <= meta_r;
+    end
+  end
+
+  assign o_sync = sync_r;
+
+endmodule
