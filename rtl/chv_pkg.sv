@@ -376,7 +376,7 @@ package chv_pkg;
 
   function automatic logic [VL_W-1:0] vlmax(vtype_t vtype);
     logic [VL_W+3:0] elems;
-    elems = (VLENB >> vtype.vsew[1:0]);
+    elems = (VL_W + 4)'(VLENB >> vtype.vsew[1:0]);
     unique case (vtype.vlmul)
       LMUL_1:  vlmax = elems[VL_W-1:0];
       LMUL_2:  vlmax = VL_W'(elems << 1);
