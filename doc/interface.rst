@@ -1,0 +1,384 @@
+=========================================
+Chimayo-VPU Interface Specification
+=========================================
+
+1. Block
+========
+
+Chimayo-VPU is a RISC-V vector unit that sits beside a small in-order RV32IMFC core with Zfh. It implements RVV 1.0
+at VLEN 128 and ELEN 32 for the Zve32x integer and fixed-point instructions and the binary16 arithmetic, compare
+and convert instructions of Zvfh. The core sends it vector instructions and vector CSR accesses, resolves them
+once its own speculation is settled, and retires each one on the acknowledge that the block sends when the
+instruction can no longer trap. The block reads and writes memory through a 32-bit tightly coupled memory port
+and checks every access against the core's PMP through a same-cycle check port.
+
+The block has one clock (``i_clk``) and one synchronous active-low reset (``i_rst_n``). Every input is sampled and
+every output is driven on the rising edge of ``i_clk``, except the half-width request, which is asynchronous. One
+parameter set ships, and the instances of a system differ only in the hart-ID strap.
+
+2. Ports
+========
+
+2.1 Clock, reset and straps
+---------------------------
+
+The clock, reset and strap ports are listed in the table below.
+
+=================  =====  =====  ==========================================================
+Port               Dir    Width  Description
+=================  =====  =====  ==========================================================
+``i_clk``          in     1      Clock
+``i_rst_n``        in     1      Synchronous reset, active low
+``i_hart_id``      in     8      Hart-ID strap, visible only in the ``vimpl`` CSR
+``i_half_req``     in     1      Half-width request from the power manager, asynchronous
+``o_half_active``  out    1      Width in effect, 1 for half width
+=================  =====  =====  ==========================================================
+
+2.2 Issue, resolve and report
+-----------------------------
+
+The instruction channel from the core and the acknowledge channel back to it use the ports below.
+
+=====================  =====  =====  ==========================================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ==========================================================
+``i_issue_valid``      in     1      An instruction is presented
+``o_issue_ready``      out    1      The block accepts the presented instruction
+``i_issue_tag``        in     5      Core tag of the instruction
+``i_issue_instr``      in     32     Instruction word
+``i_issue_rs1``        in     32     Value of x[rs1]
+``i_issue_rs2``        in     32     Value of x[rs2]
+``i_issue_frs1``       in     32     Value of f[rs1], NaN-boxed for binary16
+``i_resolve_valid``    in     1      Resolve strobe
+``i_resolve_tag``      in     5      Tag of the instruction resolved
+``i_resolve_kill``     in     1      The instruction and every younger one are removed
+``o_report_valid``     out    1      Acknowledge strobe
+``o_report_tag``       out    5      Tag of the acknowledged instruction
+``o_report_trap``      out    1      The instruction took a synchronous trap
+``o_report_cause``     out    4      Exception code of the trap
+``o_report_tval``      out    32     Trap value
+``o_report_vstart``    out    7      Element at which the trap was taken
+``o_report_result``    out    32     Scalar result, 0 when the instruction has none
+=====================  =====  =====  ==========================================================
+
+2.3 Stop and floating-point state
+---------------------------------
+
+The interrupt-stop handshake and the floating-point state shared with the core use the ports below.
+
+=====================  =====  =====  ==========================================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ==========================================================
+``i_stop_req``         in     1      Interrupt-stop request, held until ``o_stop_done``
+``o_stop_done``        out    1      Stop complete strobe
+``o_stop_restart``     out    1      ``o_stop_tag`` names an instruction to reissue
+``o_stop_tag``         out    5      Tag of the restart instruction
+``o_stop_vstart``      out    7      vstart of the restart instruction
+``o_frm``              out    3      Rounding mode for the core's scalar FPU
+``i_fflags_valid``     in     1      The core accrues scalar floating-point flags
+``i_fflags``           in     5      Flags to accrue (NV, DZ, OF, UF, NX in bits 4 to 0)
+=====================  =====  =====  ==========================================================
+
+2.4 Status
+----------
+
+The status outputs below let the core order its own memory accesses against vector ones.
+
+======================  =====  =====  ==========================================================
+Port                    Dir    Width  Description
+======================  =====  =====  ==========================================================
+``o_idle``              out    1      Nothing accepted and unfinished, no memory access outstanding
+``o_vstore_pending``    out    1      A vector store is accepted and not finished
+``o_vaccess_pending``   out    1      A vector load or store is accepted and not finished
+``o_bus_err``           out    1      Imprecise bus-error strobe
+``o_bus_err_addr``      out    32     Word address of the request that got the error response
+======================  =====  =====  ==========================================================
+
+2.5 Memory and PMP
+------------------
+
+The memory port and the PMP check port use the ports below.
+
+=====================  =====  =====  ==========================================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ==========================================================
+``o_mem_req``          out    1      Request
+``i_mem_gnt``          in     1      Grant
+``o_mem_addr``         out    32     Word-aligned byte address
+``o_mem_we``           out    1      Write
+``o_mem_be``           out    4      Byte enables
+``o_mem_wdata``        out    32     Write data
+``i_mem_rvalid``       in     1      Response
+``i_mem_rdata``        in     32     Read data
+``i_mem_err``          in     1      Error response
+``o_pmp_valid``        out    1      PMP check request
+``o_pmp_addr``         out    32     Lowest byte address of the range
+``o_pmp_len``          out    32     Length of the range in bytes
+``o_pmp_write``        out    1      The range is checked for a store
+``i_pmp_allow``        in     1      The whole range is allowed, in the same cycle
+=====================  =====  =====  ==========================================================
+
+3. Issue
+========
+
+3.1 Instructions sent to the block
+----------------------------------
+
+The core sends the block every instruction with major opcode OP-V, every LOAD-FP and STORE-FP instruction whose
+width field is 0, 5, 6 or 7, and every CSR instruction (``csrrw``, ``csrrs``, ``csrrc`` and their immediate forms)
+whose CSR is ``fflags``, ``frm``, ``fcsr``, ``vstart``, ``vxsat``, ``vxrm``, ``vcsr``, ``vl``, ``vtype``, ``vlenb`` or
+``vimpl``. It sends x[rs1] and x[rs2] with every instruction and f[rs1] with every instruction that has an f
+operand. Values on operand ports that an instruction does not use are ignored. The immediate of ``csrr*i`` is taken
+from the instruction word.
+
+3.2 Handshake
+-------------
+
+An instruction is accepted in a cycle in which ``i_issue_valid`` and ``o_issue_ready`` are both high. The presented
+tag, instruction and operands must stay stable while ``i_issue_valid`` is high and ``o_issue_ready`` is low.
+``o_issue_ready`` depends only on the block's own state, never on the presented instruction. It is low during
+reset, during an interrupt stop, in any cycle that reports a trap, and while the eight-entry report queue is full.
+
+Every accepted instruction is acknowledged exactly once on the report channel, in program order, unless it is
+removed by a kill, by a trap of an older instruction, or by an interrupt stop.
+
+3.3 Resolve and kill
+--------------------
+
+The core may issue speculatively. It must resolve every accepted instruction exactly once, in acceptance order,
+with ``i_resolve_valid``, the instruction's tag and ``i_resolve_kill``. The earliest resolve of an instruction is
+in the cycle after its acceptance. A resolve with the kill bit removes the named instruction and every younger
+accepted instruction, and the core must not resolve those again. A removed instruction leaves no trace: it writes
+no register, no memory and no CSR, and it sends no memory request. The vl, vtype, vstart, vxrm and frm CSRs are
+restored to their values before the oldest removed instruction. A store of an older instruction that is in
+progress when a younger instruction is killed completes normally.
+
+A resolve whose tag does not name the oldest unresolved instruction in the block is ignored. This covers a resolve
+for an instruction that a trap report or stop done removed in the same cycle. The core sends no resolve for an
+instruction after it has been removed by a trap report or stop done.
+
+The core must not present an instruction in the cycle in which it sends a kill.
+
+3.4 Acknowledge
+---------------
+
+The block acknowledges an instruction with ``o_report_valid`` when the instruction is resolved without kill, every
+older instruction has been acknowledged, and the instruction can no longer trap and will finish within a bounded
+number of cycles (the commit rule of the architecture specification). The acknowledge carries the scalar result of
+the instruction, if it has one, in ``o_report_result``. At most one acknowledge is sent per cycle. The core retires a
+vector instruction on its acknowledge and never retires a younger instruction of its own before it.
+
+The scalar results are listed in the table below.
+
+====================================  ===================================================
+Instruction                           ``o_report_result``
+====================================  ===================================================
+``vsetvli``, ``vsetivli``, ``vsetvl``  The new vl
+CSR instruction                       The CSR value before the instruction
+``vmv.x.s``                           Element 0 of vs2, sign-extended to 32 bits
+``vfmv.f.s``                          Element 0 of vs2, NaN-boxed to 32 bits
+``vcpop.m``                           Number of active set mask bits
+``vfirst.m``                          Index of the first active set mask bit, or -1
+Any other                             0
+====================================  ===================================================
+
+A trap is reported in place of the acknowledge, with ``o_report_trap`` high, the cause, the trap value and the
+element at which the trap was taken. Every instruction younger than the trapping one is removed without a report,
+and vl, vtype, vxrm and frm are restored to their values before the trapping instruction. The vstart CSR takes the
+reported element. The core must not present an instruction in the cycle of a trap report, and it redirects to its
+trap handler after it. The trap causes are listed in the table below.
+
+=====  ==========================  ===============================================
+Code   Cause                       ``o_report_tval``
+=====  ==========================  ===============================================
+2      Illegal instruction         The instruction word
+4      Load address misaligned     Address of the faulting element
+5      Load access fault           Address of the faulting element
+6      Store address misaligned    Address of the faulting element
+7      Store access fault          Address of the faulting element
+=====  ==========================  ===============================================
+
+4. Interrupt stop
+=================
+
+The core requests a stop by raising ``i_stop_req`` and holding it until ``o_stop_done``. The block stops
+accepting instructions, lets acknowledged instructions finish, halts the oldest unacknowledged instruction at an
+element boundary if it has written anything and removes it otherwise, removes every younger instruction, and then
+pulses ``o_stop_done``. With ``o_stop_restart`` high, ``o_stop_tag`` names the instruction that the core must reissue
+after the interrupt and ``o_stop_vstart`` the element it restarts from, which is also in the vstart CSR. With
+``o_stop_restart`` low nothing needs to be reissued. After ``o_stop_done`` nothing is in flight. The latency from
+``i_stop_req`` to ``o_stop_done`` is at most 24 cycles when memory grants every request within one cycle.
+
+5. Floating-point state
+=======================
+
+The block is the only owner of ``fcsr``. It drives the frm field on ``o_frm`` at all times. The core accrues the
+flags of each retired scalar floating-point instruction with ``i_fflags_valid`` and ``i_fflags``. The core presents
+an access to ``fcsr``, ``frm`` or ``fflags`` only after its own older scalar floating-point instructions have
+retired. A flag strobe in the same cycle as a write of ``fflags`` or ``fcsr`` takes effect after the write, so the
+result is the written value with the strobed flags set.
+
+6. Memory ordering
+==================
+
+The block performs its own memory accesses in program order. Because a memory instruction can be acknowledged
+before its last request, the core orders its own accesses with the status outputs and must follow these rules:
+
+* It holds a scalar load while ``o_vstore_pending`` is high.
+* It holds a scalar store while ``o_vaccess_pending`` is high.
+* It drains its own stores before presenting a vector load or store.
+
+``o_vstore_pending`` is high from the cycle after a vector store is accepted until the cycle after its last
+response, and ``o_vaccess_pending`` the same for any vector load or store. ``o_idle`` is high when no accepted
+instruction is unfinished and no memory access is outstanding.
+
+7. Memory port
+==============
+
+A request is transferred in a cycle in which ``o_mem_req`` and ``i_mem_gnt`` are both high. The address, write
+enable, byte enables and write data are held stable from the first cycle of the request until it is granted. The
+grant may come in the request cycle. Every request moves one aligned 32-bit word. At most two requests are
+outstanding (granted and not yet answered).
+
+Memory answers every request, read or write, with one ``i_mem_rvalid`` pulse, in request order, at the earliest in
+the cycle after the grant. The block never refuses a response. ``i_mem_rdata`` carries the read data of a read.
+``i_mem_err`` with the response marks an error response. An error cannot be a precise trap, because the instruction
+may already be acknowledged. The block pulses ``o_bus_err`` with the word address in ``o_bus_err_addr``, leaves the
+register bytes that the erroring read would have written unchanged, and completes the instruction. A store that gets
+an error response is not retried.
+
+The memory system must be reset with the block, and no response may arrive for a request granted before a reset.
+
+8. PMP port
+===========
+
+The block presents a byte range on ``o_pmp_addr`` and ``o_pmp_len`` with ``o_pmp_valid`` and the access type on
+``o_pmp_write``. The PMP answers in the same cycle with ``i_pmp_allow`` high when every byte of the range is
+allowed. The block drives these outputs from flip-flops and captures the answer in a flip-flop. A unit-stride
+access is checked once over the bytes from its first to its last active element. When that check fails, the block
+checks the active elements one at a time in element order, and the first one that fails traps with an access fault.
+Masked-off elements are never checked and never fault.
+
+9. Width sideband
+=================
+
+``i_half_req`` is synchronized inside the block. The width in effect, reported on ``o_half_active``, follows the
+request within 4 cycles of its change at the input, without draining the block. At half width the integer unit,
+the multiplier and the FP16 unit use half of their datapath. Results are bit-identical at both widths.
+
+10. Control and status registers
+================================
+
+The CSRs that the block holds are listed in the table below. Reset values apply after every reset.
+
+==========  ========  ======  ===========  ==============================================================
+Address     Name      Access  Reset value  Content
+==========  ========  ======  ===========  ==============================================================
+0x001       fflags    RW      0            Accrued floating-point flags
+0x002       frm       RW      0            Floating-point rounding mode
+0x003       fcsr      RW      0            frm in bits 7:5, fflags in bits 4:0
+0x008       vstart    RW      0            First element to execute, 7 bits
+0x009       vxsat     RW      0            Fixed-point saturation flag
+0x00A       vxrm      RW      0            Fixed-point rounding mode
+0x00F       vcsr      RW      0            vxrm in bits 2:1, vxsat in bit 0
+0xC20       vl        RO      0            Vector length
+0xC21       vtype     RO      0x80000000   Vector type (vill set after reset)
+0xC22       vlenb     RO      16           VLEN in bytes
+0xFC0       vimpl     RO      see below    Implementation register
+==========  ========  ======  ===========  ==============================================================
+
+The fields of ``vimpl`` are listed in the table below. Every other bit reads as 0.
+
+=====  ===========================================================
+Bits   Content
+=====  ===========================================================
+7:0    Hart-ID strap
+15:8   VLEN in bytes (16)
+16     1, Zve32x implemented
+17     1, binary16 subset of Zvfh implemented
+24     Half width in effect
+=====  ===========================================================
+
+A read of ``vl``, ``vtype``, ``vlenb``, ``vimpl``, ``vxrm``, ``frm`` or ``vstart`` returns the value seen by
+instructions in program order. Writes of ``vxrm``, ``frm`` and ``vstart`` take effect for every younger instruction
+and are undone if the writing instruction is removed. Accesses to ``vxsat``, ``fflags``, ``vcsr`` and ``fcsr`` wait
+until every older instruction has finished, because in-flight instructions accrue into them, and no younger
+instruction is accepted into execution until they are acknowledged. An access writes ``vxsat``, ``fflags``, ``vcsr``
+or ``fcsr`` only when it is resolved without kill. A CSR instruction that writes ``vl``, ``vtype``, ``vlenb`` or
+``vimpl``, or names any other CSR, is an illegal instruction. ``csrrs`` and ``csrrc`` with rs1 = x0, and their
+immediate forms with a zero immediate, do not write.
+
+11. Execution rules
+===================
+
+11.1 Configuration
+------------------
+
+``vsetvli``, ``vsetivli`` and ``vsetvl`` take effect at once for every younger instruction, so the block never drains
+for a configuration change. The new vl is min(AVL, VLMAX). With rs1 = x0 and rd not x0, AVL is VLMAX. With rs1 = x0
+and rd = x0 the current vl is kept, and vill is set if the new VLMAX differs from the current one. vill is set, with
+vtype = 0x80000000 and vl = 0, when SEW is above 32, LMUL is reserved, LMUL is below SEW/ELEN (mf8 always, mf4
+unless SEW is 8, mf2 at SEW 32), or a reserved vtype bit (bits 30:8 of the vsetvl operand) is set.
+
+11.2 Elements
+-------------
+
+Tail-agnostic and mask-agnostic settings are treated as undisturbed. Masked-off elements, elements below vstart and
+tail elements keep their values, including the tail bits of mask destinations. If vstart is not below vl, no element
+is written. vstart is reset to 0 after every vector instruction, including the vsetvl family.
+
+Whole-register loads and stores ignore vl and vtype, and vstart applies to them. ``vlm.v`` and ``vsm.v`` use EEW 8
+and ceil(vl/8) elements.
+
+11.3 Implemented subset
+-----------------------
+
+This release executes the vsetvl family, the CSR instructions above, the integer and fixed-point instructions of
+Zve32x other than multiply and divide, and unit-stride, whole-register and mask loads and stores. Multiply and divide,
+binary16, permutation and mask-scan instructions, and strided, indexed and fault-only-first accesses decode fully
+but raise an illegal-instruction trap in this release.
+
+11.4 Legality
+-------------
+
+An instruction raises an illegal-instruction trap when any of the following holds for the vtype, vl, vstart and frm
+in effect when it issues:
+
+* vill is set and the instruction depends on vtype.
+* SEW or an effective EEW is above 32, or the effective EMUL is above 8 or below 1/8 or below EEW/ELEN.
+* A vector register operand is not aligned to its group size.
+* A destination overlaps a source in a way RVV 1.0 does not allow. A widening destination may overlap a source only
+  in its highest-numbered part with a source EMUL of at least 1, a narrowing destination only in its lowest-numbered
+  part, and a mask destination may overlap any source.
+* A masked instruction that writes a non-mask vector destination names v0 as the destination.
+* vstart is not 0 for a reduction, ``vcompress``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` or
+  ``viota``.
+* A binary16 operation issues with a reserved frm (5, 6 or 7), or at a SEW other than the one it needs.
+* The instruction is a segment access, an access with EEW 64, floating-point divide, square root or reciprocal
+  estimate, widening floating-point arithmetic, or any other encoding outside the subset.
+
+12. Reset
+=========
+
+While ``i_rst_n`` is low the block accepts no instruction, sends no acknowledge, makes no memory request and no PMP
+check, and ignores resolves, stop requests, flag strobes and memory responses. Every CSR takes its reset value. The
+vector register contents are not reset and are unspecified after a reset. In the first cycle after ``i_rst_n`` rises
+the block can accept an instruction.
+
+13. Requests that meet
+======================
+
+The outcome of requests that can meet on one resource is listed in the table below.
+
+=============================================================  ==============================================
+Case                                                           Outcome
+=============================================================  ==============================================
+Resolve and acknowledge of different instructions, same cycle  Both take effect
+Kill and acknowledge of an older instruction, same cycle       Both take effect
+Resolve of an instruction removed by a trap report that cycle  Ignored
+Flag strobe and write of fflags or fcsr, same cycle            Written value with the strobed flags set
+Vector store and a later scalar load of the same word          Ordered by the core with ``o_vstore_pending``
+Vector load and a later scalar store of the same word          Ordered by the core with ``o_vaccess_pending``
+Two vector accesses to the same word                           Program order
+Register-file port contention between instructions             The older instruction wins, results unchanged
+=============================================================  ==============================================
