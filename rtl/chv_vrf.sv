@@ -135,21 +135,27 @@ module chv_vrf
 
   logic [NUM_UNITS-1:0]                 wr_gnt;
   logic [NUM_BANKS-1:0]                 bank_wr_en;
-  logic [NUM_BANKS-1:0][UNIT_IW-1:0]    bank_wr_unit;
+  logic [NUM_BANKS-1:0][4:0]            bank_wr_reg;
+  logic [NUM_BANKS-1:0][EG_W-1:0]       bank_wr_data;
+  logic [NUM_BANKS-1:0][EG_W-1:0]       bank_wr_bit_en;
 
   always_comb begin
     logic [BANK_W-1:0] bank;
 
-    wr_gnt       = '0;
-    bank_wr_en   = '0;
-    bank_wr_unit = '0;
+    wr_gnt         = '0;
+    bank_wr_en     = '0;
+    bank_wr_reg    = '0;
+    bank_wr_data   = '0;
+    bank_wr_bit_en = '0;
     for (int age = 0; age < WIN_DEPTH; age++) begin
       for (int unit = 0; unit < NUM_UNITS; unit++) begin
         bank = i_wr_req[unit].addr[BANK_W-1:0];
         if (i_wr_req[unit].valid && wr_age[unit] == age_t'(age) && !bank_wr_en[bank]) begin
-          wr_gnt[unit]       = 1'b1;
-          bank_wr_en[bank]   = 1'b1;
-          bank_wr_unit[bank] = UNIT_IW'(unit);
+          wr_gnt[unit]         = 1'b1;
+          bank_wr_en[bank]     = 1'b1;
+          bank_wr_reg[bank]    = i_wr_req[unit].addr[EG_ADDR_W-1:BANK_W];
+          bank_wr_data[bank]   = i_wr_req[unit].data;
+          bank_wr_bit_en[bank] = i_wr_req[unit].bit_en;
         end
       end
     end
@@ -170,9 +176,9 @@ module chv_vrf
       .i_rd_reg    (bank_rd_reg[bank]),
       .o_rd_data   (bank_rd_data[bank]),
       .i_wr_en     (bank_wr_en[bank]),
-      .i_wr_reg    (i_wr_req[bank_wr_unit[bank]].addr[EG_ADDR_W-1:BANK_W]),
-      .i_wr_data   (i_wr_req[bank_wr_unit[bank]].data),
-      .i_wr_bit_en (i_wr_req[bank_wr_unit[bank]].bit_en)
+      .i_wr_reg    (bank_wr_reg[bank]),
+      .i_wr_data   (bank_wr_data[bank]),
+      .i_wr_bit_en (bank_wr_bit_en[bank])
     );
   end
 
@@ -211,9 +217,9 @@ module chv_vrf
 
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (bank_wr_en[bank] && i_wr_req[bank_wr_unit[bank]].addr[EG_ADDR_W-1:BANK_W] == 5'd0) begin
-        v0_r[bank*EG_W+:EG_W] <= (v0_r[bank*EG_W+:EG_W] & ~i_wr_req[bank_wr_unit[bank]].bit_en)
-                               | (i_wr_req[bank_wr_unit[bank]].data & i_wr_req[bank_wr_unit[bank]].bit_en);
+      if (bank_wr_en[bank] && bank_wr_reg[bank] == 5'd0) begin
+        v0_r[bank*EG_W+:EG_W] <= (v0_r[bank*EG_W+:EG_W] & ~bank_wr_bit_en[bank])
+                               | (bank_wr_data[bank] & bank_wr_bit_en[bank]);
       end
     end
   end
