@@ -1,0 +1,6 @@
+`verilator_config
+
+// Each unit uses a subset of the shared package; unused package parameters
+// and unused fields of package helper arguments are expected.
+lint_off -rule UNUSEDPARAM -file "*/chv_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/chv_pkg.sv"
