@@ -1,0 +1,90 @@
+// =============================================================================
+// chv_tb_cfg.svh : run settings read from plusargs
+// =============================================================================
+
+class chv_tb_cfg;
+
+  string       program_path   = "";
+  int unsigned max_cycles     = 200000;
+  int unsigned max_errors     = 10;
+  bit [7:0]    hart_id        = 8'h5a;
+
+  // Core model
+  int unsigned resolve_max    = 4;
+  int unsigned kill_percent   = 0;
+  int unsigned bubble_percent = 0;
+  int unsigned window_max     = 12;
+  int unsigned half_mode      = 0;
+
+  // Memory responder
+  int unsigned grant_max      = 3;
+  int unsigned grant_zero     = 50;
+  int unsigned latency_min    = 1;
+  int unsigned latency_max    = 4;
+  bit          error_enable   = 0;
+  bit [31:0]   error_lo       = 0;
+  bit [31:0]   error_hi       = 0;
+
+  // PMP deny regions
+  bit          deny_enable[2] = '{0, 0};
+  bit [31:0]   deny_lo[2]     = '{0, 0};
+  bit [31:0]   deny_hi[2]     = '{0, 0};
+
+  // Reset in mid-traffic
+  int unsigned reset_delay    = 0;
+  int unsigned reset_length   = 3;
+
+  // Measurement checks
+  bit          check_chain    = 0;
+  int unsigned check_stream   = 0;
+
+  function void read_plusargs();
+    void'($value$plusargs("PROG=%s", program_path));
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    void'($value$plusargs("MAX_ERRORS=%d", max_errors));
+    void'($value$plusargs("HART_ID=%h", hart_id));
+    void'($value$plusargs("RESOLVE_MAX=%d", resolve_max));
+    void'($value$plusargs("KILL_PCT=%d", kill_percent));
+    void'($value$plusargs("BUBBLE_PCT=%d", bubble_percent));
+    void'($value$plusargs("WINDOW=%d", window_max));
+    void'($value$plusargs("HALF=%d", half_mode));
+    void'($value$plusargs("GNT_MAX=%d", grant_max));
+    void'($value$plusargs("GNT_ZERO_PCT=%d", grant_zero));
+    void'($value$plusargs("LAT_MIN=%d", latency_min));
+    void'($value$plusargs("LAT_MAX=%d", latency_max));
+    if ($value$plusargs("ERR_LO=%h", error_lo) && $value$plusargs("ERR_HI=%h", error_hi)) begin
+      error_enable = 1;
+    end
+    if ($value$plusargs("PMP_DENY0_LO=%h", deny_lo[0]) &&
+        $value$plusargs("PMP_DENY0_HI=%h", deny_hi[0])) begin
+      deny_enable[0] = 1;
+    end
+    if ($value$plusargs("PMP_DENY1_LO=%h", deny_lo[1]) &&
+        $value$plusargs("PMP_DENY1_HI=%h", deny_hi[1])) begin
+      deny_enable[1] = 1;
+    end
+    void'($value$plusargs("RESET_DELAY=%d", reset_delay));
+    void'($value$plusargs("RESET_LENGTH=%d", reset_length));
+    check_chain = $test$plusargs("CHECK_CHAIN");
+    void'($value$plusargs("CHECK_STREAM=%d", check_stream));
+
+    // Latency below one cycle would answer in the grant cycle
+    if (latency_min == 0) latency_min = 1;
+    if (latency_max < latency_min) latency_max = latency_min;
+    if (window_max > 24) window_max = 24;
+    if (reset_length == 0) reset_length = 1;
+  endfunction
+
+  function void print();
+    $display("tb: program %s", program_path);
+    $display("tb: resolve delay 0..%0d, kill %0d%%, issue bubbles %0d%%, window %0d, half mode %0d",
+             resolve_max, kill_percent, bubble_percent, window_max, half_mode);
+    $display("tb: grant delay 0..%0d (%0d%% zero), latency %0d..%0d", grant_max, grant_zero,
+             latency_min, latency_max);
+    if (error_enable) $display("tb: error region %h..%h", error_lo, error_hi);
+    for (int r = 0; r < 2; r++) begin
+      if (deny_enable[r]) $display("tb: PMP deny region %h..%h", deny_lo[r], deny_hi[r]);
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,728 @@
+// =============================================================================
+// chv_tb_core.svh : RV32IM core model with vector issue
+// =============================================================================
+
+class chv_tb_core;
+
+  typedef enum {
+    PHASE_RUN,
+    PHASE_DRAIN,
+    PHASE_EPILOGUE,
+    PHASE_DONE
+  } phase_e;
+
+  typedef struct {
+    bit [4:0]  tag;
+    bit [31:0] pc;
+    bit [31:0] instr;
+    bit [31:0] rs1;
+    bit [31:0] rs2;
+    bit [31:0] frs1;
+    int        accept_cycle;
+    int        resolve_due;
+    int        resolve_cycle;
+    bit        resolved;
+    bit        wrong_path;
+    bit        synthetic;
+    bit        marked;
+    bit        has_rd;
+    bit [4:0]  rd;
+  } entry_t;
+
+  // ===========================================================================
+  // Encodings
+  // ===========================================================================
+
+  localparam bit [6:0] OPC_LOAD     = 7'b0000011;
+  localparam bit [6:0] OPC_LOAD_FP  = 7'b0000111;
+  localparam bit [6:0] OPC_MISC_MEM = 7'b0001111;
+  localparam bit [6:0] OPC_OP_IMM   = 7'b0010011;
+  localparam bit [6:0] OPC_AUIPC    = 7'b0010111;
+  localparam bit [6:0] OPC_STORE    = 7'b0100011;
+  localparam bit [6:0] OPC_STORE_FP = 7'b0100111;
+  localparam bit [6:0] OPC_OP       = 7'b0110011;
+  localparam bit [6:0] OPC_LUI      = 7'b0110111;
+  localparam bit [6:0] OPC_OP_V     = 7'b1010111;
+  localparam bit [6:0] OPC_BRANCH   = 7'b1100011;
+  localparam bit [6:0] OPC_JALR     = 7'b1100111;
+  localparam bit [6:0] OPC_JAL      = 7'b1101111;
+  localparam bit [6:0] OPC_SYSTEM   = 7'b1110011;
+
+  localparam bit [31:0] INSTR_ECALL = 32'h0000_0073;
+  localparam bit [31:0] INSTR_MRET  = 32'h3020_0073;
+
+  // Testbench hints are slti x0, x0, N
+  localparam bit [19:0] HINT_LOW          = 20'h0_2013;
+  localparam int        HINT_WRONG_BEGIN  = 1;
+  localparam int        HINT_WRONG_END    = 2;
+  localparam int        HINT_RESET        = 3;
+  localparam int        HINT_MARK         = 4;
+
+  localparam bit [31:0] FRS1_VALUE  = 32'hffff_3c00;
+  localparam bit [31:0] DUMP_BASE   = 32'h0000_f000;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  virtual chv_tb_if  vif;
+  chv_tb_cfg         cfg;
+  chv_tb_meter       meter;
+  chv_tb_scoreboard  scoreboard;
+  chv_mem_image      image;
+  chv_tb_retire_hook hooks[$];
+
+  bit [31:0] x[32];
+  bit [31:0] pc;
+  bit [31:0] mtvec;
+  bit [31:0] mepc;
+  bit [31:0] mcause;
+  bit [31:0] mtval;
+  bit [31:0] mscratch;
+
+  entry_t    window[$];
+  entry_t    presented;
+  bit        presenting;
+  entry_t    epilogue[$];
+  bit [4:0]  next_tag;
+  phase_e    phase;
+
+  bit        wrong_path;
+  bit        wrong_path_closed;
+  bit [31:0] resume_pc;
+  bit        mark_next;
+  bit        reset_request;
+  bit        reset_used;
+  int        errors;
+
+  function new(virtual chv_tb_if vif, chv_tb_cfg cfg, chv_tb_meter meter,
+               chv_tb_scoreboard scoreboard, chv_mem_image image);
+    this.vif        = vif;
+    this.cfg        = cfg;
+    this.meter      = meter;
+    this.scoreboard = scoreboard;
+    this.image      = image;
+    next_tag        = 0;
+    restart();
+  endfunction
+
+  function void add_hook(chv_tb_retire_hook hook);
+    hooks.push_back(hook);
+  endfunction
+
+  function void restart();
+    foreach (x[i]) x[i] = 0;
+    pc                = 0;
+    mtvec             = 0;
+    mepc              = 0;
+    mcause            = 0;
+    mtval             = 0;
+    mscratch          = 0;
+    window.delete();
+    epilogue.delete();
+    presenting        = 0;
+    phase             = PHASE_RUN;
+    wrong_path        = 0;
+    wrong_path_closed = 0;
+    mark_next         = 0;
+    reset_request     = 0;
+    idle_outputs();
+  endfunction
+
+  function void idle_outputs();
+    vif.issue_valid   = 0;
+    vif.issue_tag     = 0;
+    vif.issue_instr   = 0;
+    vif.issue_rs1     = 0;
+    vif.issue_rs2     = 0;
+    vif.issue_frs1    = 0;
+    vif.resolve_valid = 0;
+    vif.resolve_tag   = 0;
+    vif.resolve_kill  = 0;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("core: %s", message);
+  endfunction
+
+  function bit done();
+    return phase == PHASE_DONE;
+  endfunction
+
+  // ===========================================================================
+  // Decode helpers
+  // ===========================================================================
+
+  static function bit is_vector_csr(bit [11:0] csr);
+    case (csr)
+      12'h001, 12'h002, 12'h003, 12'h008, 12'h009, 12'h00a, 12'h00f,
+      12'hc20, 12'hc21, 12'hc22, 12'hfc0: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function bit is_vector(bit [31:0] instr);
+    bit [2:0] width = instr[14:12];
+    case (instr[6:0])
+      OPC_OP_V:                 return 1;
+      OPC_LOAD_FP, OPC_STORE_FP: return width == 3'd0 || width >= 3'd5;
+      OPC_SYSTEM:               return instr[13:12] != 2'b00 && is_vector_csr(instr[31:20]);
+      default:                  return 0;
+    endcase
+  endfunction
+
+  // x operands that the instruction reads
+  static function void x_reads(bit [31:0] instr, output bit uses_rs1, output bit uses_rs2);
+    uses_rs1 = 0;
+    uses_rs2 = 0;
+    case (instr[6:0])
+      OPC_OP_V: begin
+        case (instr[14:12])
+          3'b100, 3'b110: uses_rs1 = 1;
+          3'b111: begin
+            if (instr[31] == 1'b0) begin
+              uses_rs1 = 1;
+            end else if (instr[30] == 1'b0) begin
+              uses_rs1 = 1;
+              uses_rs2 = 1;
+            end
+          end
+          default: ;
+        endcase
+      end
+      OPC_LOAD_FP, OPC_STORE_FP: begin
+        uses_rs1 = 1;
+        uses_rs2 = instr[27:26] == 2'b10;
+      end
+      OPC_SYSTEM: uses_rs1 = !instr[14];
+      default: ;
+    endcase
+  endfunction
+
+  // x destination written from the acknowledge result
+  static function bit x_write(bit [31:0] instr, output bit [4:0] rd);
+    rd = instr[11:7];
+    if (rd == 0) return 0;
+    case (instr[6:0])
+      OPC_SYSTEM: return 1;
+      OPC_OP_V: begin
+        if (instr[14:12] == 3'b111) return 1;
+        return instr[14:12] == 3'b010 && instr[31:26] == 6'b010000;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function bit waits_on_x(bit [31:0] instr);
+    bit uses_rs1;
+    bit uses_rs2;
+    x_reads(instr, uses_rs1, uses_rs2);
+    foreach (window[i]) begin
+      if (window[i].has_rd) begin
+        if (uses_rs1 && window[i].rd == instr[19:15]) return 1;
+        if (uses_rs2 && window[i].rd == instr[24:20]) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Drive, after the clock edge
+  // ===========================================================================
+
+  function void drive(int cycle, bit first_cycle);
+    bit trap_now;
+    bit killing;
+
+    vif.resolve_valid = 0;
+    vif.resolve_kill  = 0;
+    trap_now = vif.report_valid === 1'b1 && vif.report_trap === 1'b1;
+    killing  = resolve(cycle);
+
+    // The core presents nothing in a kill cycle or a trap-report cycle
+    if (killing || trap_now || phase == PHASE_DONE) begin
+      vif.issue_valid = 0;
+      return;
+    end
+    if (!presenting && !(cfg.bubble_percent > 0 && $urandom_range(99) < cfg.bubble_percent)) begin
+      fetch(cycle);
+    end
+    vif.issue_valid = presenting;
+    if (presenting) begin
+      vif.issue_tag   = presented.tag;
+      vif.issue_instr = presented.instr;
+      vif.issue_rs1   = presented.rs1;
+      vif.issue_rs2   = presented.rs2;
+      vif.issue_frs1  = presented.frs1;
+      if (first_cycle) meter.count_first_issue++;
+    end
+  endfunction
+
+  // Returns 1 when the resolve of this cycle is a kill
+  function bit resolve(int cycle);
+    int     index = -1;
+    bit     kill;
+    entry_t oldest;
+
+    foreach (window[i]) begin
+      if (!window[i].resolved) begin
+        index = i;
+        break;
+      end
+    end
+    if (index < 0) return 0;
+    oldest = window[index];
+    if (oldest.resolve_due > cycle) return 0;
+    if (oldest.wrong_path && !wrong_path_closed) return 0;
+
+    kill = oldest.wrong_path ||
+           (phase == PHASE_RUN && !oldest.synthetic && cfg.kill_percent > 0 &&
+            $urandom_range(99) < cfg.kill_percent);
+    vif.resolve_valid = 1;
+    vif.resolve_tag   = oldest.tag;
+    vif.resolve_kill  = kill;
+    if (oldest.resolve_due == oldest.accept_cycle + 1) meter.count_zero_resolve++;
+
+    if (!kill) begin
+      window[index].resolved      = 1;
+      window[index].resolve_cycle = cycle;
+      return 0;
+    end
+
+    // Kill and re-fetch
+    meter.count_kills++;
+    if (vif.vstore_pending === 1'b1) meter.count_kills_store++;
+    for (int i = index; i < window.size(); i++) begin
+      if (window[i].marked) mark_next = 1;
+    end
+    while (window.size() > index) void'(window.pop_back());
+    presenting = 0;
+    pc = oldest.wrong_path ? resume_pc : oldest.pc;
+    wrong_path        = 0;
+    wrong_path_closed = 0;
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Fetch: present a vector instruction or execute a scalar one
+  // ===========================================================================
+
+  function void fetch(int cycle);
+    bit [31:0] instr;
+
+    case (phase)
+      PHASE_DRAIN: begin
+        if (window.size() == 0 && vif.idle === 1'b1) begin
+          build_epilogue();
+          phase = PHASE_EPILOGUE;
+        end
+        return;
+      end
+      PHASE_EPILOGUE: begin
+        if (epilogue.size() > 0) begin
+          if (window.size() < cfg.window_max) present(epilogue[0]);
+        end else if (window.size() == 0 && vif.idle === 1'b1) begin
+          phase = PHASE_DONE;
+        end
+        return;
+      end
+      default: ;
+    endcase
+
+    if (wrong_path_closed) return;
+    instr = image.read32(pc);
+
+    if (instr[19:0] == HINT_LOW && instr[31:20] != 0) begin
+      hint(int'(instr[31:20]));
+      return;
+    end
+
+    if (is_vector(instr)) begin
+      entry_t entry;
+      if (window.size() >= cfg.window_max || waits_on_x(instr)) return;
+      entry = '{default: 0};
+      entry.pc         = pc;
+      entry.instr      = instr;
+      entry.rs1        = x[instr[19:15]];
+      entry.rs2        = x[instr[24:20]];
+      entry.frs1       = FRS1_VALUE;
+      entry.wrong_path = wrong_path;
+      entry.has_rd     = x_write(instr, entry.rd);
+      present(entry);
+      return;
+    end
+
+    if (wrong_path) begin
+      fail($sformatf("pc %h: scalar instruction %h inside a killed path", pc, instr));
+      pc += 4;
+      return;
+    end
+
+    // Retire rule: every older vector instruction is acknowledged
+    if (window.size() != 0) return;
+    scalar(instr, cycle);
+  endfunction
+
+  function void present(entry_t entry);
+    presented     = entry;
+    presented.tag = next_tag;
+    if (mark_next && !entry.synthetic) begin
+      presented.marked = 1;
+      mark_next        = 0;
+    end
+    presenting = 1;
+  endfunction
+
+  function void hint(int code);
+    case (code)
+      HINT_WRONG_BEGIN: begin
+        wrong_path = 1;
+        pc += 4;
+      end
+      HINT_WRONG_END: begin
+        bit pending = 0;
+        foreach (window[i]) if (window[i].wrong_path) pending = 1;
+        if (wrong_path && pending) begin
+          wrong_path_closed = 1;
+          resume_pc         = pc + 4;
+        end else begin
+          wrong_path = 0;
+          pc += 4;
+        end
+      end
+      HINT_RESET: begin
+        if (!reset_used) begin
+          reset_used    = 1;
+          reset_request = 1;
+        end
+        pc += 4;
+      end
+      HINT_MARK: begin
+        mark_next = 1;
+        pc += 4;
+      end
+      default: begin
+        fail($sformatf("pc %h: unknown testbench hint %0d", pc, code));
+        pc += 4;
+      end
+    endcase
+  endfunction
+
+  function void build_epilogue();
+    bit [11:0] csrs[5] = '{12'hc20, 12'hc21, 12'h008, 12'h00a, 12'h009};
+    entry_t    entry;
+
+    foreach (csrs[i]) begin
+      entry           = '{default: 0};
+      entry.synthetic = 1;
+      entry.pc        = 32'hffff_fff0;
+      entry.instr     = {csrs[i], 5'd0, 3'b010, 5'd10, OPC_SYSTEM};
+      entry.frs1      = FRS1_VALUE;
+      epilogue.push_back(entry);
+    end
+    for (int group = 0; group < 4; group++) begin
+      entry           = '{default: 0};
+      entry.synthetic = 1;
+      entry.pc        = 32'hffff_fff0;
+      entry.instr     = {3'b111, 1'b0, 2'b00, 1'b1, 5'b01000, 5'd10, 3'b000, 5'(8 * group),
+                         OPC_STORE_FP};
+      entry.rs1       = DUMP_BASE + 32'h80 * group;
+      entry.frs1      = FRS1_VALUE;
+      epilogue.push_back(entry);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Sample, before the next clock edge
+  // ===========================================================================
+
+  function void sample(int cycle);
+    if (presenting && vif.issue_valid && vif.issue_ready === 1'b1) begin
+      entry_t entry = presented;
+      entry.accept_cycle = cycle;
+      entry.resolve_due  = cycle + 1 + $urandom_range(cfg.resolve_max);
+      window.push_back(entry);
+      meter.count_accepts++;
+      if (entry.marked) meter.marked_accept = cycle;
+      if (entry.synthetic) begin
+        void'(epilogue.pop_front());
+      end else begin
+        pc += 4;
+      end
+      next_tag++;
+      presenting = 0;
+    end
+
+    if (vif.report_valid === 1'b1) acknowledge(cycle);
+  endfunction
+
+  function void acknowledge(int cycle);
+    entry_t           entry;
+    chv_ref_outcome_t expected;
+
+    if (window.size() == 0) begin
+      fail($sformatf("acknowledge of tag %0d with nothing in flight", vif.report_tag));
+      return;
+    end
+    entry = window[0];
+    if (vif.report_tag != entry.tag) begin
+      fail($sformatf("acknowledge of tag %0d, expected tag %0d (pc %h)", vif.report_tag, entry.tag,
+                     entry.pc));
+    end
+    if (!entry.resolved || entry.resolve_cycle == cycle) begin
+      fail($sformatf("pc %h acknowledged before its resolve", entry.pc));
+    end
+    if (vif.resolve_valid && vif.resolve_tag != entry.tag) meter.count_resolve_ack++;
+
+    expected = scoreboard.acknowledge(entry.pc, entry.instr, entry.rs1, entry.rs2, entry.frs1,
+                                      vif.half_active === 1'b1, vif.report_trap === 1'b1,
+                                      vif.report_cause, vif.report_tval, vif.report_vstart,
+                                      vif.report_result);
+    meter.count_acks++;
+
+    if (vif.report_trap === 1'b1) begin
+      trap(entry, cycle);
+      return;
+    end
+
+    void'(window.pop_front());
+    if (entry.marked) meter.marked_ack = cycle;
+    if (entry.has_rd) x[entry.rd] = vif.report_result;
+    foreach (hooks[i]) begin
+      hooks[i].retired(entry.pc, entry.instr, entry.has_rd, entry.rd, vif.report_result,
+                       scoreboard.model);
+    end
+  endfunction
+
+  function void trap(entry_t entry, int cycle);
+    meter.count_traps[vif.report_cause]++;
+    window.delete();
+    presenting        = 0;
+    wrong_path        = 0;
+    wrong_path_closed = 0;
+    if (entry.synthetic || phase != PHASE_RUN) begin
+      fail($sformatf("trap cause %0d on an end-of-test instruction %h", vif.report_cause,
+                     entry.instr));
+      phase = PHASE_DONE;
+      return;
+    end
+    mepc   = entry.pc;
+    mcause = 32'(vif.report_cause);
+    mtval  = vif.report_tval;
+    if (mtvec == 0) begin
+      fail($sformatf("pc %h: unexpected trap, cause %0d tval %h vstart %0d", entry.pc,
+                     vif.report_cause, vif.report_tval, vif.report_vstart));
+      phase = PHASE_DONE;
+      return;
+    end
+    pc = mtvec;
+  endfunction
+
+  // ===========================================================================
+  // Scalar RV32IM
+  // ===========================================================================
+
+  function bit [31:0] read_csr(bit [11:0] csr);
+    case (csr)
+      12'h305: return mtvec;
+      12'h340: return mscratch;
+      12'h341: return mepc;
+      12'h342: return mcause;
+      12'h343: return mtval;
+      12'hf14: return 32'(cfg.hart_id);
+      default: return 0;
+    endcase
+  endfunction
+
+  function void write_csr(bit [11:0] csr, bit [31:0] value);
+    case (csr)
+      12'h305: mtvec    = value;
+      12'h340: mscratch = value;
+      12'h341: mepc     = value;
+      12'h342: mcause   = value;
+      12'h343: mtval    = value;
+      default: ;
+    endcase
+  endfunction
+
+  function void set_x(bit [4:0] rd, bit [31:0] value);
+    if (rd != 0) x[rd] = value;
+  endfunction
+
+  function void scalar(bit [31:0] instr, int cycle);
+    bit [4:0]         rd        = instr[11:7];
+    bit [2:0]         funct3    = instr[14:12];
+    bit [31:0]        a         = x[instr[19:15]];
+    bit [31:0]        b         = x[instr[24:20]];
+    bit [31:0]        imm_i     = {{20{instr[31]}}, instr[31:20]};
+    bit [31:0]        imm_s     = {{20{instr[31]}}, instr[31:25], instr[11:7]};
+    bit [31:0]        imm_b     = {{19{instr[31]}}, instr[31], instr[7], instr[30:25], instr[11:8], 1'b0};
+    bit [31:0]        imm_u     = {instr[31:12], 12'd0};
+    bit [31:0]        imm_j     = {{11{instr[31]}}, instr[31], instr[19:12], instr[20], instr[30:21], 1'b0};
+    bit [31:0]        next_pc   = pc + 4;
+    bit [31:0]        address;
+    bit [31:0]        value;
+    bit               has_rd    = 0;
+    bit signed [63:0] product;
+
+    case (instr[6:0])
+      OPC_LUI: begin
+        set_x(rd, imm_u);
+        has_rd = 1;
+      end
+      OPC_AUIPC: begin
+        set_x(rd, pc + imm_u);
+        has_rd = 1;
+      end
+      OPC_JAL: begin
+        set_x(rd, pc + 4);
+        has_rd  = 1;
+        next_pc = pc + imm_j;
+      end
+      OPC_JALR: begin
+        set_x(rd, pc + 4);
+        has_rd  = 1;
+        next_pc = (a + imm_i) & ~32'd1;
+      end
+      OPC_BRANCH: begin
+        bit taken;
+        case (funct3)
+          3'b000:  taken = a == b;
+          3'b001:  taken = a != b;
+          3'b100:  taken = $signed(a) < $signed(b);
+          3'b101:  taken = $signed(a) >= $signed(b);
+          3'b110:  taken = a < b;
+          3'b111:  taken = a >= b;
+          default: begin
+            fail($sformatf("pc %h: illegal branch %h", pc, instr));
+            taken = 0;
+          end
+        endcase
+        if (taken) next_pc = pc + imm_b;
+      end
+      OPC_LOAD: begin
+        int unsigned size = 1 << funct3[1:0];
+        if (vif.vstore_pending === 1'b1) begin
+          meter.count_load_held++;
+          return;
+        end
+        address = a + imm_i;
+        if (!access_ok(address, size)) return;
+        scoreboard.scalar_load(pc, address, size);
+        value = image.read32(address & ~32'd3) >> (8 * address[1:0]);
+        case (funct3)
+          3'b000:  value = {{24{value[7]}}, value[7:0]};
+          3'b001:  value = {{16{value[15]}}, value[15:0]};
+          3'b100:  value = {24'd0, value[7:0]};
+          3'b101:  value = {16'd0, value[15:0]};
+          default: ;
+        endcase
+        set_x(rd, value);
+        has_rd = 1;
+      end
+      OPC_STORE: begin
+        int unsigned size = 1 << funct3[1:0];
+        if (vif.vaccess_pending === 1'b1) begin
+          meter.count_store_held++;
+          return;
+        end
+        address = a + imm_s;
+        if (!access_ok(address, size)) return;
+        for (int i = 0; i < size; i++) begin
+          image.write8(address + i, b[8*i+:8]);
+          scoreboard.model.mem.write8(address + i, b[8*i+:8]);
+        end
+      end
+      OPC_OP_IMM: begin
+        case (funct3)
+          3'b000:  value = a + imm_i;
+          3'b010:  value = 32'($signed(a) < $signed(imm_i));
+          3'b011:  value = 32'(a < imm_i);
+          3'b100:  value = a ^ imm_i;
+          3'b110:  value = a | imm_i;
+          3'b111:  value = a & imm_i;
+          3'b001:  value = a << instr[24:20];
+          default: value = instr[30] ? 32'($signed(a) >>> instr[24:20]) : a >> instr[24:20];
+        endcase
+        set_x(rd, value);
+        has_rd = 1;
+      end
+      OPC_OP: begin
+        if (instr[31:25] == 7'b0000001) begin
+          case (funct3)
+            3'b000: value = a * b;
+            3'b001: begin
+              product = $signed({{32{a[31]}}, a}) * $signed({{32{b[31]}}, b});
+              value   = product[63:32];
+            end
+            3'b010: begin
+              product = $signed({{32{a[31]}}, a}) * $signed({32'd0, b});
+              value   = product[63:32];
+            end
+            3'b011:  value = 32'((64'(a) * 64'(b)) >> 32);
+            3'b100:  value = (b == 0) ? 32'hffff_ffff :
+                             (a == 32'h8000_0000 && b == 32'hffff_ffff) ? a :
+                             32'($signed(a) / $signed(b));
+            3'b101:  value = (b == 0) ? 32'hffff_ffff : a / b;
+            3'b110:  value = (b == 0) ? a :
+                             (a == 32'h8000_0000 && b == 32'hffff_ffff) ? 32'd0 :
+                             32'($signed(a) % $signed(b));
+            default: value = (b == 0) ? a : a % b;
+          endcase
+        end else begin
+          case (funct3)
+            3'b000:  value = instr[30] ? a - b : a + b;
+            3'b001:  value = a << b[4:0];
+            3'b010:  value = 32'($signed(a) < $signed(b));
+            3'b011:  value = 32'(a < b);
+            3'b100:  value = a ^ b;
+            3'b101:  value = instr[30] ? 32'($signed(a) >>> b[4:0]) : a >> b[4:0];
+            3'b110:  value = a | b;
+            default: value = a & b;
+          endcase
+        end
+        set_x(rd, value);
+        has_rd = 1;
+      end
+      OPC_MISC_MEM: ;
+      OPC_SYSTEM: begin
+        if (instr == INSTR_ECALL) begin
+          phase = PHASE_DRAIN;
+          return;
+        end else if (instr == INSTR_MRET) begin
+          next_pc = mepc;
+        end else if (funct3 != 3'b000 && funct3 != 3'b100) begin
+          bit [31:0] operand = funct3[2] ? 32'(instr[19:15]) : a;
+          value = read_csr(instr[31:20]);
+          case (funct3[1:0])
+            2'b01:   write_csr(instr[31:20], operand);
+            2'b10:   if (instr[19:15] != 0) write_csr(instr[31:20], value | operand);
+            default: if (instr[19:15] != 0) write_csr(instr[31:20], value & ~operand);
+          endcase
+          set_x(rd, value);
+          has_rd = 1;
+        end
+      end
+      default: begin
+        fail($sformatf("pc %h: instruction %h is outside the core model", pc, instr));
+        phase = PHASE_DONE;
+        return;
+      end
+    endcase
+
+    foreach (hooks[i]) hooks[i].retired(pc, instr, has_rd && rd != 0, rd, x[rd], scoreboard.model);
+    pc = next_pc;
+  endfunction
+
+  function bit access_ok(bit [31:0] address, int unsigned size);
+    if (address % size != 0 || address + size > 32'h1_0000) begin
+      fail($sformatf("pc %h: scalar access to %h of %0d bytes is misaligned or outside memory",
+                     pc, address, size));
+      pc += 4;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+endclass

@@ -1,0 +1,125 @@
+// =============================================================================
+// chv_tb_meter.svh : port-level measurements and cover counters
+// =============================================================================
+
+class chv_tb_meter;
+
+  localparam bit [31:0] DATA_LO = 32'h0000_8000;
+  localparam bit [31:0] DATA_HI = 32'h0000_dfff;
+
+  // Data-area traffic
+  int          last_load_response   = -1;
+  int          first_load_grant     = -1;
+  int          first_store_request  = -1;
+  int          last_read_grant      = -1;
+  int unsigned read_grants          = 0;
+  int unsigned run_length           = 0;
+  int unsigned longest_run          = 0;
+
+  // Marked instruction
+  int          marked_accept        = -1;
+  int          marked_ack           = -1;
+
+  // Cover counters
+  int unsigned count_accepts        = 0;
+  int unsigned count_acks           = 0;
+  int unsigned count_traps[16];
+  int unsigned count_kills          = 0;
+  int unsigned count_kills_store    = 0;
+  int unsigned count_zero_resolve   = 0;
+  int unsigned count_resolve_ack    = 0;
+  int unsigned count_zero_grant     = 0;
+  int unsigned count_grants         = 0;
+  int unsigned count_two_out        = 0;
+  int unsigned count_errors         = 0;
+  int unsigned count_pmp_checks     = 0;
+  int unsigned count_pmp_denied     = 0;
+  int unsigned count_resets         = 0;
+  int unsigned count_first_issue    = 0;
+  int unsigned count_load_held      = 0;
+  int unsigned count_store_held     = 0;
+  int unsigned count_half_changes   = 0;
+
+  static function bit in_data(bit [31:0] addr);
+    return addr >= DATA_LO && addr <= DATA_HI;
+  endfunction
+
+  function void on_request(int cycle, bit [31:0] addr, bit write);
+    if (write && in_data(addr) && first_store_request < 0) first_store_request = cycle;
+  endfunction
+
+  function void on_grant(int cycle, bit [31:0] addr, bit write, int unsigned delay,
+                         int unsigned outstanding);
+    count_grants++;
+    if (delay == 0) count_zero_grant++;
+    if (outstanding == 2) count_two_out++;
+    if (write || !in_data(addr)) return;
+
+    if (first_load_grant < 0) first_load_grant = cycle;
+    read_grants++;
+    if (last_read_grant == cycle - 1) begin
+      run_length++;
+    end else begin
+      run_length = 1;
+    end
+    if (run_length > longest_run) longest_run = run_length;
+    last_read_grant = cycle;
+  endfunction
+
+  function void on_response(int cycle, bit [31:0] addr, bit write, bit error);
+    if (error) count_errors++;
+    if (!write && in_data(addr)) last_load_response = cycle;
+  endfunction
+
+  // ===========================================================================
+  // Figures and checks
+  // ===========================================================================
+
+  function int check_chain();
+    int lead;
+    if (marked_ack < 0 || last_load_response < 0) begin
+      $error("chain: no marked acknowledge or no data load seen");
+      return 1;
+    end
+    lead = last_load_response - marked_ack;
+    $display("FIGURE chain: consumer acknowledged at cycle %0d, producer last load response at %0d, lead %0d cycles",
+             marked_ack, last_load_response, lead);
+    if (first_store_request >= 0) begin
+      $display("FIGURE chain: first store request %0d cycles after the last load response",
+               first_store_request - last_load_response);
+    end
+    if (lead <= 0) begin
+      $error("chain: consumer was acknowledged %0d cycles after the producer finished", -lead);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function int check_stream(int unsigned minimum_run);
+    real rate;
+    int  span;
+    span = last_read_grant - first_load_grant + 1;
+    rate = (span > 0) ? real'(read_grants) / real'(span) : 0.0;
+    $display("FIGURE stream: %0d read grants in %0d cycles (%0.3f words per cycle), longest back-to-back run %0d",
+             read_grants, span, rate, longest_run);
+    if (longest_run < minimum_run) begin
+      $error("stream: longest run of one word per cycle is %0d, below %0d", longest_run, minimum_run);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function void report(int cycles);
+    $display("cover: cycles %0d accepts %0d acks %0d kills %0d kills-with-store %0d", cycles,
+             count_accepts, count_acks, count_kills, count_kills_store);
+    $display("cover: zero-delay resolves %0d resolve-and-ack %0d first-cycle issues %0d resets %0d",
+             count_zero_resolve, count_resolve_ack, count_first_issue, count_resets);
+    $display("cover: grants %0d zero-delay %0d two-outstanding %0d error responses %0d",
+             count_grants, count_zero_grant, count_two_out, count_errors);
+    $display("cover: PMP checks %0d denied %0d scalar loads held %0d scalar stores held %0d width changes %0d",
+             count_pmp_checks, count_pmp_denied, count_load_held, count_store_held, count_half_changes);
+    $display("cover: traps illegal %0d load-misaligned %0d load-fault %0d store-misaligned %0d store-fault %0d",
+             count_traps[2], count_traps[4], count_traps[5], count_traps[6], count_traps[7]);
+  endfunction
+
+endclass

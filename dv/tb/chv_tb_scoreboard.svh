@@ -1,0 +1,94 @@
+// =============================================================================
+// chv_tb_scoreboard.svh : reference-model comparison at each acknowledge
+// =============================================================================
+
+// Retire callback for commit logs. Vector register and memory writes of the
+// instruction are in the model's last_vregs and last_mem_* queues.
+class chv_tb_retire_hook;
+  virtual function void retired(bit [31:0] pc, bit [31:0] instr, bit has_rd, bit [4:0] rd,
+                                bit [31:0] value, chv_ref_model model);
+  endfunction
+endclass
+
+class chv_tb_scoreboard;
+
+  chv_ref_model model;
+  chv_mem_image dut_image;
+  int           errors;
+  int unsigned  checked;
+
+  function new(chv_ref_model model, chv_mem_image dut_image);
+    this.model     = model;
+    this.dut_image = dut_image;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("scoreboard: %s", message);
+  endfunction
+
+  // ===========================================================================
+  // Acknowledge
+  // ===========================================================================
+
+  function chv_ref_outcome_t acknowledge(bit [31:0] pc, bit [31:0] instr, bit [31:0] rs1,
+                                         bit [31:0] rs2, bit [31:0] frs1, bit half_active,
+                                         bit trap, bit [3:0] cause, bit [31:0] tval,
+                                         bit [6:0] vstart, bit [31:0] result);
+    chv_ref_outcome_t expected;
+    string            where;
+
+    expected = model.execute(instr, rs1, rs2, frs1, half_active);
+    checked++;
+    where = $sformatf("pc %h instr %h (rs1 %h rs2 %h)", pc, instr, rs1, rs2);
+
+    if (trap != expected.trap) begin
+      fail($sformatf("%s: trap %0d, expected %0d (cause %0d tval %h vstart %0d)", where, trap,
+                     expected.trap, expected.cause, expected.tval, expected.vstart));
+      return expected;
+    end
+    if (trap) begin
+      if (cause != expected.cause[3:0]) begin
+        fail($sformatf("%s: cause %0d, expected %0d", where, cause, expected.cause));
+      end
+      if (tval != expected.tval) begin
+        fail($sformatf("%s: tval %h, expected %h", where, tval, expected.tval));
+      end
+      if (vstart != expected.vstart[6:0]) begin
+        fail($sformatf("%s: vstart %0d, expected %0d", where, vstart, expected.vstart));
+      end
+    end else if (result != expected.result) begin
+      fail($sformatf("%s: result %h, expected %h", where, result, expected.result));
+    end
+    return expected;
+  endfunction
+
+  // ===========================================================================
+  // Scalar load and end of test
+  // ===========================================================================
+
+  function void scalar_load(bit [31:0] pc, bit [31:0] addr, int unsigned size);
+    for (int b = 0; b < size; b++) begin
+      if (dut_image.read8(addr + b) != model.mem.read8(addr + b)) begin
+        fail($sformatf("pc %h: scalar load of %h reads byte %h, model has %h", pc, addr + b,
+                       dut_image.read8(addr + b), model.mem.read8(addr + b)));
+        return;
+      end
+    end
+  endfunction
+
+  function void compare_memory();
+    int unsigned mismatches = 0;
+    for (int unsigned addr = 0; addr < 32'h1_0000; addr += 4) begin
+      if (dut_image.read32(addr) != model.mem.read32(addr)) begin
+        mismatches++;
+        if (mismatches <= 8) begin
+          fail($sformatf("memory at %h is %h, expected %h", addr, dut_image.read32(addr),
+                         model.mem.read32(addr)));
+        end
+      end
+    end
+    if (mismatches > 8) fail($sformatf("%0d memory words differ in all", mismatches));
+  endfunction
+
+endclass

@@ -1,0 +1,152 @@
+// =============================================================================
+// chv_tb_top.sv : top-level testbench of the vector unit
+// =============================================================================
+
+module chv_tb_top;
+
+  import chv_tb_pkg::*;
+
+  logic clk = 1'b0;
+
+  always #5 clk = ~clk;
+
+  chv_tb_if tb_if (.clk(clk));
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  chv_top dut (
+    .i_clk             (clk),
+    .i_rst_n           (tb_if.rst_n),
+    .i_hart_id         (tb_if.hart_id),
+    .i_half_req        (tb_if.half_req),
+    .o_half_active     (tb_if.half_active),
+    .i_issue_valid     (tb_if.issue_valid),
+    .o_issue_ready     (tb_if.issue_ready),
+    .i_issue_tag       (tb_if.issue_tag),
+    .i_issue_instr     (tb_if.issue_instr),
+    .i_issue_rs1       (tb_if.issue_rs1),
+    .i_issue_rs2       (tb_if.issue_rs2),
+    .i_issue_frs1      (tb_if.issue_frs1),
+    .i_resolve_valid   (tb_if.resolve_valid),
+    .i_resolve_tag     (tb_if.resolve_tag),
+    .i_resolve_kill    (tb_if.resolve_kill),
+    .o_report_valid    (tb_if.report_valid),
+    .o_report_tag      (tb_if.report_tag),
+    .o_report_trap     (tb_if.report_trap),
+    .o_report_cause    (tb_if.report_cause),
+    .o_report_tval     (tb_if.report_tval),
+    .o_report_vstart   (tb_if.report_vstart),
+    .o_report_result   (tb_if.report_result),
+    .i_stop_req        (tb_if.stop_req),
+    .o_stop_done       (tb_if.stop_done),
+    .o_stop_restart    (tb_if.stop_restart),
+    .o_stop_tag        (tb_if.stop_tag),
+    .o_stop_vstart     (tb_if.stop_vstart),
+    .o_frm             (tb_if.frm),
+    .i_fflags_valid    (tb_if.fflags_valid),
+    .i_fflags          (tb_if.fflags),
+    .o_idle            (tb_if.idle),
+    .o_vstore_pending  (tb_if.vstore_pending),
+    .o_vaccess_pending (tb_if.vaccess_pending),
+    .o_bus_err         (tb_if.bus_err),
+    .o_bus_err_addr    (tb_if.bus_err_addr),
+    .o_mem_req         (tb_if.mem_req),
+    .i_mem_gnt         (tb_if.mem_gnt),
+    .o_mem_addr        (tb_if.mem_addr),
+    .o_mem_we          (tb_if.mem_we),
+    .o_mem_be          (tb_if.mem_be),
+    .o_mem_wdata       (tb_if.mem_wdata),
+    .i_mem_rvalid      (tb_if.mem_rvalid),
+    .i_mem_rdata       (tb_if.mem_rdata),
+    .i_mem_err         (tb_if.mem_err),
+    .o_pmp_valid       (tb_if.pmp_valid),
+    .o_pmp_addr        (tb_if.pmp_addr),
+    .o_pmp_len         (tb_if.pmp_len),
+    .o_pmp_write       (tb_if.pmp_write),
+    .i_pmp_allow       (tb_if.pmp_allow)
+  );
+
+  // ===========================================================================
+  // Program load and run
+  // ===========================================================================
+
+  logic [7:0] program_image[65536];
+  chv_tb_env  env;
+
+  initial begin
+    int file;
+
+    env = new(tb_if);
+    foreach (program_image[i]) program_image[i] = 8'h00;
+    file = $fopen(env.cfg.program_path, "r");
+    if (file == 0) begin
+      $error("tb: cannot open program '%s' (+PROG=)", env.cfg.program_path);
+      $display("TEST FAILED");
+      $finish;
+    end
+    $fclose(file);
+    $readmemh(env.cfg.program_path, program_image);
+    foreach (program_image[i]) env.load_byte(i, program_image[i]);
+
+    env.build();
+`ifdef CHV_COMMIT_LOG
+    begin
+      chv_gen_pkg::chv_commit_log commit_log = new();
+      env.core.add_hook(commit_log);
+    end
+`endif
+    env.run();
+    $finish;
+  end
+
+  // ===========================================================================
+  // Port protocol assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+
+  chv_tb_mem_hold :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    tb_if.mem_req && !tb_if.mem_gnt |=> tb_if.mem_req && $stable(tb_if.mem_addr) &&
+      $stable(tb_if.mem_we) && $stable(tb_if.mem_be) && $stable(tb_if.mem_wdata))
+  else $error("memory request dropped or changed before its grant");
+
+  chv_tb_store_is_access :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    tb_if.vstore_pending |-> tb_if.vaccess_pending)
+  else $error("vector store pending without vector access pending");
+
+  chv_tb_idle_no_access :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    tb_if.idle |-> !tb_if.vaccess_pending)
+  else $error("idle with a vector access pending");
+
+  chv_tb_trap_not_ready :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    tb_if.report_valid && tb_if.report_trap |-> !tb_if.issue_ready)
+  else $error("issue ready in a trap-report cycle");
+
+  chv_tb_pmp_length :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    tb_if.pmp_valid |-> tb_if.pmp_len != 0)
+  else $error("PMP check of an empty range");
+
+  chv_tb_outputs_known :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    !$isunknown({tb_if.issue_ready, tb_if.report_valid, tb_if.mem_req, tb_if.pmp_valid,
+                 tb_if.idle, tb_if.vstore_pending, tb_if.vaccess_pending, tb_if.bus_err,
+                 tb_if.stop_done, tb_if.half_active}))
+  else $error("control output unknown after reset");
+
+  // A synchronous reset quiets the ports from the second reset cycle on
+  chv_tb_reset_quiet :
+  assert property (@(posedge clk)
+    !tb_if.rst_n && $past(!tb_if.rst_n) |->
+      !tb_if.issue_ready && !tb_if.report_valid && !tb_if.mem_req && !tb_if.pmp_valid)
+  else $error("port active during reset");
+
+`endif
+
+endmodule
