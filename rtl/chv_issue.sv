@@ -1,0 +1,807 @@
+// =============================================================================
+// chv_issue.sv : issue stage, CSRs and report queue
+// =============================================================================
+
+module chv_issue
+  import chv_pkg::*;
+(
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
+  input  logic [HART_ID_W-1:0]                 i_hart_id,
+  input  logic                                 i_half_active,
+
+  // Issue
+  input  logic                                 i_issue_valid,
+  output logic                                 o_issue_ready,
+  input  logic [TAG_W-1:0]                     i_issue_tag,
+  input  logic [31:0]                          i_issue_instr,
+  input  logic [XLEN-1:0]                      i_issue_rs1,
+  input  logic [XLEN-1:0]                      i_issue_rs2,
+  input  logic [XLEN-1:0]                      i_issue_frs1,
+
+  // Resolve
+  input  logic                                 i_resolve_valid,
+  input  logic [TAG_W-1:0]                     i_resolve_tag,
+  input  logic                                 i_resolve_kill,
+
+  // Report
+  output logic                                 o_report_valid,
+  output logic [TAG_W-1:0]                     o_report_tag,
+  output logic                                 o_report_trap,
+  output logic [CAUSE_W-1:0]                   o_report_cause,
+  output logic [XLEN-1:0]                      o_report_tval,
+  output logic [VSTART_W-1:0]                  o_report_vstart,
+  output logic [XLEN-1:0]                      o_report_result,
+
+  // Floating-point state and flag accrual
+  output logic [2:0]                           o_frm,
+  input  logic                                 i_fflags_valid,
+  input  logic [4:0]                           i_fflags,
+  input  logic                                 i_vxsat_set,
+  input  logic [4:0]                           i_fflags_set,
+
+  // Sequencer
+  output logic                                 o_alloc_valid,
+  output uop_t                                 o_alloc_uop,
+  input  logic                                 i_alloc_ready,
+  input  logic [WIN_PTR_W-1:0]                 i_alloc_ptr,
+  output logic                                 o_resolve_ok,
+  output logic [WIN_IDX_W-1:0]                 o_resolve_entry,
+  output logic                                 o_commit,
+  output logic [WIN_IDX_W-1:0]                 o_commit_entry,
+  output logic                                 o_flush,
+  output logic [WIN_PTR_W-1:0]                 o_flush_ptr,
+  input  logic [WIN_DEPTH-1:0]                 i_commit_ok,
+  input  logic [WIN_DEPTH-1:0]                 i_trapped,
+  input  cause_e [WIN_DEPTH-1:0]               i_trap_cause,
+  input  logic [WIN_DEPTH-1:0][XLEN-1:0]       i_trap_tval,
+  input  logic [WIN_DEPTH-1:0][VSTART_W-1:0]   i_trap_vstart,
+  input  logic [WIN_DEPTH-1:0][XLEN-1:0]       i_result,
+  input  logic                                 i_ff_vl_valid,
+  input  logic [WIN_IDX_W-1:0]                 i_ff_vl_entry,
+  input  logic [VL_W-1:0]                      i_ff_vl_value,
+  input  logic                                 i_seq_empty,
+
+  // Status
+  output logic                                 o_empty,
+  output logic                                 o_store_pending,
+  output logic                                 o_access_pending
+);
+
+  localparam int unsigned RQ_PTR_W = RQ_IDX_W + 1;
+
+  typedef logic [RQ_PTR_W-1:0] rq_ptr_t;
+  typedef logic [RQ_IDX_W-1:0] rq_idx_t;
+
+  typedef enum logic [1:0] {
+    KIND_VEC     = 2'd0,
+    KIND_SCALAR  = 2'd1,
+    KIND_SERIAL  = 2'd2,
+    KIND_ILLEGAL = 2'd3
+  } slot_kind_e;
+
+  typedef enum logic [1:0] {
+    CSR_OP_RW = 2'b01,
+    CSR_OP_RS = 2'b10,
+    CSR_OP_RC = 2'b11
+  } csr_op_e;
+
+  // vimpl fields
+  localparam int unsigned     IMPL_VLENB_LSB = 8;
+  localparam int unsigned     IMPL_ZVE32X    = 16;
+  localparam int unsigned     IMPL_ZVFH      = 17;
+  localparam int unsigned     IMPL_HALF      = 24;
+  localparam logic [XLEN-1:0] VLENB_VALUE    = VLENB;
+
+  function automatic logic [XLEN-1:0] csr_apply(csr_op_e op, logic [XLEN-1:0] old_value,
+                                                logic [XLEN-1:0] operand);
+    case (op)
+      CSR_OP_RS: return old_value | operand;
+      CSR_OP_RC: return old_value & ~operand;
+      CSR_OP_RW: return operand;
+      default:   return operand;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  // CSRs
+  logic [VL_W-1:0]        vl_r;
+  vtype_t                 vtype_r;
+  logic [VSTART_W-1:0]    vstart_r;
+  vxrm_e                  vxrm_r;
+  frm_e                   frm_r;
+  logic                   vxsat_r;
+  logic [4:0]             fflags_r;
+
+  // Decode register D
+  logic                   d_valid_r;
+  logic [TAG_W-1:0]       d_tag_r;
+  logic [31:0]            d_instr_r;
+  logic [XLEN-1:0]        d_rs1_r;
+  logic [XLEN-1:0]        d_rs2_r;
+  logic [XLEN-1:0]        d_frs1_r;
+
+  // Report queue pointers
+  rq_ptr_t                head_r;
+  rq_ptr_t                tail_r;
+  rq_ptr_t                resolve_r;
+
+  // Report queue slots
+  slot_kind_e             slot_kind_r      [RQ_DEPTH];
+  logic [TAG_W-1:0]       slot_tag_r       [RQ_DEPTH];
+  logic [WIN_PTR_W-1:0]   slot_seq_ptr_r   [RQ_DEPTH];
+  logic                   slot_has_result_r[RQ_DEPTH];
+  logic [XLEN-1:0]        slot_payload_r   [RQ_DEPTH];
+  logic [VL_W-1:0]        slot_vl_r        [RQ_DEPTH];
+  vtype_t                 slot_vtype_r     [RQ_DEPTH];
+  logic [VSTART_W-1:0]    slot_vstart_r    [RQ_DEPTH];
+  vxrm_e                  slot_vxrm_r      [RQ_DEPTH];
+  frm_e                   slot_frm_r       [RQ_DEPTH];
+
+  // Holds at D
+  logic                   ff_wait_r;
+  logic [WIN_IDX_W-1:0]   ff_entry_r;
+  logic                   serial_wait_r;
+  logic [11:0]            serial_addr_r;
+  csr_op_e                serial_op_r;
+  logic                   serial_write_r;
+  logic [XLEN-1:0]        serial_operand_r;
+
+  // Resolve of an instruction that was still in D when it was resolved
+  logic                   late_resolve_r;
+  logic [WIN_IDX_W-1:0]   late_entry_r;
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
+
+  uop_t                   dec_uop;
+  instr_class_e           dec_class;
+  logic                   dec_illegal;
+  logic                   dec_fault_first;
+  logic                   dec_mem;
+  logic                   dec_store;
+  logic                   dec_csr_serial;
+
+  chv_decode u_decode (
+    .i_instr       (d_instr_r),
+    .i_rs1         (d_rs1_r),
+    .i_rs2         (d_rs2_r),
+    .i_frs1        (d_frs1_r),
+    .i_vtype       (vtype_r),
+    .i_vl          (vl_r),
+    .i_vstart      (vstart_r),
+    .i_vxrm        (vxrm_r),
+    .i_frm         (frm_r),
+    .o_uop         (dec_uop),
+    .o_class       (dec_class),
+    .o_illegal     (dec_illegal),
+    .o_fault_first (dec_fault_first),
+    .o_mem         (dec_mem),
+    .o_store       (dec_store),
+    .o_csr_serial  (dec_csr_serial)
+  );
+
+  logic                   d_vec;
+  logic                   d_setvl;
+  logic                   d_csr;
+  logic                   d_serial;
+  slot_kind_e             d_kind;
+
+  assign d_vec    = !dec_illegal && dec_class == CLASS_VEC;
+  assign d_setvl  = !dec_illegal && dec_class == CLASS_SETVL;
+  assign d_csr    = !dec_illegal && dec_class == CLASS_CSR;
+  assign d_serial = d_csr && dec_csr_serial;
+
+  always_comb begin
+    if (dec_illegal) begin
+      d_kind = KIND_ILLEGAL;
+    end else if (d_vec) begin
+      d_kind = KIND_VEC;
+    end else if (d_serial) begin
+      d_kind = KIND_SERIAL;
+    end else begin
+      d_kind = KIND_SCALAR;
+    end
+  end
+
+  // ===========================================================================
+  // Configuration instructions
+  // ===========================================================================
+
+  logic [4:0]             d_rs1_field;
+  logic [4:0]             d_rd_field;
+  logic                   setvl_imm_avl;
+  logic [XLEN-1:0]        setvl_operand;
+  logic [XLEN-1:0]        setvl_avl;
+  vtype_t                 setvl_type;
+  logic [VL_W-1:0]        setvl_type_vlmax;
+  logic [VL_W-1:0]        current_vlmax;
+  logic                   setvl_keep_vl;
+  logic                   setvl_ill;
+  vtype_t                 setvl_vtype;
+  logic [VL_W-1:0]        setvl_vl;
+
+  assign d_rs1_field   = d_instr_r[19:15];
+  assign d_rd_field    = d_instr_r[11:7];
+  assign setvl_imm_avl = d_instr_r[31:30] == 2'b11;
+  assign setvl_avl     = setvl_imm_avl ? XLEN'(d_rs1_field) : d_rs1_r;
+  assign setvl_keep_vl = !setvl_imm_avl && d_rs1_field == '0 && d_rd_field == '0;
+
+  // vtype operand
+  always_comb begin
+    casez (d_instr_r[31:30])
+      2'b0?:   setvl_operand = XLEN'(d_instr_r[30:20]);
+      2'b11:   setvl_operand = XLEN'(d_instr_r[29:20]);
+      default: setvl_operand = d_rs2_r;
+    endcase
+  end
+
+  assign setvl_type = '{
+    vill:  1'b0,
+    vma:   setvl_operand[7],
+    vta:   setvl_operand[6],
+    vsew:  sew_e'(setvl_operand[5:3]),
+    vlmul: lmul_e'(setvl_operand[2:0])
+  };
+
+  assign setvl_type_vlmax = vlmax(setvl_type);
+  assign current_vlmax    = vtype_r.vill ? '0 : vlmax(vtype_r);
+
+  // The operand's own vill bit (31) is treated like the reserved bits 30:8.
+  always_comb begin
+    setvl_ill = setvl_operand[XLEN-1:8] != '0
+             || setvl_type.vsew > SEW_32
+             || setvl_type.vlmul == LMUL_RSV
+             || setvl_type.vlmul == LMUL_F8
+             || (setvl_type.vlmul == LMUL_F4 && setvl_type.vsew != SEW_8)
+             || (setvl_type.vlmul == LMUL_F2 && setvl_type.vsew == SEW_32)
+             || (setvl_keep_vl && setvl_type_vlmax != current_vlmax);
+  end
+
+  always_comb begin
+    if (setvl_ill) begin
+      setvl_vtype = VTYPE_ILL;
+      setvl_vl    = '0;
+    end else begin
+      setvl_vtype = setvl_type;
+      if (setvl_keep_vl) begin
+        setvl_vl = vl_r;
+      end else if (!setvl_imm_avl && d_rs1_field == '0) begin
+        setvl_vl = setvl_type_vlmax;
+      end else if (setvl_avl < XLEN'(setvl_type_vlmax)) begin
+        setvl_vl = VL_W'(setvl_avl);
+      end else begin
+        setvl_vl = setvl_type_vlmax;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // CSR access at D
+  // ===========================================================================
+
+  logic [11:0]            d_csr_addr;
+  csr_op_e                d_csr_op;
+  logic [XLEN-1:0]        d_csr_operand;
+  logic                   d_csr_write;
+  logic [XLEN-1:0]        d_csr_old;
+  logic [VSTART_W-1:0]    d_csr_new;
+
+  assign d_csr_addr    = d_instr_r[31:20];
+  assign d_csr_op      = csr_op_e'(d_instr_r[13:12]);
+  assign d_csr_operand = d_instr_r[14] ? XLEN'(d_rs1_field) : d_rs1_r;
+  assign d_csr_write   = d_csr_op == CSR_OP_RW || d_rs1_field != '0;
+  assign d_csr_new     = VSTART_W'(csr_apply(d_csr_op, d_csr_old, d_csr_operand));
+
+  always_comb begin
+    d_csr_old = '0;
+    case (d_csr_addr)
+      CSR_FRM:    d_csr_old = XLEN'(frm_r);
+      CSR_VSTART: d_csr_old = XLEN'(vstart_r);
+      CSR_VXRM:   d_csr_old = XLEN'(vxrm_r);
+      CSR_VL:     d_csr_old = XLEN'(vl_r);
+      CSR_VTYPE:  d_csr_old = {vtype_r.vill, (XLEN - 9)'(0), vtype_r.vma, vtype_r.vta,
+                               vtype_r.vsew, vtype_r.vlmul};
+      CSR_VLENB:  d_csr_old = VLENB_VALUE;
+      CSR_VIMPL: begin
+        d_csr_old[HART_ID_W-1:0]                = i_hart_id;
+        d_csr_old[IMPL_VLENB_LSB+:8]            = 8'(VLENB);
+        d_csr_old[IMPL_ZVE32X]                  = 1'b1;
+        d_csr_old[IMPL_ZVFH]                    = 1'b1;
+        d_csr_old[IMPL_HALF]                    = i_half_active;
+      end
+      default:    d_csr_old = '0;
+    endcase
+  end
+
+  // ===========================================================================
+  // Serial CSR access at report
+  // ===========================================================================
+
+  logic [XLEN-1:0]        serial_old;
+  logic [7:0]             serial_new;
+
+  always_comb begin
+    case (serial_addr_r)
+      CSR_FFLAGS: serial_old = XLEN'(fflags_r);
+      CSR_FCSR:   serial_old = XLEN'({frm_r, fflags_r});
+      CSR_VXSAT:  serial_old = XLEN'(vxsat_r);
+      CSR_VCSR:   serial_old = XLEN'({vxrm_r, vxsat_r});
+      default:    serial_old = '0;
+    endcase
+  end
+
+  assign serial_new = 8'(csr_apply(serial_op_r, serial_old, serial_operand_r));
+
+  // ===========================================================================
+  // Report queue status
+  // ===========================================================================
+
+  rq_ptr_t                rq_count;
+  logic                   rq_empty;
+  logic                   rq_full;
+  rq_idx_t                d_slot;
+  rq_idx_t                head_slot;
+  rq_idx_t                resolve_slot;
+
+  assign rq_count     = tail_r - head_r;
+  assign rq_empty     = head_r == tail_r;
+  assign rq_full      = rq_count == rq_ptr_t'(RQ_DEPTH);
+  assign d_slot       = rq_idx_t'(tail_r - rq_ptr_t'(1));
+  assign head_slot    = head_r[RQ_IDX_W-1:0];
+  assign resolve_slot = resolve_r[RQ_IDX_W-1:0];
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+
+  slot_kind_e             head_kind;
+  logic [WIN_IDX_W-1:0]   head_entry;
+  logic                   head_ready;
+  logic                   head_vec;
+  logic                   head_illegal;
+  logic                   trap_vec;
+  logic                   trap_report;
+  logic                   commit_vec;
+  logic                   report_fire;
+  logic                   serial_report;
+
+  // The head has left D unless it is the only slot and D is occupied.
+  assign head_kind    = slot_kind_r[head_slot];
+  assign head_entry   = slot_seq_ptr_r[head_slot][WIN_IDX_W-1:0];
+  assign head_ready   = !rq_empty && head_r != resolve_r
+                     && !(d_valid_r && rq_count == rq_ptr_t'(1));
+  assign head_vec     = head_ready && head_kind == KIND_VEC;
+  assign head_illegal = head_ready && head_kind == KIND_ILLEGAL;
+
+  assign trap_vec      = head_vec && i_trapped[head_entry];
+  assign commit_vec    = head_vec && i_commit_ok[head_entry] && !i_trapped[head_entry];
+  assign trap_report   = trap_vec || head_illegal;
+  assign serial_report = head_ready && head_kind == KIND_SERIAL;
+  assign report_fire   = commit_vec || trap_report || (head_ready && head_kind == KIND_SCALAR)
+                      || serial_report;
+
+  always_comb begin
+    o_report_trap   = trap_report;
+    o_report_cause  = '0;
+    o_report_tval   = '0;
+    o_report_vstart = '0;
+    o_report_result = '0;
+    if (head_illegal) begin
+      o_report_cause  = CAUSE_ILLEGAL_INSTR;
+      o_report_tval   = slot_payload_r[head_slot];
+      o_report_vstart = slot_vstart_r[head_slot];
+    end else if (trap_vec) begin
+      o_report_cause  = i_trap_cause[head_entry];
+      o_report_tval   = i_trap_tval[head_entry];
+      o_report_vstart = i_trap_vstart[head_entry];
+    end else begin
+      case (head_kind)
+        KIND_VEC:     o_report_result = slot_has_result_r[head_slot] ? i_result[head_entry] : '0;
+        KIND_SERIAL:  o_report_result = serial_old;
+        KIND_SCALAR:  o_report_result = slot_payload_r[head_slot];
+        KIND_ILLEGAL: o_report_result = '0;
+        default:      o_report_result = '0;
+      endcase
+    end
+  end
+
+  assign o_report_valid = i_rst_n && report_fire;
+  assign o_report_tag   = slot_tag_r[head_slot];
+  assign o_commit       = i_rst_n && commit_vec;
+  assign o_commit_entry = head_entry;
+
+  // ===========================================================================
+  // Resolve and kill
+  // ===========================================================================
+
+  logic                   resolve_hit;
+  logic                   resolve_pass;
+  logic                   kill_hit;
+  logic                   resolve_in_d;
+  logic                   kill_restore;
+  logic                   direct_resolve;
+  logic                   d_resolved;
+
+  // Every unresolved slot is younger than a trapping head, so a resolve in a
+  // trap-report cycle names a removed instruction and is dropped.
+  assign resolve_hit  = i_resolve_valid && resolve_r != tail_r && !trap_report
+                     && slot_tag_r[resolve_slot] == i_resolve_tag;
+  assign resolve_pass = resolve_hit && !i_resolve_kill;
+  assign kill_hit     = resolve_hit && i_resolve_kill;
+  assign resolve_in_d = d_valid_r && resolve_slot == d_slot;
+  assign kill_restore = kill_hit && !resolve_in_d;
+
+  // D always holds the youngest slot, so a kill that hits anything while D is
+  // occupied removes D as well.
+  assign direct_resolve = resolve_pass && !resolve_in_d
+                       && slot_kind_r[resolve_slot] == KIND_VEC;
+  assign d_resolved     = resolve_r == tail_r || (resolve_pass && resolve_in_d);
+
+  assign o_resolve_ok    = i_rst_n && (direct_resolve || (late_resolve_r && !trap_report));
+  assign o_resolve_entry = late_resolve_r ? late_entry_r
+                                          : slot_seq_ptr_r[resolve_slot][WIN_IDX_W-1:0];
+
+  assign o_flush     = i_rst_n && (trap_report || kill_restore);
+  assign o_flush_ptr = trap_report ? slot_seq_ptr_r[head_slot] : slot_seq_ptr_r[resolve_slot];
+
+  // ===========================================================================
+  // Issue handshake and leaving D
+  // ===========================================================================
+
+  logic                   d_hold;
+  logic                   d_can_leave;
+  logic                   d_remove;
+  logic                   d_leave;
+  logic                   accept;
+
+  assign d_hold      = ff_wait_r || serial_wait_r || (d_serial && !i_seq_empty);
+  assign d_can_leave = d_valid_r && !d_hold && (!d_vec || i_alloc_ready);
+  assign d_remove    = kill_hit || trap_report;
+  assign d_leave     = i_rst_n && d_can_leave && !d_remove;
+
+  assign o_issue_ready = i_rst_n && !rq_full && (!d_valid_r || d_can_leave) && !trap_report;
+  assign accept        = i_issue_valid && o_issue_ready;
+
+  assign o_alloc_valid = i_rst_n && d_valid_r && d_vec && !d_hold && !d_remove;
+
+  always_comb begin
+    o_alloc_uop     = dec_uop;
+    o_alloc_uop.tag = d_tag_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r <= 1'b0;
+    end else if (d_remove) begin
+      d_valid_r <= 1'b0;
+    end else if (accept) begin
+      d_valid_r <= 1'b1;
+    end else if (d_leave) begin
+      d_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      d_tag_r   <= i_issue_tag;
+      d_instr_r <= i_issue_instr;
+      d_rs1_r   <= i_issue_rs1;
+      d_rs2_r   <= i_issue_rs2;
+      d_frs1_r  <= i_issue_frs1;
+    end
+  end
+
+  assign o_store_pending  = d_valid_r && dec_store;
+  assign o_access_pending = d_valid_r && dec_mem;
+  assign o_empty          = rq_empty;
+
+  // ===========================================================================
+  // Report queue
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r    <= '0;
+      tail_r    <= '0;
+      resolve_r <= '0;
+    end else if (trap_report) begin
+      head_r    <= head_r + rq_ptr_t'(1);
+      tail_r    <= head_r + rq_ptr_t'(1);
+      resolve_r <= head_r + rq_ptr_t'(1);
+    end else begin
+      if (report_fire) begin
+        head_r <= head_r + rq_ptr_t'(1);
+      end
+      if (kill_hit) begin
+        tail_r <= resolve_r;
+      end else if (accept) begin
+        tail_r <= tail_r + rq_ptr_t'(1);
+      end
+      if (resolve_pass) begin
+        resolve_r <= resolve_r + rq_ptr_t'(1);
+      end
+    end
+  end
+
+  // Slot kinds
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned slot = 0; slot < RQ_DEPTH; slot++) begin
+        slot_kind_r[slot] <= KIND_SCALAR;
+      end
+    end else if (d_leave) begin
+      slot_kind_r[d_slot] <= d_kind;
+    end
+  end
+
+  // Tag at accept, snapshot and result when leaving D
+  always_ff @(posedge i_clk) begin
+    if (accept && !d_remove) begin
+      slot_tag_r[tail_r[RQ_IDX_W-1:0]] <= i_issue_tag;
+    end
+    if (d_leave) begin
+      slot_seq_ptr_r[d_slot]    <= i_alloc_ptr;
+      slot_has_result_r[d_slot] <= dec_uop.scalar_dst;
+      slot_vl_r[d_slot]         <= vl_r;
+      slot_vtype_r[d_slot]      <= vtype_r;
+      slot_vstart_r[d_slot]     <= vstart_r;
+      slot_vxrm_r[d_slot]       <= vxrm_r;
+      slot_frm_r[d_slot]        <= frm_r;
+      if (dec_illegal) begin
+        slot_payload_r[d_slot] <= d_instr_r;
+      end else if (d_setvl) begin
+        slot_payload_r[d_slot] <= XLEN'(setvl_vl);
+      end else begin
+        slot_payload_r[d_slot] <= d_csr_old;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Holds at D
+  // ===========================================================================
+
+  logic                   restore;
+  logic                   ff_done;
+
+  assign restore = trap_report || kill_restore;
+  assign ff_done = ff_wait_r && i_ff_vl_valid && i_ff_vl_entry == ff_entry_r && !restore;
+
+  // Any restore removes the youngest slot that left D, which is the
+  // fault-only-first load or the serial access while either hold is up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ff_wait_r     <= 1'b0;
+      serial_wait_r <= 1'b0;
+    end else begin
+      if (restore || ff_done) begin
+        ff_wait_r <= 1'b0;
+      end else if (d_leave && d_vec && dec_fault_first) begin
+        ff_wait_r <= 1'b1;
+      end
+      if (restore || serial_report) begin
+        serial_wait_r <= 1'b0;
+      end else if (d_leave && d_serial) begin
+        serial_wait_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d_leave && d_vec && dec_fault_first) begin
+      ff_entry_r <= i_alloc_ptr[WIN_IDX_W-1:0];
+    end
+    if (d_leave && d_serial) begin
+      serial_addr_r    <= d_csr_addr;
+      serial_op_r      <= d_csr_op;
+      serial_write_r   <= d_csr_write;
+      serial_operand_r <= d_csr_operand;
+    end
+  end
+
+  // The sequencer sees the entry only after the allocation edge, so a resolve
+  // that reached the instruction in D is passed on one cycle after it leaves.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_resolve_r <= 1'b0;
+    end else begin
+      late_resolve_r <= d_leave && d_vec && d_resolved;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d_leave && d_vec) begin
+      late_entry_r <= i_alloc_ptr[WIN_IDX_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // CSR update
+  // ===========================================================================
+
+  logic [VL_W-1:0]        vl_nxt;
+  vtype_t                 vtype_nxt;
+  logic [VSTART_W-1:0]    vstart_nxt;
+  vxrm_e                  vxrm_nxt;
+  frm_e                   frm_nxt;
+  logic                   vxsat_nxt;
+  logic [4:0]             fflags_nxt;
+  rq_idx_t                restore_slot;
+
+  assign restore_slot = trap_report ? head_slot : resolve_slot;
+
+  always_comb begin
+    vl_nxt     = vl_r;
+    vtype_nxt  = vtype_r;
+    vstart_nxt = vstart_r;
+    vxrm_nxt   = vxrm_r;
+    frm_nxt    = frm_r;
+    vxsat_nxt  = vxsat_r;
+    fflags_nxt = fflags_r;
+
+    // Restore on kill or trap
+    if (restore) begin
+      vl_nxt    = slot_vl_r[restore_slot];
+      vtype_nxt = slot_vtype_r[restore_slot];
+      vxrm_nxt  = slot_vxrm_r[restore_slot];
+      frm_nxt   = slot_frm_r[restore_slot];
+      if (trap_vec) begin
+        vstart_nxt = i_trap_vstart[head_entry];
+      end else begin
+        vstart_nxt = slot_vstart_r[restore_slot];
+      end
+    end
+
+    // Final vl of a fault-only-first load
+    if (ff_done) begin
+      vl_nxt = i_ff_vl_value;
+    end
+
+    // Serial CSR write at report
+    if (serial_report && serial_write_r) begin
+      case (serial_addr_r)
+        CSR_FFLAGS: fflags_nxt = serial_new[4:0];
+        CSR_FCSR: begin
+          fflags_nxt = serial_new[4:0];
+          frm_nxt    = frm_e'(serial_new[7:5]);
+        end
+        CSR_VXSAT:  vxsat_nxt = serial_new[0];
+        CSR_VCSR: begin
+          vxsat_nxt = serial_new[0];
+          vxrm_nxt  = vxrm_e'(serial_new[2:1]);
+        end
+        default: ;
+      endcase
+    end
+
+    // Effects of the instruction leaving D
+    if (d_leave) begin
+      if (d_setvl) begin
+        vl_nxt    = setvl_vl;
+        vtype_nxt = setvl_vtype;
+      end
+      if (d_vec || d_setvl) begin
+        vstart_nxt = '0;
+      end
+      if (d_csr && d_csr_write) begin
+        case (d_csr_addr)
+          CSR_VSTART: vstart_nxt = d_csr_new[VSTART_W-1:0];
+          CSR_VXRM:   vxrm_nxt   = vxrm_e'(d_csr_new[1:0]);
+          CSR_FRM:    frm_nxt    = frm_e'(d_csr_new[2:0]);
+          default: ;
+        endcase
+      end
+    end
+
+    // Flag accrual lands after any write in the same cycle
+    vxsat_nxt  = vxsat_nxt | i_vxsat_set;
+    fflags_nxt = fflags_nxt | i_fflags_set | (i_fflags_valid ? i_fflags : 5'b0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vl_r     <= '0;
+      vtype_r  <= VTYPE_ILL;
+      vstart_r <= '0;
+      vxrm_r   <= VXRM_RNU;
+      frm_r    <= FRM_RNE;
+      vxsat_r  <= 1'b0;
+      fflags_r <= '0;
+    end else begin
+      vl_r     <= vl_nxt;
+      vtype_r  <= vtype_nxt;
+      vstart_r <= vstart_nxt;
+      vxrm_r   <= vxrm_nxt;
+      frm_r    <= frm_nxt;
+      vxsat_r  <= vxsat_nxt;
+      fflags_r <= fflags_nxt;
+    end
+  end
+
+  assign o_frm = frm_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  localparam int unsigned ORDER_W = 16;
+
+  logic [ORDER_W-1:0]     accept_order_r;
+  logic [ORDER_W-1:0]     slot_order_r [RQ_DEPTH];
+  logic [ORDER_W-1:0]     last_report_r;
+  logic                   reported_r;
+  logic [ORDER_W-1:0]     report_distance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_order_r <= '0;
+      reported_r     <= 1'b0;
+    end else begin
+      if (accept) begin
+        accept_order_r                        <= accept_order_r + 1'b1;
+        slot_order_r[tail_r[RQ_IDX_W-1:0]]    <= accept_order_r;
+      end
+      if (report_fire) begin
+        last_report_r <= slot_order_r[head_slot];
+        reported_r    <= 1'b1;
+      end
+    end
+  end
+
+  assign report_distance = slot_order_r[head_slot] - last_report_r;
+
+  chv_issue_ready_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_issue_ready && !o_report_valid && !o_alloc_valid && !o_flush);
+
+  chv_issue_rq_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> !rq_full);
+
+  chv_issue_rq_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    report_fire |-> !rq_empty);
+
+  chv_issue_rq_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rq_count <= rq_ptr_t'(RQ_DEPTH) && (resolve_r - head_r) <= rq_count);
+
+  chv_issue_d_has_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_valid_r |-> !rq_empty);
+
+  chv_issue_report_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    report_fire && reported_r |-> report_distance != '0 && !report_distance[ORDER_W-1]);
+
+  chv_issue_one_report_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({commit_vec, trap_report, serial_report,
+              head_ready && head_kind == KIND_SCALAR}));
+
+  chv_issue_commit_reported : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_commit |-> o_report_valid && !o_report_trap);
+
+  chv_issue_no_accept_on_trap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> !(o_report_valid && o_report_trap));
+
+  chv_issue_no_accept_on_kill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> !kill_hit && !o_flush);
+
+  chv_issue_no_alloc_on_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_valid |-> !o_flush);
+
+  chv_issue_resolve_ok_single : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(direct_resolve && late_resolve_r));
+
+  chv_issue_serial_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_leave && d_serial |-> i_seq_empty);
+
+  chv_issue_ff_vl_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ff_done |-> !d_leave);
+
+  chv_issue_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({o_issue_ready, o_report_valid, o_alloc_valid, o_resolve_ok, o_commit,
+                 o_flush}));
+`endif
+
+endmodule
