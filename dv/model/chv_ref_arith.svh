@@ -20,13 +20,10 @@ function bit chv_ref_model::legal_arith();
       if (!vm && vd == 0) return 1'b0;
     end
 
+    // A mask destination may overlap any part of a source group, which is looser than RVV
     SHAPE_MASK_OUT: begin
       if (!aligned(vs2, lmul)) return 1'b0;
-      if (vd != vs2 && overlap(vd, 0, vs2, lmul)) return 1'b0;
-      if (vector_one) begin
-        if (!aligned(vs1, lmul)) return 1'b0;
-        if (vd != vs1 && overlap(vd, 0, vs1, lmul)) return 1'b0;
-      end
+      if (vector_one && !aligned(vs1, lmul)) return 1'b0;
     end
 
     SHAPE_WIDE, SHAPE_WIDE_W: begin
@@ -238,6 +235,8 @@ function bit [31:0] chv_ref_model::single_op(bit [31:0] a, bit [31:0] b, bit [31
       else if (sa == min_s && sb == -1) r = 0;
       else r = sa % sb;
     end
+    OP_MERGE:  r = carry ? ub : ua;
+    OP_MV:     r = ub;
     default:   r = 0;
   endcase
   return 32'(r);

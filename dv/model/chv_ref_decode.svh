@@ -159,7 +159,7 @@ function ref_decoded_t chv_ref_model::decode(bit [31:0] word);
       6'b010111: begin
         d.op    = masked ? OP_MERGE : OP_MV;
         d.group = GROUP_PERM;
-        d.shape = SHAPE_PERM;
+        d.shape = masked ? SHAPE_CARRY : SHAPE_SINGLE;
         d.known = masked || (word[24:20] == 5'b0);
       end
       6'b011000: begin d.op = OP_MSEQ;  d.shape = SHAPE_MASK_OUT; d.known = 1'b1;   end

@@ -31,6 +31,7 @@ function bit chv_ref_model::legal_memory();
       if (!vtype_ok()) return 1'b0;
       emul_log2 = log2_of(int'(dec.eew)) - log2_of(sew) + lmul_log2;
       if (emul_log2 < -3 || emul_log2 > 3) return 1'b0;
+      if (emul_log2 < log2_of(int'(dec.eew)) - log2_of(REF_ELEN)) return 1'b0;
       if (!aligned(vd, emul_log2)) return 1'b0;
       if (dec.op == OP_LOAD && !vm && vd == 0) return 1'b0;
     end
@@ -54,7 +55,6 @@ function chv_ref_outcome_t chv_ref_model::run_memory();
   bit               masked  = (dec.mode == MODE_UNIT) && !vm;
   int unsigned      width;
   int unsigned      evl;
-  chv_ref_outcome_t outcome;
 
   if (!legal_memory()) return illegal();
 
@@ -79,15 +79,14 @@ function chv_ref_outcome_t chv_ref_model::run_memory();
 
     if (masked && !snapshot[0][i]) continue;
 
-    if (address % width != 0 || in_deny(address, width)) begin
-      outcome        = no_trap();
-      outcome.trap   = 1'b1;
-      outcome.tval   = address;
-      if (address % width != 0) outcome.cause = is_load ? CAUSE_LOAD_MISALIGN : CAUSE_STORE_MISALIGN;
-      else outcome.cause = is_load ? CAUSE_LOAD_FAULT : CAUSE_STORE_FAULT;
-      vstart         = i;
-      outcome.vstart = i;
-      return outcome;
+    if (address % width != 0) begin
+      vstart = i;
+      return trap(is_load ? CAUSE_LOAD_MISALIGN : CAUSE_STORE_MISALIGN, address);
+    end
+
+    if (in_deny(address, width)) begin
+      vstart = i;
+      return trap(is_load ? CAUSE_LOAD_FAULT : CAUSE_STORE_FAULT, address);
     end
 
     for (int unsigned k = 0; k < width; k++) begin

@@ -185,18 +185,24 @@ class chv_ref_model;
     outcome.trap       = 1'b0;
     outcome.cause      = 0;
     outcome.tval       = '0;
-    outcome.vstart     = vstart;
+    outcome.vstart     = 0;
     outcome.result     = '0;
     outcome.has_result = 1'b0;
     return outcome;
   endfunction
 
-  protected function chv_ref_outcome_t illegal();
+  protected function chv_ref_outcome_t trap(int unsigned cause, bit [31:0] value);
     chv_ref_outcome_t outcome = no_trap();
-    outcome.trap  = 1'b1;
-    outcome.cause = CAUSE_ILLEGAL;
-    outcome.tval  = instruction;
+    outcome.trap   = 1'b1;
+    outcome.cause  = cause;
+    outcome.tval   = value;
+    outcome.vstart = vstart;
     return outcome;
+  endfunction
+
+  // The vstart CSR is left as it was, and the report carries it
+  protected function chv_ref_outcome_t illegal();
+    return trap(CAUSE_ILLEGAL, instruction);
   endfunction
 
   protected function chv_ref_outcome_t with_result(bit [31:0] value);
