@@ -1,0 +1,245 @@
+// =============================================================================
+// chv_lsu.sv : load-store unit
+// =============================================================================
+
+module chv_lsu
+  import chv_pkg::*;
+(
+  input  logic                                              i_clk,
+  input  logic                                              i_rst_n,
+
+  // Dispatch
+  input  logic                                              i_disp_valid,
+  input  logic [WIN_IDX_W-1:0]                              i_disp_entry,
+  input  uop_t                                              i_disp_uop,
+  output logic                                              o_disp_ready,
+
+  // Sequencer state
+  input  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              i_wr_limit,
+  input  logic [WIN_DEPTH-1:0]                              i_may_write,
+  input  logic [WIN_DEPTH-1:0]                              i_flush_mask,
+
+  // Register file
+  output vrf_rd_req_t                                       o_rd_req,
+  input  logic                                              i_rd_gnt,
+  input  logic [RD_SLOTS-1:0][EG_W-1:0]                     i_rd_data,
+  output vrf_wr_req_t                                       o_wr_req,
+  input  logic                                              i_wr_gnt,
+  input  logic [VLEN-1:0]                                   i_v0,
+
+  // Events and status
+  output unit_evt_t                                         o_evt,
+  output logic                                              o_busy,
+  output logic                                              o_bus_err,
+  output logic [ADDR_W-1:0]                                 o_bus_err_addr,
+
+  // Memory
+  output logic                                              o_mem_req,
+  input  logic                                              i_mem_gnt,
+  output logic [ADDR_W-1:0]                                 o_mem_addr,
+  output logic                                              o_mem_we,
+  output logic [3:0]                                        o_mem_be,
+  output logic [31:0]                                       o_mem_wdata,
+  input  logic                                              i_mem_rvalid,
+  input  logic [31:0]                                       i_mem_rdata,
+  input  logic                                              i_mem_err,
+
+  // PMP
+  output logic                                              o_pmp_valid,
+  output logic [ADDR_W-1:0]                                 o_pmp_addr,
+  output logic [ADDR_W-1:0]                                 o_pmp_len,
+  output logic                                              o_pmp_write,
+  input  logic                                              i_pmp_allow
+);
+
+  localparam int unsigned BYTE_W = 10;
+
+  // ===========================================================================
+  // Address and PMP stage
+  // ===========================================================================
+
+  logic                   release_stream;
+  logic                   stream_valid;
+  logic [WIN_IDX_W-1:0]   stream_entry;
+  logic                   stream_store;
+  logic [4:0]             stream_vd;
+  logic                   stream_masked;
+  logic [1:0]             stream_eew;
+  logic [1:0]             stream_rot;
+  logic [ADDR_W-3:0]      stream_word_base;
+  logic [BYTE_W-1:0]      stream_start_byte;
+  logic [BYTE_W-1:0]      stream_end_byte;
+  logic [BYTE_W-1:0]      check_byte;
+  logic                   check_final;
+  logic                   check_fault;
+  cause_e                 fault_cause;
+  logic [XLEN-1:0]        fault_tval;
+  logic [VSTART_W-1:0]    fault_vstart;
+  logic                   trap_free;
+  logic [WIN_IDX_W-1:0]   trap_free_entry;
+  logic                   addr_busy;
+
+  chv_lsu_addr u_addr (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_disp_valid        (i_disp_valid),
+    .i_disp_entry        (i_disp_entry),
+    .i_disp_uop          (i_disp_uop),
+    .o_disp_ready        (o_disp_ready),
+    .i_rd_limit          (i_rd_limit),
+    .i_flush_mask        (i_flush_mask),
+    .i_v0                (i_v0),
+    .o_pmp_valid         (o_pmp_valid),
+    .o_pmp_addr          (o_pmp_addr),
+    .o_pmp_len           (o_pmp_len),
+    .o_pmp_write         (o_pmp_write),
+    .i_pmp_allow         (i_pmp_allow),
+    .i_release           (release_stream),
+    .o_stream_valid      (stream_valid),
+    .o_stream_entry      (stream_entry),
+    .o_stream_store      (stream_store),
+    .o_stream_vd         (stream_vd),
+    .o_stream_masked     (stream_masked),
+    .o_stream_eew        (stream_eew),
+    .o_stream_rot        (stream_rot),
+    .o_stream_word_base  (stream_word_base),
+    .o_stream_start_byte (stream_start_byte),
+    .o_stream_end_byte   (stream_end_byte),
+    .o_check_byte        (check_byte),
+    .o_check_final       (check_final),
+    .o_check_fault       (check_fault),
+    .o_fault_cause       (fault_cause),
+    .o_fault_tval        (fault_tval),
+    .o_fault_vstart      (fault_vstart),
+    .o_trap_free         (trap_free),
+    .o_trap_free_entry   (trap_free_entry),
+    .o_busy              (addr_busy)
+  );
+
+  // ===========================================================================
+  // Word stream, memory port and register writes
+  // ===========================================================================
+
+  logic                   done;
+  logic [WIN_IDX_W-1:0]   done_entry;
+  logic                   trap;
+  logic [WIN_IDX_W-1:0]   trap_entry;
+  cause_e                 trap_cause;
+  logic [XLEN-1:0]        trap_tval;
+  logic [VSTART_W-1:0]    trap_vstart;
+  logic                   bus_err;
+  logic [ADDR_W-1:0]      bus_err_addr;
+  logic                   data_busy;
+
+  chv_lsu_data u_data (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_stream_valid      (stream_valid),
+    .i_stream_entry      (stream_entry),
+    .i_stream_store      (stream_store),
+    .i_stream_vd         (stream_vd),
+    .i_stream_masked     (stream_masked),
+    .i_stream_eew        (stream_eew),
+    .i_stream_rot        (stream_rot),
+    .i_stream_word_base  (stream_word_base),
+    .i_stream_start_byte (stream_start_byte),
+    .i_stream_end_byte   (stream_end_byte),
+    .i_check_byte        (check_byte),
+    .i_check_final       (check_final),
+    .i_check_fault       (check_fault),
+    .i_fault_cause       (fault_cause),
+    .i_fault_tval        (fault_tval),
+    .i_fault_vstart      (fault_vstart),
+    .o_release           (release_stream),
+    .i_rd_limit          (i_rd_limit),
+    .i_wr_limit          (i_wr_limit),
+    .i_may_write         (i_may_write),
+    .i_flush_mask        (i_flush_mask),
+    .i_v0                (i_v0),
+    .o_rd_req            (o_rd_req),
+    .i_rd_gnt            (i_rd_gnt),
+    .i_rd_data           (i_rd_data),
+    .o_wr_req            (o_wr_req),
+    .i_wr_gnt            (i_wr_gnt),
+    .o_mem_req           (o_mem_req),
+    .i_mem_gnt           (i_mem_gnt),
+    .o_mem_addr          (o_mem_addr),
+    .o_mem_we            (o_mem_we),
+    .o_mem_be            (o_mem_be),
+    .o_mem_wdata         (o_mem_wdata),
+    .i_mem_rvalid        (i_mem_rvalid),
+    .i_mem_rdata         (i_mem_rdata),
+    .i_mem_err           (i_mem_err),
+    .o_done              (done),
+    .o_done_entry        (done_entry),
+    .o_trap              (trap),
+    .o_trap_entry        (trap_entry),
+    .o_trap_cause        (trap_cause),
+    .o_trap_tval         (trap_tval),
+    .o_trap_vstart       (trap_vstart),
+    .o_bus_err           (bus_err),
+    .o_bus_err_addr      (bus_err_addr),
+    .o_busy              (data_busy)
+  );
+
+  // ===========================================================================
+  // Event and status registers
+  // ===========================================================================
+
+  unit_evt_t              evt_r;
+  logic                   bus_err_r;
+  logic [ADDR_W-1:0]      bus_err_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r     <= '0;
+      bus_err_r <= 1'b0;
+    end else begin
+      evt_r                 <= '0;
+      evt_r.done            <= done;
+      evt_r.done_entry      <= done_entry;
+      evt_r.trap_free       <= trap_free && !i_flush_mask[trap_free_entry];
+      evt_r.trap_free_entry <= trap_free_entry;
+      evt_r.trap            <= trap;
+      evt_r.trap_entry      <= trap_entry;
+      evt_r.trap_cause      <= trap_cause;
+      evt_r.trap_tval       <= trap_tval;
+      evt_r.trap_vstart     <= trap_vstart;
+      bus_err_r             <= bus_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bus_err) begin
+      bus_err_addr_r <= bus_err_addr;
+    end
+  end
+
+  assign o_evt          = evt_r;
+  assign o_bus_err      = bus_err_r;
+  assign o_bus_err_addr = bus_err_addr_r;
+  assign o_busy         = addr_busy || data_busy || evt_r.done || evt_r.trap;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  chv_lsu_evt_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({o_evt.done, o_evt.trap, o_evt.trap_free}));
+
+  chv_lsu_mem_fields_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_req |-> !$isunknown({o_mem_addr, o_mem_we, o_mem_be}));
+
+  chv_lsu_mem_addr_aligned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mem_req |-> (o_mem_addr[1:0] == 2'b00) && (o_mem_be != 4'b0000));
+
+  chv_lsu_no_halt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_evt.halted && !o_evt.ff_vl);
+
+  chv_lsu_trap_not_done : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_evt.trap && o_evt.done) |-> (o_evt.trap_entry != o_evt.done_entry));
+`endif
+
+endmodule

@@ -1,0 +1,465 @@
+// =============================================================================
+// chv_lsu_addr.sv : load-store address and PMP stage
+// =============================================================================
+
+module chv_lsu_addr
+  import chv_pkg::*;
+#(
+  localparam int unsigned BYTE_W = 10,
+  localparam int unsigned ELEM_W = VL_W
+) (
+  input  logic                                              i_clk,
+  input  logic                                              i_rst_n,
+
+  // Dispatch
+  input  logic                                              i_disp_valid,
+  input  logic [WIN_IDX_W-1:0]                              i_disp_entry,
+  // Only the memory fields of the shared uop are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  uop_t                                              i_disp_uop,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                                              o_disp_ready,
+
+  // Sequencer state
+  input  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input  logic [WIN_DEPTH-1:0]                              i_flush_mask,
+  input  logic [VLEN-1:0]                                   i_v0,
+
+  // PMP
+  output logic                                              o_pmp_valid,
+  output logic [ADDR_W-1:0]                                 o_pmp_addr,
+  output logic [ADDR_W-1:0]                                 o_pmp_len,
+  output logic                                              o_pmp_write,
+  input  logic                                              i_pmp_allow,
+
+  // Streaming access
+  input  logic                                              i_release,
+  output logic                                              o_stream_valid,
+  output logic [WIN_IDX_W-1:0]                              o_stream_entry,
+  output logic                                              o_stream_store,
+  output logic [4:0]                                        o_stream_vd,
+  output logic                                              o_stream_masked,
+  output logic [1:0]                                        o_stream_eew,
+  output logic [1:0]                                        o_stream_rot,
+  output logic [ADDR_W-3:0]                                 o_stream_word_base,
+  output logic [BYTE_W-1:0]                                 o_stream_start_byte,
+  output logic [BYTE_W-1:0]                                 o_stream_end_byte,
+
+  // Check progress of the streaming access
+  output logic [BYTE_W-1:0]                                 o_check_byte,
+  output logic                                              o_check_final,
+  output logic                                              o_check_fault,
+  output cause_e                                            o_fault_cause,
+  output logic [XLEN-1:0]                                   o_fault_tval,
+  output logic [VSTART_W-1:0]                               o_fault_vstart,
+
+  // Events and status
+  output logic                                              o_trap_free,
+  output logic [WIN_IDX_W-1:0]                              o_trap_free_entry,
+  output logic                                              o_busy
+);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    A_EMPTY,
+    A_GEOM,
+    A_RANGE,
+    A_PEND,
+    A_ANSWER,
+    A_READY
+  } addr_state_e;
+
+  typedef enum logic [1:0] {
+    CHECK_CLEAN,
+    CHECK_ELEMENT,
+    CHECK_MISALIGN
+  } check_mode_e;
+
+  // ===========================================================================
+  // Shared state
+  // ===========================================================================
+
+  logic                   pmp_valid_r;
+  logic [ADDR_W-1:0]      pmp_addr_r;
+  logic [ADDR_W-1:0]      pmp_len_r;
+  logic                   pmp_write_r;
+  logic                   pmp_answer_r;
+  logic                   allow_r;
+
+  logic                   s_valid_r;
+  logic [WIN_IDX_W-1:0]   s_entry_r;
+  logic                   s_store_r;
+  logic [1:0]             s_eew_r;
+  logic [ELEM_W-1:0]      c_elem_r;
+  logic [ADDR_W-1:0]      c_addr_r;
+
+  logic                   c_pmp_issue;
+
+  // ===========================================================================
+  // Next-access slot
+  // ===========================================================================
+
+  addr_state_e            a_state_r;
+  logic [WIN_IDX_W-1:0]   a_entry_r;
+  lsu_op_e                a_op_r;
+  logic                   a_store_r;
+  logic [4:0]             a_vd_r;
+  logic                   a_vm_r;
+  logic [1:0]             a_eew_r;
+  logic [XLEN-1:0]        a_base_r;
+  logic [VSTART_W-1:0]    a_vstart_r;
+  logic [VL_W-1:0]        a_vl_r;
+  logic [3:0]             a_nregs_r;
+  check_mode_e            a_mode_r;
+  logic                   a_masked_r;
+  logic [BYTE_W-1:0]      a_start_byte_r;
+  logic [BYTE_W-1:0]      a_end_byte_r;
+  logic [ADDR_W-1:0]      a_range_addr_r;
+  logic [ADDR_W-1:0]      a_range_len_r;
+
+  logic                   a_flush;
+  logic                   a_take;
+  logic                   a_hand_over;
+  logic                   a_pmp_issue;
+  logic                   a_trap_free;
+
+  assign a_flush      = (a_state_r != A_EMPTY) && i_flush_mask[a_entry_r];
+  assign o_disp_ready = (a_state_r == A_EMPTY);
+  assign a_take       = i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry];
+
+  // Geometry
+  logic [1:0]             g_eew;
+  logic [VL_W-1:0]        g_evl;
+  logic [BYTE_W-1:0]      g_start_byte;
+  logic [BYTE_W-1:0]      g_end_byte;
+  logic                   g_empty;
+  logic                   g_misaligned;
+  logic [ADDR_W:0]        g_first_addr;
+  logic [ADDR_W:0]        g_last_addr;
+  logic                   g_wrap;
+
+  always_comb begin
+    g_eew = (a_op_r == LSU_MASK) ? 2'd0 : a_eew_r;
+
+    if (a_op_r == LSU_WHOLE) begin
+      g_evl = {a_nregs_r, 4'b0000} >> g_eew;
+    end else if (a_op_r == LSU_MASK) begin
+      g_evl = VL_W'(({1'b0, a_vl_r} + (VL_W + 1)'(32'd7)) >> 3);
+    end else begin
+      g_evl = a_vl_r;
+    end
+
+    g_start_byte = BYTE_W'(a_vstart_r) << g_eew;
+    g_end_byte   = BYTE_W'(g_evl) << g_eew;
+    g_empty      = ({1'b0, a_vstart_r} >= g_evl);
+
+    case (g_eew)
+      2'd1:    g_misaligned = a_base_r[0];
+      2'd2:    g_misaligned = |a_base_r[1:0];
+      default: g_misaligned = 1'b0;
+    endcase
+
+    // A range that crosses the top of the address space cannot be given as one check
+    g_first_addr = {1'b0, a_base_r} + (ADDR_W + 1)'(g_start_byte);
+    g_last_addr  = {1'b0, a_base_r} + (ADDR_W + 1)'(g_end_byte) - (ADDR_W + 1)'(32'd1);
+    g_wrap       = (g_first_addr[ADDR_W] != g_last_addr[ADDR_W]);
+  end
+
+  // PMP port owner: element checks of the streaming access win over the range check
+  assign a_pmp_issue = (a_state_r == A_RANGE) && !a_flush && !c_pmp_issue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_state_r <= A_EMPTY;
+    end else if (a_take) begin
+      a_state_r <= A_GEOM;
+    end else if (a_flush || a_hand_over) begin
+      a_state_r <= A_EMPTY;
+    end else begin
+      case (a_state_r)
+        A_GEOM: begin
+          if (g_empty || g_misaligned || g_wrap) begin
+            a_state_r <= A_READY;
+          end else begin
+            a_state_r <= A_RANGE;
+          end
+        end
+        A_RANGE: begin
+          if (a_pmp_issue) begin
+            a_state_r <= A_PEND;
+          end
+        end
+        A_PEND:           a_state_r <= A_ANSWER;
+        A_ANSWER:         a_state_r <= A_READY;
+        A_EMPTY, A_READY: a_state_r <= a_state_r;
+        default:          a_state_r <= A_EMPTY;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_take) begin
+      a_entry_r  <= i_disp_entry;
+      a_op_r     <= lsu_op_e'(i_disp_uop.op);
+      a_store_r  <= i_disp_uop.mem_store;
+      a_vd_r     <= i_disp_uop.vd;
+      a_vm_r     <= i_disp_uop.vm;
+      a_eew_r    <= i_disp_uop.eew[1:0];
+      a_base_r   <= i_disp_uop.scalar;
+      a_vstart_r <= i_disp_uop.vstart;
+      a_vl_r     <= i_disp_uop.vl;
+      a_nregs_r  <= i_disp_uop.mem_nregs;
+    end
+
+    if (a_state_r == A_GEOM) begin
+      a_eew_r        <= g_eew;
+      a_masked_r     <= (a_op_r == LSU_UNIT) && !a_vm_r;
+      a_start_byte_r <= g_start_byte;
+      a_end_byte_r   <= g_end_byte;
+      a_range_addr_r <= g_first_addr[ADDR_W-1:0];
+      a_range_len_r  <= ADDR_W'(g_end_byte - g_start_byte);
+      if (g_empty) begin
+        a_mode_r <= CHECK_CLEAN;
+      end else if (g_misaligned) begin
+        a_mode_r <= CHECK_MISALIGN;
+      end else begin
+        a_mode_r <= CHECK_ELEMENT;
+      end
+    end
+
+    if (a_state_r == A_ANSWER && allow_r) begin
+      a_mode_r <= CHECK_CLEAN;
+    end
+  end
+
+  // ===========================================================================
+  // PMP port
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pmp_valid_r  <= 1'b0;
+      pmp_answer_r <= 1'b0;
+      allow_r      <= 1'b0;
+    end else begin
+      pmp_valid_r  <= c_pmp_issue || a_pmp_issue;
+      pmp_answer_r <= pmp_valid_r;
+      allow_r      <= pmp_valid_r && i_pmp_allow;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_pmp_issue) begin
+      pmp_addr_r  <= c_addr_r;
+      pmp_len_r   <= 32'd1 << s_eew_r;
+      pmp_write_r <= s_store_r;
+    end else if (a_pmp_issue) begin
+      pmp_addr_r  <= a_range_addr_r;
+      pmp_len_r   <= a_range_len_r;
+      pmp_write_r <= a_store_r;
+    end
+  end
+
+  assign o_pmp_valid = pmp_valid_r;
+  assign o_pmp_addr  = pmp_addr_r;
+  assign o_pmp_len   = pmp_len_r;
+  assign o_pmp_write = pmp_write_r;
+
+  // ===========================================================================
+  // Streaming slot
+  // ===========================================================================
+
+  logic [4:0]             s_vd_r;
+  logic                   s_masked_r;
+  logic [XLEN-1:0]        s_base_r;
+  logic [BYTE_W-1:0]      s_start_byte_r;
+  logic [BYTE_W-1:0]      s_end_byte_r;
+  logic                   s_flush;
+
+  assign s_flush     = s_valid_r && i_flush_mask[s_entry_r];
+  assign a_hand_over = (a_state_r == A_READY) && !a_flush && (!s_valid_r || i_release);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s_valid_r <= 1'b0;
+    end else if (a_hand_over) begin
+      s_valid_r <= 1'b1;
+    end else if (s_flush || i_release) begin
+      s_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_hand_over) begin
+      s_entry_r      <= a_entry_r;
+      s_store_r      <= a_store_r;
+      s_vd_r         <= a_vd_r;
+      s_masked_r     <= a_masked_r;
+      s_eew_r        <= a_eew_r;
+      s_base_r       <= a_base_r;
+      s_start_byte_r <= a_start_byte_r;
+      s_end_byte_r   <= a_end_byte_r;
+    end
+  end
+
+  assign o_stream_valid      = s_valid_r;
+  assign o_stream_entry      = s_entry_r;
+  assign o_stream_store      = s_store_r;
+  assign o_stream_vd         = s_vd_r;
+  assign o_stream_masked     = s_masked_r;
+  assign o_stream_eew        = s_eew_r;
+  assign o_stream_rot        = s_base_r[1:0];
+  assign o_stream_word_base  = s_base_r[ADDR_W-1:2];
+  assign o_stream_start_byte = s_start_byte_r;
+  assign o_stream_end_byte   = s_end_byte_r;
+
+  // ===========================================================================
+  // Element checker
+  // ===========================================================================
+
+  // Walks the active elements in order after a failed range check, or finds the
+  // first active element of a misaligned access. Masked-off elements are skipped
+  // without a check because they are never accessed.
+  check_mode_e            c_mode_r;
+  logic                   c_sent_r;
+  logic                   c_answer_r;
+  logic                   c_fault_r;
+  logic                   c_fault_misalign_r;
+  logic [BYTE_W-1:0]      c_byte_r;
+
+  logic                   c_walking;
+  logic                   c_finished;
+  logic                   c_mask_known;
+  logic                   c_active;
+  logic                   c_advance;
+  logic                   c_fault;
+  logic                   c_trap_free;
+  logic [EG_LIMIT_W-1:0]  c_mask_word;
+
+  always_comb begin
+    c_walking    = s_valid_r && !s_flush && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
+    c_finished   = (c_byte_r >= s_end_byte_r);
+    c_mask_word  = c_elem_r >> 5;
+    c_mask_known = !s_masked_r || (i_rd_limit[s_entry_r][OPND_VM] > c_mask_word);
+    c_active     = !s_masked_r || i_v0[c_elem_r[ELEM_IDX_W-1:0]];
+
+    c_pmp_issue = 1'b0;
+    c_advance   = 1'b0;
+    c_fault     = 1'b0;
+    c_trap_free = 1'b0;
+    if (c_walking) begin
+      if (c_answer_r) begin
+        c_advance = allow_r;
+        c_fault   = !allow_r;
+      end else if (c_sent_r) begin
+        c_advance = 1'b0;
+      end else if (c_finished) begin
+        c_trap_free = !a_trap_free;
+      end else if (c_mask_known && !c_active) begin
+        c_advance = 1'b1;
+      end else if (c_mask_known) begin
+        c_fault     = (c_mode_r == CHECK_MISALIGN);
+        c_pmp_issue = (c_mode_r == CHECK_ELEMENT);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c_mode_r   <= CHECK_CLEAN;
+      c_sent_r   <= 1'b0;
+      c_answer_r <= 1'b0;
+      c_fault_r  <= 1'b0;
+    end else if (a_hand_over || s_flush) begin
+      c_mode_r   <= a_hand_over ? a_mode_r : CHECK_CLEAN;
+      c_sent_r   <= 1'b0;
+      c_answer_r <= 1'b0;
+      c_fault_r  <= 1'b0;
+    end else begin
+      c_sent_r   <= c_pmp_issue;
+      c_answer_r <= c_sent_r;
+      if (c_fault) begin
+        c_fault_r <= 1'b1;
+      end
+      if (c_trap_free) begin
+        c_mode_r <= CHECK_CLEAN;
+      end
+    end
+  end
+
+
+  always_ff @(posedge i_clk) begin
+    if (a_hand_over) begin
+      c_elem_r <= ELEM_W'(a_vstart_r);
+      c_addr_r <= a_range_addr_r;
+      c_byte_r <= (a_mode_r == CHECK_CLEAN) ? a_end_byte_r : a_start_byte_r;
+    end else if (c_advance) begin
+      c_elem_r <= c_elem_r + ELEM_W'(32'd1);
+      c_addr_r <= c_addr_r + (32'd1 << s_eew_r);
+      c_byte_r <= c_byte_r + (BYTE_W'(32'd1) << s_eew_r);
+    end
+    if (c_fault) begin
+      c_fault_misalign_r <= (c_mode_r == CHECK_MISALIGN);
+    end
+  end
+
+  always_comb begin
+    if (c_fault_misalign_r) begin
+      o_fault_cause = s_store_r ? CAUSE_STORE_MISALIGN : CAUSE_LOAD_MISALIGN;
+    end else begin
+      o_fault_cause = s_store_r ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
+    end
+  end
+
+  assign o_check_byte   = c_byte_r;
+  assign o_check_fault  = c_fault_r;
+  assign o_check_final  = c_fault_r || c_finished;
+  assign o_fault_tval   = c_addr_r;
+  assign o_fault_vstart = c_elem_r[VSTART_W-1:0];
+
+  // ===========================================================================
+  // Trap-free events
+  // ===========================================================================
+
+  // Empty accesses and passed range checks are trap-free at once, and take the
+  // event ahead of the element checker, which retries in the next cycle.
+  always_comb begin
+    a_trap_free = 1'b0;
+    if (!a_flush) begin
+      if (a_state_r == A_GEOM) begin
+        a_trap_free = g_empty;
+      end else if (a_state_r == A_ANSWER) begin
+        a_trap_free = allow_r;
+      end
+    end
+  end
+
+  assign o_trap_free       = a_trap_free || c_trap_free;
+  assign o_trap_free_entry = a_trap_free ? a_entry_r : s_entry_r;
+  assign o_busy            = (a_state_r != A_EMPTY) || s_valid_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  chv_lsu_pmp_one_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(c_pmp_issue && a_pmp_issue));
+
+  chv_lsu_pmp_len_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pmp_valid |-> (o_pmp_len != '0));
+
+  chv_lsu_pmp_answer_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pmp_answer_r |-> (a_state_r == A_ANSWER) || c_answer_r || $past(a_flush) || $past(s_flush));
+
+  chv_lsu_check_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s_valid_r |-> (c_byte_r <= s_end_byte_r));
+
+  chv_lsu_dispatch_accepted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_disp_valid && o_disp_ready) |-> (i_disp_uop.unit == UNIT_LSU));
+`endif
+
+endmodule
