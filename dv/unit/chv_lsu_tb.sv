@@ -1,0 +1,803 @@
+// =============================================================================
+// chv_lsu_tb.sv : load-store unit testbench
+// =============================================================================
+
+module chv_lsu_tb;
+  import chv_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  localparam int unsigned MEM_BYTES  = 65536;
+  localparam int unsigned PROG_MAX   = 64;
+
+  logic                                              clk;
+  logic                                              rst_n;
+  logic                                              disp_valid;
+  logic [WIN_IDX_W-1:0]                              disp_entry;
+  uop_t                                              disp_uop;
+  logic                                              disp_ready;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              wr_limit;
+  logic [WIN_DEPTH-1:0]                              may_write;
+  logic [WIN_DEPTH-1:0]                              flush_mask;
+  vrf_rd_req_t                                       rd_req;
+  logic                                              rd_gnt;
+  logic [RD_SLOTS-1:0][EG_W-1:0]                     rd_data;
+  vrf_wr_req_t                                       wr_req;
+  logic                                              wr_gnt;
+  logic [VLEN-1:0]                                   v0;
+  unit_evt_t                                         evt;
+  logic                                              busy;
+  logic                                              bus_err;
+  logic [ADDR_W-1:0]                                 bus_err_addr;
+  logic                                              mem_req;
+  logic                                              mem_gnt;
+  logic [ADDR_W-1:0]                                 mem_addr;
+  logic                                              mem_we;
+  logic [3:0]                                        mem_be;
+  logic [31:0]                                       mem_wdata;
+  logic                                              mem_rvalid;
+  logic [31:0]                                       mem_rdata;
+  logic                                              mem_err;
+  logic                                              pmp_valid;
+  logic [ADDR_W-1:0]                                 pmp_addr;
+  logic [ADDR_W-1:0]                                 pmp_len;
+  logic                                              pmp_write;
+  logic                                              pmp_allow;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  chv_lsu u_dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_disp_valid   (disp_valid),
+    .i_disp_entry   (disp_entry),
+    .i_disp_uop     (disp_uop),
+    .o_disp_ready   (disp_ready),
+    .i_rd_limit     (rd_limit),
+    .i_wr_limit     (wr_limit),
+    .i_may_write    (may_write),
+    .i_flush_mask   (flush_mask),
+    .o_rd_req       (rd_req),
+    .i_rd_gnt       (rd_gnt),
+    .i_rd_data      (rd_data),
+    .o_wr_req       (wr_req),
+    .i_wr_gnt       (wr_gnt),
+    .i_v0           (v0),
+    .o_evt          (evt),
+    .o_busy         (busy),
+    .o_bus_err      (bus_err),
+    .o_bus_err_addr (bus_err_addr),
+    .o_mem_req      (mem_req),
+    .i_mem_gnt      (mem_gnt),
+    .o_mem_addr     (mem_addr),
+    .o_mem_we       (mem_we),
+    .o_mem_be       (mem_be),
+    .o_mem_wdata    (mem_wdata),
+    .i_mem_rvalid   (mem_rvalid),
+    .i_mem_rdata    (mem_rdata),
+    .i_mem_err      (mem_err),
+    .o_pmp_valid    (pmp_valid),
+    .o_pmp_addr     (pmp_addr),
+    .o_pmp_len      (pmp_len),
+    .o_pmp_write    (pmp_write),
+    .i_pmp_allow    (pmp_allow)
+  );
+
+  // ===========================================================================
+  // Test knobs
+  // ===========================================================================
+
+  int unsigned gnt_pct;
+  int unsigned lat_max;
+  int unsigned vrf_gnt_pct;
+  int unsigned stall_pct;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned count_trap[16];
+  int unsigned count_masked;
+  int unsigned count_vstart;
+  int unsigned count_bus_err;
+  int unsigned count_element_checks;
+
+  // ===========================================================================
+  // Memory, PMP and register file models
+  // ===========================================================================
+
+  logic [7:0]  mem      [MEM_BYTES];
+  logic [7:0]  ref_mem  [MEM_BYTES];
+  logic        err_word [MEM_BYTES / 4];
+  logic [31:0] vrf      [NUM_EGS];
+  logic [7:0]  ref_vrf  [NUM_VREGS * VLENB];
+  logic [31:0] pmp_lo;
+  logic [31:0] pmp_hi;
+
+  typedef struct {
+    logic [31:0] addr;
+    int unsigned due;
+  } pending_t;
+
+  pending_t    pending[$];
+  int unsigned cycle;
+  logic [31:0] bus_err_seen[$];
+  logic [31:0] bus_err_expected[$];
+
+  function automatic logic pmp_check(logic [31:0] addr, logic [31:0] len);
+    logic [32:0] last;
+    last = {1'b0, addr} + {1'b0, len};
+    return !(({1'b0, addr} < {1'b0, pmp_hi}) && (last > {1'b0, pmp_lo}));
+  endfunction
+
+  assign pmp_allow = pmp_valid && pmp_check(pmp_addr, pmp_len);
+  assign v0        = {vrf[3], vrf[2], vrf[1], vrf[0]};
+
+  logic gnt_roll;
+  logic rd_roll;
+  logic wr_roll;
+
+  assign mem_gnt = mem_req && gnt_roll;
+  assign rd_gnt  = rd_req.valid && rd_roll;
+  assign wr_gnt  = wr_req.valid && wr_roll;
+
+  always @(posedge clk) begin
+    gnt_roll <= ($urandom_range(99) < gnt_pct);
+    rd_roll  <= ($urandom_range(99) < vrf_gnt_pct);
+    wr_roll  <= ($urandom_range(99) < vrf_gnt_pct);
+  end
+
+  // Memory port: in-order responses from the cycle after the grant
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    mem_rvalid <= 1'b0;
+    mem_err    <= 1'b0;
+    mem_rdata  <= 'x;
+    if (!rst_n) begin
+      pending.delete();
+    end else begin
+      if (mem_req && mem_gnt) begin
+        pending_t item;
+        int unsigned start;
+        start = (pending.size() != 0) ? pending[$].due + 1 : cycle;
+        if (start < cycle) begin
+          start = cycle;
+        end
+        item.addr = mem_addr;
+        item.due  = start + $urandom_range(lat_max);
+        pending.push_back(item);
+        if (mem_we && !err_word[mem_addr[15:2]]) begin
+          for (int lane = 0; lane < 4; lane++) begin
+            if (mem_be[lane]) begin
+              mem[{mem_addr[15:2], 2'(lane)}] = mem_wdata[8*lane+:8];
+            end
+          end
+        end
+      end
+      if (pending.size() != 0 && pending[0].due <= cycle) begin
+        pending_t head;
+        head = pending.pop_front();
+        mem_rvalid <= 1'b1;
+        mem_err    <= err_word[head.addr[15:2]];
+        mem_rdata  <= {mem[{head.addr[15:2], 2'd3}], mem[{head.addr[15:2], 2'd2}],
+                       mem[{head.addr[15:2], 2'd1}], mem[{head.addr[15:2], 2'd0}]};
+      end
+      if (pmp_valid && pmp_len <= 4) begin
+        count_element_checks++;
+      end
+      if (bus_err) begin
+        count_bus_err++;
+        bus_err_seen.push_back(bus_err_addr);
+      end
+    end
+  end
+
+  // Register file: read data the cycle after the grant, writes at the edge
+  always @(posedge clk) begin
+    rd_data <= 'x;
+    if (rd_gnt) begin
+      rd_data[2] <= vrf[rd_req.addr[2]];
+    end
+    if (wr_gnt) begin
+      for (int bit_index = 0; bit_index < EG_W; bit_index++) begin
+        if (wr_req.bit_en[bit_index]) begin
+          vrf[wr_req.addr][bit_index] = wr_req.data[bit_index];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Instructions and sequencer model
+  // ===========================================================================
+
+  typedef struct {
+    lsu_op_e     op;
+    logic        store;
+    logic [1:0]  eew;
+    logic [3:0]  regs;
+    logic [4:0]  vd;
+    logic        vm;
+    logic [31:0] base;
+    logic [7:0]  vl;
+    logic [6:0]  vstart;
+  } instr_t;
+
+  instr_t      prog[PROG_MAX];
+  int unsigned prog_len;
+  int unsigned prog_next;
+
+  logic        live       [WIN_DEPTH];
+  logic        dispatched [WIN_DEPTH];
+  logic        trap_free  [WIN_DEPTH];
+  logic        finished   [WIN_DEPTH];
+  int unsigned prog_index [WIN_DEPTH];
+  int unsigned age        [WIN_DEPTH];
+  int unsigned wr_ptr     [WIN_DEPTH];
+  int unsigned rd_ptr     [WIN_DEPTH];
+  int unsigned resolve_at [WIN_DEPTH];
+  int unsigned tail_age;
+  int unsigned head_age;
+  int unsigned flush_pending;
+  int unsigned trap_age;
+
+  function automatic int unsigned dst_lo(instr_t instr);
+    return instr.vd * 4;
+  endfunction
+
+  function automatic int unsigned dst_hi(instr_t instr);
+    return instr.vd * 4 + instr.regs * 4 - 1;
+  endfunction
+
+  function automatic logic overlap(int unsigned lo_a, int unsigned hi_a, int unsigned lo_b,
+                                   int unsigned hi_b);
+    return (lo_a <= hi_b) && (lo_b <= hi_a);
+  endfunction
+
+  function automatic uop_t make_uop(instr_t instr);
+    uop_t uop;
+    uop           = '0;
+    uop.unit      = UNIT_LSU;
+    uop.op        = OP_W'(instr.op);
+    uop.vm        = instr.vm;
+    uop.vd        = instr.vd;
+    uop.scalar    = instr.base;
+    uop.vl        = instr.vl;
+    uop.vstart    = instr.vstart;
+    uop.eew       = sew_e'({1'b0, instr.eew});
+    uop.mem_store = instr.store;
+    uop.mem_nregs = (instr.op == LSU_WHOLE) ? instr.regs : 4'd0;
+    uop.trap_free = 1'b0;
+    return uop;
+  endfunction
+
+  // Registered limits from live older entries
+  always @(posedge clk) begin
+    for (int entry = 0; entry < WIN_DEPTH; entry++) begin
+      int unsigned limit_vs3;
+      int unsigned limit_vm;
+      int unsigned limit_wr;
+      instr_t      mine;
+      limit_vs3 = NUM_EGS;
+      limit_vm  = NUM_EGS;
+      limit_wr  = NUM_EGS;
+      mine      = prog[prog_index[entry]];
+      for (int older = 0; older < WIN_DEPTH; older++) begin
+        instr_t other;
+        other = prog[prog_index[older]];
+        if (live[older] && live[entry] && !finished[older] && age[older] < age[entry]) begin
+          if (!other.store && mine.store
+              && overlap(dst_lo(other), dst_hi(other), dst_lo(mine), dst_hi(mine))) begin
+            limit_vs3 = (wr_ptr[older] < limit_vs3) ? wr_ptr[older] : limit_vs3;
+          end
+          if (!other.store && overlap(dst_lo(other), dst_hi(other), 0, 3)) begin
+            limit_vm = (wr_ptr[older] < limit_vm) ? wr_ptr[older] : limit_vm;
+          end
+          if (!mine.store && !other.store
+              && overlap(dst_lo(other), dst_hi(other), dst_lo(mine), dst_hi(mine))) begin
+            limit_wr = (wr_ptr[older] < limit_wr) ? wr_ptr[older] : limit_wr;
+          end
+          if (!mine.store && other.store
+              && overlap(dst_lo(other), dst_hi(other), dst_lo(mine), dst_hi(mine))) begin
+            limit_wr = (rd_ptr[older] < limit_wr) ? rd_ptr[older] : limit_wr;
+          end
+          if (!mine.store && !other.vm && overlap(0, 3, dst_lo(mine), dst_hi(mine))) begin
+            limit_wr = 0;
+          end
+        end
+      end
+      if (!live[entry] || ($urandom_range(99) < stall_pct)) begin
+        limit_vs3 = 0;
+        limit_vm  = 0;
+        limit_wr  = 0;
+      end
+      rd_limit[entry]           <= '0;
+      rd_limit[entry][OPND_VS3] <= EG_LIMIT_W'(limit_vs3);
+      rd_limit[entry][OPND_VM]  <= EG_LIMIT_W'(limit_vm);
+      wr_limit[entry]           <= EG_LIMIT_W'(limit_wr);
+    end
+  end
+
+  // may_write: resolved, every older live entry trap-free
+  always @(posedge clk) begin
+    for (int entry = 0; entry < WIN_DEPTH; entry++) begin
+      logic older_ok;
+      older_ok = 1'b1;
+      for (int older = 0; older < WIN_DEPTH; older++) begin
+        if (live[older] && age[older] < age[entry] && !trap_free[older]) begin
+          older_ok = 1'b0;
+        end
+      end
+      may_write[entry] <= rst_n && live[entry] && older_ok && (cycle >= resolve_at[entry])
+                          && !flush_mask[entry];
+    end
+  end
+
+  // Pointers from grant events and write checks
+  always @(posedge clk) begin
+    if (rst_n && rd_gnt) begin
+      rd_ptr[rd_req.entry] = rd_req.addr[2] + 1;
+    end
+    if (rst_n && wr_gnt) begin
+      instr_t instr;
+      instr = prog[prog_index[wr_req.entry]];
+      if (!live[wr_req.entry] || instr.store || wr_req.addr < dst_lo(instr)
+          || wr_req.addr > dst_hi(instr) || wr_req.addr >= wr_limit[wr_req.entry]) begin
+        $error("write outside the destination or limit: entry %0d EG %0d", wr_req.entry,
+               wr_req.addr);
+        errors++;
+      end
+      wr_ptr[wr_req.entry] = wr_req.addr + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  typedef struct {
+    logic        trap;
+    cause_e      cause;
+    logic [31:0] tval;
+    logic [6:0]  vstart;
+  } outcome_t;
+
+  function automatic int unsigned evl_of(instr_t instr);
+    unique case (instr.op)
+      LSU_WHOLE: return (instr.regs * VLENB) >> instr.eew;
+      LSU_MASK:  return (int'(instr.vl) + 7) / 8;
+      default:   return instr.vl;
+    endcase
+  endfunction
+
+  function automatic logic mask_bit(int unsigned elem);
+    return ref_vrf[elem / 8][elem % 8];
+  endfunction
+
+  // Applies one access element by element to the reference state
+  function automatic outcome_t model_apply(instr_t instr);
+    outcome_t    result;
+    int unsigned bytes;
+    int unsigned evl;
+    logic [31:0] last_word;
+    logic        have_word;
+    result    = '{trap: 1'b0, cause: CAUSE_LOAD_FAULT, tval: '0, vstart: '0};
+    bytes     = 1 << instr.eew;
+    evl       = evl_of(instr);
+    have_word = 1'b0;
+    last_word = '0;
+    for (int unsigned elem = instr.vstart; elem < evl; elem++) begin
+      logic [31:0] addr;
+      addr = instr.base + elem * bytes;
+      if (instr.op == LSU_UNIT && !instr.vm && !mask_bit(elem)) begin
+        continue;
+      end
+      if ((addr % bytes) != 0) begin
+        result = '{trap: 1'b1, cause: instr.store ? CAUSE_STORE_MISALIGN : CAUSE_LOAD_MISALIGN,
+                   tval: addr, vstart: 7'(elem)};
+        return result;
+      end
+      if (!pmp_check(addr, bytes)) begin
+        result = '{trap: 1'b1, cause: instr.store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT,
+                   tval: addr, vstart: 7'(elem)};
+        return result;
+      end
+      for (int unsigned byte_index = 0; byte_index < bytes; byte_index++) begin
+        logic [31:0] byte_addr;
+        int unsigned reg_byte;
+        byte_addr = addr + byte_index;
+        reg_byte  = instr.vd * VLENB + elem * bytes + byte_index;
+        if (!have_word || (byte_addr >> 2) != last_word) begin
+          have_word = 1'b1;
+          last_word = byte_addr >> 2;
+          if (err_word[byte_addr[15:2]]) begin
+            bus_err_expected.push_back({last_word[29:0], 2'b00});
+          end
+        end
+        if (err_word[byte_addr[15:2]]) begin
+          continue;
+        end
+        if (instr.store) begin
+          ref_mem[byte_addr[15:0]] = ref_vrf[reg_byte];
+        end else begin
+          ref_vrf[reg_byte] = ref_mem[byte_addr[15:0]];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Event monitor, allocation and dispatch
+  // ===========================================================================
+
+  int unsigned resolve_max;
+  int unsigned disp_wait;
+
+  always @(posedge clk) begin
+    logic flushing;
+    flushing = 1'b0;
+    flush_mask <= '0;
+    if (!rst_n) begin
+      disp_valid <= 1'b0;
+    end else begin
+      if (evt.trap_free) begin
+        trap_free[evt.trap_free_entry] = 1'b1;
+      end
+      if (evt.done || evt.trap) begin
+        logic [WIN_IDX_W-1:0] entry;
+        outcome_t expected;
+        entry = evt.done ? evt.done_entry : evt.trap_entry;
+        if (!live[entry] || age[entry] != head_age) begin
+          $error("completion out of order: entry %0d", entry);
+          errors++;
+        end
+        expected = model_apply(prog[prog_index[entry]]);
+        checks++;
+        if (evt.trap) begin
+          count_trap[evt.trap_cause]++;
+        end
+        if (!prog[prog_index[entry]].vm) begin
+          count_masked++;
+        end
+        if (prog[prog_index[entry]].vstart != 0) begin
+          count_vstart++;
+        end
+        if (expected.trap != evt.trap) begin
+          $error("instruction %0d: trap %0b expected %0b", prog_index[entry], evt.trap,
+                 expected.trap);
+          errors++;
+        end else if (evt.trap && (evt.trap_cause != expected.cause
+                                  || evt.trap_tval != expected.tval
+                                  || evt.trap_vstart != expected.vstart)) begin
+          $error("instruction %0d: trap cause %0d tval %h vstart %0d, expected %0d %h %0d",
+                 prog_index[entry], evt.trap_cause, evt.trap_tval, evt.trap_vstart,
+                 expected.cause, expected.tval, expected.vstart);
+          errors++;
+        end
+        if (evt.done && !trap_free[entry]) begin
+          $error("instruction %0d done before trap-free", prog_index[entry]);
+          errors++;
+        end
+        finished[entry] = 1'b1;
+        if (evt.trap) begin
+          // Flush the trapped entry and every younger one
+          logic [WIN_DEPTH-1:0] mask;
+          mask = '0;
+          for (int other = 0; other < WIN_DEPTH; other++) begin
+            if (live[other] && age[other] >= age[entry]) begin
+              mask[other] = 1'b1;
+              live[other] = 1'b0;
+            end
+          end
+          flush_mask <= mask;
+          flushing = 1'b1;
+          head_age = tail_age;
+        end else begin
+          live[entry] = 1'b0;
+          head_age++;
+        end
+      end
+
+      allocate_and_dispatch(flushing);
+    end
+  end
+
+  task automatic allocate_and_dispatch(logic flushing);
+    logic [WIN_IDX_W-1:0] slot;
+    if (disp_valid && disp_ready) begin
+      dispatched[disp_entry] = 1'b1;
+    end
+
+    // Allocate in program order into the next window slot
+    slot = WIN_IDX_W'(tail_age);
+    if (prog_next < prog_len && !live[slot] && !flushing && flush_mask == '0) begin
+      live[slot]       = 1'b1;
+      dispatched[slot] = 1'b0;
+      trap_free[slot]  = 1'b0;
+      finished[slot]   = 1'b0;
+      prog_index[slot] = prog_next;
+      age[slot]        = tail_age;
+      wr_ptr[slot]     = dst_lo(prog[prog_next]);
+      rd_ptr[slot]     = dst_lo(prog[prog_next]);
+      resolve_at[slot] = cycle + $urandom_range(resolve_max);
+      tail_age++;
+      prog_next++;
+    end
+
+    // Oldest undispatched live entry
+    disp_valid <= 1'b0;
+    for (int unsigned step = head_age; step < tail_age; step++) begin
+      logic [WIN_IDX_W-1:0] entry;
+      entry = WIN_IDX_W'(step);
+      if (live[entry] && !dispatched[entry]
+          && !(disp_valid && disp_ready && disp_entry == entry)) begin
+        if ($urandom_range(99) < 100 - disp_wait) begin
+          disp_valid <= 1'b1;
+          disp_entry <= entry;
+          disp_uop   <= make_uop(prog[prog_index[entry]]);
+        end
+        break;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Throughput probe
+  // ===========================================================================
+
+  int unsigned first_grant;
+  int unsigned last_grant;
+  int unsigned grants;
+
+  always @(posedge clk) begin
+    if (mem_req && mem_gnt) begin
+      if (grants == 0) begin
+        first_grant = cycle;
+      end
+      last_grant = cycle;
+      grants++;
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  function automatic instr_t random_instr(int unsigned trap_pct);
+    instr_t instr;
+    int unsigned kind;
+    int unsigned bytes;
+    kind        = $urandom_range(9);
+    instr.store = $urandom_range(1);
+    instr.vm    = 1'b1;
+    instr.vstart = '0;
+    if (kind < 6) begin
+      int unsigned vlmax;
+      instr.op   = LSU_UNIT;
+      instr.eew  = 2'($urandom_range(2));
+      instr.regs = 4'(1 << $urandom_range(3));
+      vlmax      = instr.regs * VLENB >> instr.eew;
+      instr.vl   = 8'($urandom_range(vlmax));
+      if ($urandom_range(3) == 0) begin
+        instr.vl = 8'(vlmax);
+      end
+      instr.vm   = ($urandom_range(2) != 0);
+    end else if (kind < 8) begin
+      instr.op   = LSU_WHOLE;
+      instr.eew  = instr.store ? 2'd0 : 2'($urandom_range(2));
+      instr.regs = 4'(1 << $urandom_range(3));
+      instr.vl   = 8'($urandom_range(128));
+    end else begin
+      instr.op   = LSU_MASK;
+      instr.eew  = 2'd0;
+      instr.regs = 4'd1;
+      instr.vl   = 8'($urandom_range(128));
+    end
+    instr.vd = 5'($urandom_range(31) & ~(int'(instr.regs) - 1));
+    if (!instr.vm && !instr.store && instr.vd == 0) begin
+      instr.vd = 5'(instr.regs);
+    end
+    if ($urandom_range(3) == 0) begin
+      instr.vstart = 7'($urandom_range(evl_of(instr) + 2));
+    end
+    bytes      = 1 << instr.eew;
+    instr.base = 32'h8000 + ($urandom_range(32'h6000) & ~(bytes - 1))
+                 + (($urandom_range(3) == 0) ? 32'($urandom_range(3)) * bytes : 0);
+    if ($urandom_range(99) < trap_pct) begin
+      instr.base = instr.base + 32'($urandom_range(bytes - 1));
+    end
+    return instr;
+  endfunction
+
+  task automatic reset_state();
+    rst_n = 1'b0;
+    for (int entry = 0; entry < WIN_DEPTH; entry++) begin
+      live[entry]       = 1'b0;
+      dispatched[entry] = 1'b0;
+      trap_free[entry]  = 1'b0;
+      finished[entry]   = 1'b1;
+      prog_index[entry] = 0;
+      age[entry]        = 0;
+      wr_ptr[entry]     = 0;
+      rd_ptr[entry]     = 0;
+      resolve_at[entry] = 0;
+    end
+    tail_age  = 0;
+    head_age  = 0;
+    prog_next = 0;
+    prog_len  = 0;
+    grants    = 0;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic fill_state();
+    for (int addr = 0; addr < MEM_BYTES; addr++) begin
+      mem[addr]     = 8'($urandom);
+      ref_mem[addr] = mem[addr];
+    end
+    for (int word = 0; word < MEM_BYTES / 4; word++) begin
+      err_word[word] = 1'b0;
+    end
+    for (int eg = 0; eg < NUM_EGS; eg++) begin
+      vrf[eg] = $urandom;
+      for (int lane = 0; lane < 4; lane++) begin
+        ref_vrf[eg * 4 + lane] = vrf[eg][8*lane+:8];
+      end
+    end
+  endtask
+
+  task automatic run_program(int unsigned limit_cycles);
+    int unsigned start;
+    start = cycle;
+    prog_next = 0;
+    while ((prog_next < prog_len || head_age != tail_age || busy)
+           && cycle - start < limit_cycles) begin
+      @(posedge clk);
+    end
+    if (cycle - start >= limit_cycles) begin
+      $error("program did not finish in %0d cycles", limit_cycles);
+      errors++;
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic compare_state(string name);
+    for (int eg = 0; eg < NUM_EGS; eg++) begin
+      logic [31:0] expected;
+      expected = {ref_vrf[eg * 4 + 3], ref_vrf[eg * 4 + 2], ref_vrf[eg * 4 + 1], ref_vrf[eg * 4]};
+      if (vrf[eg] !== expected) begin
+        $error("%s: EG %0d is %h, expected %h", name, eg, vrf[eg], expected);
+        errors++;
+      end
+    end
+    for (int addr = 0; addr < MEM_BYTES; addr++) begin
+      if (mem[addr] !== ref_mem[addr]) begin
+        $error("%s: memory %h is %h, expected %h", name, addr, mem[addr], ref_mem[addr]);
+        errors++;
+        break;
+      end
+    end
+    if (bus_err_seen.size() != bus_err_expected.size()) begin
+      $error("%s: %0d bus errors, expected %0d", name, bus_err_seen.size(),
+             bus_err_expected.size());
+      errors++;
+    end else begin
+      foreach (bus_err_seen[index]) begin
+        if (bus_err_seen[index] != bus_err_expected[index]) begin
+          $error("%s: bus error at %h, expected %h", name, bus_err_seen[index],
+                 bus_err_expected[index]);
+          errors++;
+        end
+      end
+    end
+    bus_err_seen.delete();
+    bus_err_expected.delete();
+  endtask
+
+  // One access alone with every grant in one cycle: the port must run one word per cycle
+  task automatic throughput(lsu_op_e op, logic store, logic [1:0] eew, logic [31:0] base);
+    instr_t      instr;
+    int unsigned words;
+    int unsigned bytes;
+    reset_state();
+    gnt_pct       = 100;
+    lat_max       = 0;
+    vrf_gnt_pct   = 100;
+    stall_pct     = 0;
+    resolve_max   = 0;
+    disp_wait     = 0;
+    instr         = '{op: op, store: store, eew: eew, regs: 4'd8, vd: 5'd8, vm: 1'b1,
+                      base: base, vl: 8'((8 * VLENB) >> eew), vstart: '0};
+    prog[0]       = instr;
+    prog_len      = 1;
+    run_program(400);
+    bytes = 8 * VLENB;
+    words = (base[1:0] == 2'd0) ? bytes / 4 : bytes / 4 + 1;
+    checks++;
+    if (grants != words || last_grant - first_grant != words - 1) begin
+      $error("throughput: %0d words in %0d cycles, expected %0d in %0d", grants,
+             last_grant - first_grant + 1, words, words);
+      errors++;
+    end
+    compare_state("throughput");
+  endtask
+
+  task automatic random_test(int unsigned seed_index, int unsigned trap_pct,
+                             int unsigned pmp_pct, int unsigned err_pct);
+    reset_state();
+    gnt_pct     = 40 + $urandom_range(60);
+    lat_max     = $urandom_range(4);
+    vrf_gnt_pct = 50 + $urandom_range(50);
+    stall_pct   = $urandom_range(20);
+    resolve_max = $urandom_range(12);
+    disp_wait   = $urandom_range(50);
+    prog_len    = 4 + $urandom_range(PROG_MAX - 4);
+    for (int index = 0; index < prog_len; index++) begin
+      prog[index] = random_instr(trap_pct);
+    end
+    if ($urandom_range(99) < pmp_pct) begin
+      pmp_lo = prog[$urandom_range(prog_len - 1)].base + $urandom_range(100);
+      pmp_hi = pmp_lo + 1 + $urandom_range(16);
+    end else begin
+      pmp_lo = 32'hFFFF_0000;
+      pmp_hi = 32'hFFFF_0100;
+    end
+    for (int word = 0; word < MEM_BYTES / 4; word++) begin
+      err_word[word] = ($urandom_range(999) < err_pct);
+    end
+    run_program(40000);
+    compare_state($sformatf("random %0d", seed_index));
+  endtask
+
+  initial begin
+    errors     = 0;
+    checks     = 0;
+    count_masked         = 0;
+    count_vstart         = 0;
+    count_bus_err        = 0;
+    count_element_checks = 0;
+    foreach (count_trap[cause]) begin
+      count_trap[cause] = 0;
+    end
+    cycle      = 0;
+    disp_valid = 1'b0;
+    flush_mask = '0;
+    rst_n      = 1'b0;
+    gnt_pct    = 100;
+    lat_max    = 0;
+    pmp_lo     = 32'hFFFF_0000;
+    pmp_hi     = 32'hFFFF_0100;
+    fill_state();
+
+    // Streaming rate, aligned and realigned bases
+    throughput(LSU_UNIT, 1'b0, 2'd2, 32'h8000);
+    throughput(LSU_UNIT, 1'b1, 2'd2, 32'h9000);
+    throughput(LSU_UNIT, 1'b0, 2'd0, 32'hA001);
+    throughput(LSU_UNIT, 1'b1, 2'd1, 32'hB002);
+    throughput(LSU_WHOLE, 1'b0, 2'd0, 32'hC003);
+
+    // Random programs: plain, then with misaligned bases, PMP faults and bus errors
+    for (int index = 0; index < 40; index++) begin
+      random_test(index, 0, 0, 0);
+    end
+    for (int index = 40; index < 120; index++) begin
+      random_test(index, 8, 60, 3);
+    end
+
+    $display("traps: misaligned %0d/%0d, access fault %0d/%0d; masked %0d, vstart %0d",
+             count_trap[CAUSE_LOAD_MISALIGN], count_trap[CAUSE_STORE_MISALIGN],
+             count_trap[CAUSE_LOAD_FAULT], count_trap[CAUSE_STORE_FAULT], count_masked,
+             count_vstart);
+    $display("bus errors %0d, element checks %0d", count_bus_err, count_element_checks);
+    if (errors == 0) begin
+      $display("chv_lsu_tb: %0d checks passed", checks);
+    end else begin
+      $error("chv_lsu_tb: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
