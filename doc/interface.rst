@@ -165,8 +165,9 @@ The core must not present an instruction in the cycle in which it sends a kill.
 The block acknowledges an instruction with ``o_report_valid`` when the instruction is resolved without kill, every
 older instruction has been acknowledged, and the instruction can no longer trap and will finish within a bounded
 number of cycles (the commit rule of the architecture specification). The acknowledge carries the scalar result of
-the instruction, if it has one, in ``o_report_result``. At most one acknowledge is sent per cycle. The core retires a
-vector instruction on its acknowledge and never retires a younger instruction of its own before it.
+the instruction, if it has one, in ``o_report_result``. At most one acknowledge is sent per cycle, and the earliest
+acknowledge of an instruction comes two cycles after its acceptance. The core retires a vector instruction on its
+acknowledge and never retires a younger instruction of its own before it.
 
 The scalar results are listed in the table below.
 
@@ -316,9 +317,9 @@ immediate forms with a zero immediate, do not write.
 
 ``vsetvli``, ``vsetivli`` and ``vsetvl`` take effect at once for every younger instruction, so the block never drains
 for a configuration change. The new vl is min(AVL, VLMAX). With rs1 = x0 and rd not x0, AVL is VLMAX. With rs1 = x0
-and rd = x0 the current vl is kept, and vill is set if the new VLMAX differs from the current one. vill is set, with
-vtype = 0x80000000 and vl = 0, when SEW is above 32, LMUL is reserved, LMUL is below SEW/ELEN (mf8 always, mf4
-unless SEW is 8, mf2 at SEW 32), or a reserved vtype bit (bits 30:8 of the vsetvl operand) is set.
+and rd = x0 the current vl is kept, and vill is set if the new VLMAX differs from the current one or vill is
+already set. vill is set, with vtype = 0x80000000 and vl = 0, when SEW is above 32, LMUL is reserved, LMUL is below
+SEW/ELEN (mf8 always, mf4 unless SEW is 8, mf2 at SEW 32), or any of bits 31:8 of the vsetvl operand is set.
 
 11.2 Elements
 -------------
