@@ -12,24 +12,24 @@ hazard tracking and datapath work all move in EGs. The datapath is 32 bits wide 
 The units of the block are listed in the table below. Every module carries the ``chv_`` prefix and the top level is
 ``chv_top``. Shared types, parameters and opcodes are in ``chv_pkg``.
 
-===========================  ===================================  ==================================================
-Unit                         Modules                              Job
-===========================  ===================================  ==================================================
-Issue and CSR                ``chv_decode``, ``chv_issue``        Issue handshake, decode and legality, vsetvl
-                                                                  family, CSRs, snapshots, report queue
-Sequencer                    ``chv_sequencer``                    Four-entry window, EG hazards, dispatch, commit
-                                                                  inputs and work bound
-Register file                ``chv_vrf``, ``chv_vrf_bank``,       Four banks of two reads and one write,
-                             ``chv_ram_2r1w``                     oldest-first arbitration, v0 shadow
-Integer and fixed point      ``chv_alu``, ``chv_alu_slice``       Integer, fixed-point, mask-logical and reduction
-                                                                  instructions
-Load-store                   ``chv_lsu``, ``chv_fifo``            Memory instructions, PMP checks, two requests
-                                                                  outstanding
-Multiplier                   ``chv_mul``, ``chv_mul_slice``,      Not built in this release
-                             ``chv_div``
-FP16                         ``chv_fpu``, ``chv_fma16``           Not built in this release
-Permutation and trap control ``chv_permute``, ``chv_trap_ctrl``   Not built in this release
-===========================  ===================================  ==================================================
+==============================  ===================================  ==================================================
+Unit                            Modules                              Job
+==============================  ===================================  ==================================================
+Issue and CSR                   ``chv_decode``, ``chv_issue``        Issue handshake, decode and legality, vsetvl
+                                                                     family, CSRs, snapshots, report queue
+Sequencer                       ``chv_sequencer``                    Four-entry window, EG hazards, dispatch, commit
+                                                                     inputs and work bound
+Register file                   ``chv_vrf``, ``chv_vrf_bank``,       Four banks of two reads and one write,
+                                ``chv_ram_2r1w``                     oldest-first arbitration, v0 shadow
+Integer and fixed point         ``chv_alu``, ``chv_alu_slice``       Integer, fixed-point, mask-logical and reduction
+                                                                     instructions
+Load-store                      ``chv_lsu``, ``chv_fifo``            Memory instructions, PMP checks, two requests
+                                                                     outstanding
+Multiplier                      ``chv_mul``, ``chv_mul_slice``,      Not built in this release
+                                ``chv_div``
+FP16                            ``chv_fpu``, ``chv_fma16``           Not built in this release
+Permutation and trap control    ``chv_permute``, ``chv_trap_ctrl``   Not built in this release
+==============================  ===================================  ==================================================
 
 The asynchronous half-width request enters through the synchronizer wrapper ``chv_sync``. The register-file banks
 sit behind the storage wrapper ``chv_ram_2r1w``.

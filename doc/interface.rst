@@ -171,17 +171,17 @@ acknowledge and never retires a younger instruction of its own before it.
 
 The scalar results are listed in the table below.
 
-====================================  ===================================================
-Instruction                           ``o_report_result``
-====================================  ===================================================
-``vsetvli``, ``vsetivli``, ``vsetvl``  The new vl
-CSR instruction                       The CSR value before the instruction
-``vmv.x.s``                           Element 0 of vs2, sign-extended to 32 bits
-``vfmv.f.s``                          Element 0 of vs2, NaN-boxed to 32 bits
-``vcpop.m``                           Number of active set mask bits
-``vfirst.m``                          Index of the first active set mask bit, or -1
-Any other                             0
-====================================  ===================================================
+======================================  ===================================================
+Instruction                             ``o_report_result``
+======================================  ===================================================
+``vsetvli``, ``vsetivli``, ``vsetvl``   The new vl
+CSR instruction                         The CSR value before the instruction
+``vmv.x.s``                             Element 0 of vs2, sign-extended to 32 bits
+``vfmv.f.s``                            Element 0 of vs2, NaN-boxed to 32 bits
+``vcpop.m``                             Number of active set mask bits
+``vfirst.m``                            Index of the first active set mask bit, or -1
+Any other                               0
+======================================  ===================================================
 
 A trap is reported in place of the acknowledge, with ``o_report_trap`` high, the cause, the trap value and the
 element at which the trap was taken. Every instruction younger than the trapping one is removed without a report,
