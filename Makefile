@@ -50,9 +50,14 @@ test: test-unit test-top test-random
 
 UNIT_RTL := rtl/chv_pkg.sv rtl/chv_ram_2r1w.sv rtl/chv_vrf_bank.sv rtl/chv_vrf.sv
 
-.PHONY: test-unit test-unit-vrf
+.PHONY: test-unit test-unit-vrf test-unit-lsu
 
-test-unit: test-unit-vrf
+test-unit: test-unit-vrf test-unit-lsu
 
 test-unit-vrf:
 	$(call check,test-unit-vrf,$(call UNIT_SIM_CMD,chv_vrf_tb,$(UNIT_RTL) dv/unit/chv_vrf_tb.sv))
+
+LSU_RTL := rtl/chv_pkg.sv rtl/chv_fifo.sv rtl/chv_lsu_addr.sv rtl/chv_lsu_data.sv rtl/chv_lsu.sv
+
+test-unit-lsu:
+	$(call check,test-unit-lsu,$(call UNIT_SIM_CMD,chv_lsu_tb,$(LSU_RTL) dv/unit/chv_lsu_tb.sv))
