@@ -56,7 +56,7 @@ module chv_alu
     sew_lg              = i_disp_uop.vtype.vsew[1:0];
     ow                  = (i_disp_uop.wide_dst | i_disp_uop.wide_src2) ? sew_lg + 2'd1 : sew_lg;
     none                = i_disp_uop.vl <= VL_W'(i_disp_uop.vstart);
-    vl_minus            = i_disp_uop.vl - VL_W'(1);
+    vl_minus            = i_disp_uop.vl - VL_W'(1'b1);
 
     disp_instr          = '0;
     disp_instr.entry    = i_disp_entry;
@@ -119,13 +119,13 @@ module chv_alu
     // Step range
     elem_shift = 2'd2 - ow;
     if (is_mask_logic(op)) begin
-      disp_instr.first = STEP_W'(i_disp_uop.vstart >> 5);
+      disp_instr.first = i_disp_uop.vstart >> 5;
       disp_instr.last  = STEP_W'(vl_minus >> 5);
     end else if (is_reduction(op)) begin
       disp_instr.first = '0;
       disp_instr.last  = STEP_W'(vl_minus >> elem_shift);
     end else begin
-      disp_instr.first = STEP_W'(i_disp_uop.vstart >> elem_shift);
+      disp_instr.first = i_disp_uop.vstart >> elem_shift;
       disp_instr.last  = STEP_W'(vl_minus >> elem_shift);
     end
   end
@@ -171,11 +171,11 @@ module chv_alu
                      ((cur_r.kind != KIND_RED) || (step_r == cur_r.first));
   assign use_v0 = !cur_r.vm || cur_r.carry_in;
 
-  assign vs2_addr = cur_r.vs2_lo + EG_ADDR_W'(step_r >> cur_r.vs2_shift);
+  assign vs2_addr = cur_r.vs2_lo + (step_r >> cur_r.vs2_shift);
   assign vs1_addr = (cur_r.kind == KIND_RED) ? cur_r.vs1_lo :
-                    cur_r.vs1_lo + EG_ADDR_W'(step_r >> cur_r.vs1_shift);
+                    cur_r.vs1_lo + (step_r >> cur_r.vs1_shift);
   assign dst_addr = (cur_r.kind == KIND_RED) ? cur_r.dst_lo :
-                    cur_r.dst_lo + EG_ADDR_W'(step_r >> cur_r.dst_shift);
+                    cur_r.dst_lo + (step_r >> cur_r.dst_shift);
 
   // Hazard limits
   always_comb begin
@@ -186,7 +186,7 @@ module chv_alu
     if (rd_vs1 && ({1'b0, vs1_addr} >= i_rd_limit[cur_r.entry][OPND_VS1])) begin
       limits_ok = 1'b0;
     end
-    if (use_v0 && (EG_LIMIT_W'(elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
+    if (use_v0 && ((elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
       limits_ok = 1'b0;
     end
   end
@@ -194,7 +194,7 @@ module chv_alu
   // Issue slots: a step holds one until it leaves the write-back queue
   always_comb begin
     occupancy = (OUT_CNT_W + 1)'(p1_valid_r) + (OUT_CNT_W + 1)'(p2_valid_r);
-    for (int i = 0; i < OUT_DEPTH; i++) begin
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
       occupancy = occupancy + (OUT_CNT_W + 1)'(out_r[i].valid);
     end
   end
@@ -206,7 +206,7 @@ module chv_alu
   assign last_step  = step_r == cur_r.last;
 
   always_comb begin
-    unique case (cur_r.kind)
+    case (cur_r.kind)
       KIND_NONE: final_issue = issue;
       KIND_RED:  final_issue = issue && (phase_r == 2'd3);
       default:   final_issue = issue && last_step;
@@ -251,20 +251,20 @@ module chv_alu
 
     // Active elements and carries
     if (cur_r.kind == KIND_MLOGIC) begin
-      for (int j = 0; j < EG_W; j++) begin
+      for (int unsigned j = 0; j < EG_W; j++) begin
         step.active[j] = ((elem_base + (ELEM_IDX_W + 1)'(j)) >= (ELEM_IDX_W + 1)'(cur_r.vstart)) &&
-                         ((elem_base + (ELEM_IDX_W + 1)'(j)) < (ELEM_IDX_W + 1)'(cur_r.vl));
+                         ((elem_base + (ELEM_IDX_W + 1)'(j)) < cur_r.vl);
       end
     end else begin
-      for (int j = 0; j < LANES; j++) begin
+      for (int unsigned j = 0; j < LANES; j++) begin
         logic [ELEM_IDX_W:0] elem;
         elem = elem_base + (ELEM_IDX_W + 1)'(j);
         mask_bit[j] = i_v0[elem[ELEM_IDX_W-1:0]];
         step.active[j] = (j < (LANES >> cur_r.ow)) &&
                          (elem >= (ELEM_IDX_W + 1)'(cur_r.vstart)) &&
-                         (elem < (ELEM_IDX_W + 1)'(cur_r.vl)) &&
+                         (elem < cur_r.vl) &&
                          (cur_r.vm || mask_bit[j]);
-        unique case (cur_r.op)
+        case (cur_r.op)
           ALU_ADC:  step.cin[j] = mask_bit[j];
           ALU_SBC:  step.cin[j] = !mask_bit[j];
           ALU_MADC: step.cin[j] = cur_r.carry_in && mask_bit[j];
@@ -275,16 +275,16 @@ module chv_alu
     end
 
     // Destination groups
-    unique case (cur_r.kind)
+    case (cur_r.kind)
       KIND_NARROW: begin
         step.grp_first = !step_r[0] || (step_r == cur_r.first);
         step.grp_last  = step_r[0] || last_step;
       end
       KIND_MASK: begin
-        step.grp_first = ((step_r & STEP_W'(group_mask_wide(cur_r.dst_shift))) == '0) ||
+        step.grp_first = ((step_r & group_mask_wide(cur_r.dst_shift)) == '0) ||
             (step_r == cur_r.first);
-        step.grp_last = ((step_r & STEP_W'(group_mask_wide(cur_r.dst_shift))) ==
-                         STEP_W'(group_mask_wide(cur_r.dst_shift))) || last_step;
+        step.grp_last = ((step_r & group_mask_wide(cur_r.dst_shift)) ==
+                         group_mask_wide(cur_r.dst_shift)) || last_step;
       end
       KIND_RED: begin
         step.grp_first = (phase_r == 2'd0) && (step_r == cur_r.first);
@@ -315,7 +315,7 @@ module chv_alu
         if (cur_r.kind == KIND_RED && (last_step || phase_r != 2'd0)) begin
           phase_r <= phase_r + 2'd1;
         end else begin
-          step_r <= step_r + STEP_W'(1);
+          step_r <= step_r + STEP_W'(1'b1);
         end
       end
 
@@ -389,7 +389,7 @@ module chv_alu
     logic [15:0] half_word;
     logic [ 7:0] byte_word;
     half_word = p1_r.part[0] ? raw2[31:16] : raw2[15:0];
-    byte_word = raw2[p1_r.part*8+:8];
+    byte_word = raw2[{p1_r.part, 3'b000}+:8];
     if (p1_r.a_half || p1_r.ext == 2'd1) begin
       opnd_a = widen_half(half_word, p1_r.src_lg, p1_r.sext);
     end else if (p1_r.ext == 2'd2) begin
@@ -433,8 +433,8 @@ module chv_alu
   logic [EG_BYTES-1:0][SLICE_W-1:0] sl_res;
 
   always_comb begin
-    for (int s = 0; s < EG_BYTES; s++) begin
-      int pos;
+    for (int unsigned s = 0; s < EG_BYTES; s++) begin
+      int unsigned pos;
       pos = p1_r.half ? (p1_beat_r ? s + 2 : s) : s;
       if (p1_r.half && s >= 2) begin
         sl_x[s]         = '0;
@@ -498,14 +498,14 @@ module chv_alu
   end
 
   // Shifters, one set per element width
-  logic [      3:0][ 7:0] sh8_res;
-  logic [      3:0]       sh8_rnd;
-  logic [      1:0][15:0] sh16_res;
-  logic [      1:0]       sh16_rnd;
-  logic [     31:0]       sh32_res;
-  logic                   sh32_rnd;
-  logic [ EG_W-1:0]       sh_res;
-  logic [LANES-1:0]       sh_rnd;
+  logic [ EG_W-1:0] sh8_res;
+  logic [      3:0] sh8_rnd;
+  logic [ EG_W-1:0] sh16_res;
+  logic [      1:0] sh16_rnd;
+  logic [     31:0] sh32_res;
+  logic             sh32_rnd;
+  logic [ EG_W-1:0] sh_res;
+  logic [LANES-1:0] sh_rnd;
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_sh8
     chv_alu_shift #(
@@ -516,7 +516,7 @@ module chv_alu
         .i_left  (ctl1.left),
         .i_arith (ctl1.arith),
         .i_vxrm  (p1_r.vxrm),
-        .o_result(sh8_res[lane]),
+        .o_result(sh8_res[lane*8+:8]),
         .o_round (sh8_rnd[lane])
     );
   end
@@ -530,7 +530,7 @@ module chv_alu
         .i_left  (ctl1.left),
         .i_arith (ctl1.arith),
         .i_vxrm  (p1_r.vxrm),
-        .o_result(sh16_res[lane]),
+        .o_result(sh16_res[lane*16+:16]),
         .o_round (sh16_rnd[lane])
     );
   end
@@ -548,7 +548,7 @@ module chv_alu
   );
 
   always_comb begin
-    unique case (p1_r.ow)
+    case (p1_r.ow)
       2'd0: begin
         sh_res = sh8_res;
         sh_rnd = sh8_rnd;
@@ -604,7 +604,7 @@ module chv_alu
           p2_cout_r <= {sl_cout[1:0], lo_cout_r};
           p2_eq_r   <= {sl_eq[1:0], lo_eq_r};
         end else begin
-          p2_res_r  <= sl_res;
+          p2_res_r  <= {sl_res[3], sl_res[2], sl_res[1], sl_res[0]};
           p2_cout_r <= sl_cout;
           p2_eq_r   <= sl_eq;
         end
@@ -636,7 +636,7 @@ module chv_alu
   assign is_signed_op = p2_r.op inside {ALU_SADD, ALU_SSUB, ALU_AADD, ALU_ASUB};
 
   always_comb begin
-    for (int p = 0; p < EG_BYTES; p++) begin
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
       byte_start[p] = (p & ((1 << p2_r.ow) - 1)) == 0;
       byte_top[p]   = (p & ((1 << p2_r.ow) - 1)) == ((1 << p2_r.ow) - 1);
     end
@@ -644,9 +644,9 @@ module chv_alu
 
   // Per lane flags from the top byte of each element
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      int   top;
-      int   low;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      int unsigned top;
+      int unsigned low;
       logic x_msb;
       logic y_msb;
       logic s_msb;
@@ -671,14 +671,14 @@ module chv_alu
 
       // Averaging keeps the carry as bit SEW of the sum
       avg_top[lane] = (is_signed_op & x_msb) ^ (is_signed_op ? y_msb : inv_y2) ^ p2_cout_r[top];
-      unique case (p2_r.vxrm)
+      case (p2_r.vxrm)
         VXRM_RNU: avg_rnd[lane] = p2_res_r[low*8];
         VXRM_RNE: avg_rnd[lane] = p2_res_r[low*8] & p2_res_r[low*8+1];
         VXRM_RDN: avg_rnd[lane] = 1'b0;
         default:  avg_rnd[lane] = p2_res_r[low*8] & !p2_res_r[low*8+1];
       endcase
 
-      unique case (p2_r.op)
+      case (p2_r.op)
         ALU_MSEQ:  lane_flag[lane] = lane_eq[lane];
         ALU_MSNE:  lane_flag[lane] = !lane_eq[lane];
         ALU_MSLTU: lane_flag[lane] = lane_ltu[lane];
@@ -691,7 +691,7 @@ module chv_alu
         default:   lane_flag[lane] = lane_cout[lane];
       endcase
 
-      unique case (p2_r.op)
+      case (p2_r.op)
         ALU_MINU: lane_take_y[lane] = !lane_ltu[lane];
         ALU_MIN:  lane_take_y[lane] = !lane_lts[lane];
         ALU_MAXU: lane_take_y[lane] = lane_ltu[lane];
@@ -699,7 +699,7 @@ module chv_alu
         default:  lane_take_y[lane] = 1'b0;
       endcase
 
-      unique case (p2_r.op)
+      case (p2_r.op)
         ALU_SADDU:          lane_sat[lane] = lane_cout[lane];
         ALU_SSUBU:          lane_sat[lane] = !lane_cout[lane];
         ALU_SADD, ALU_SSUB: lane_sat[lane] = lane_ovf[lane];
@@ -712,7 +712,7 @@ module chv_alu
   logic [EG_W-1:0] avg_word;
 
   always_comb begin
-    for (int p = 0; p < EG_BYTES; p++) begin
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
       logic next_bit;
       next_bit = byte_top[p] ? avg_top[p>>p2_r.ow] : p2_res_r[((p+1)%EG_BYTES)*8];
       avg_word[p*8+:8] = {next_bit, p2_res_r[p*8+1+:7]};
@@ -732,7 +732,7 @@ module chv_alu
   always_comb begin
     logic carry;
     carry = 1'b0;
-    for (int p = 0; p < EG_BYTES; p++) begin
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
       logic cin;
       cin = byte_start[p] ? inc_rnd[p>>p2_r.ow] : carry;
       {carry, inc_word[p*8+:8]} = {1'b0, inc_in[p*8+:8]} + {8'd0, cin};
@@ -743,7 +743,7 @@ module chv_alu
   logic [EG_W-1:0] elem_word;
 
   always_comb begin
-    for (int p = 0; p < EG_BYTES; p++) begin
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
       logic [7:0] sat_byte;
       logic [1:0] lane;
       lane = 2'(p >> p2_r.ow);
@@ -755,7 +755,7 @@ module chv_alu
         sat_byte = 8'hFF;
       end
 
-      unique case (p2_r.op)
+      case (p2_r.op)
         ALU_MINU, ALU_MIN, ALU_MAXU, ALU_MAX:
         elem_word[p*8+:8] = lane_take_y[lane] ? p2_y_r[p*8+:8] : p2_x_r[p*8+:8];
         ALU_SADDU, ALU_SADD, ALU_SSUBU, ALU_SSUB:
@@ -785,7 +785,7 @@ module chv_alu
     narrow_word = '0;
     clip_in     = '0;
     if (p2_r.ow == 2'd1) begin
-      for (int lane = 0; lane < 2; lane++) begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
         clip_in = wide_word[lane*16+:16];
         if (clip_signed) begin
           narrow_sat[lane] = (clip_in[15:7] != '0) && (clip_in[15:7] != '1);
@@ -847,7 +847,7 @@ module chv_alu
     place_data = '0;
     place_en   = '0;
     place_sat  = 1'b0;
-    unique case (p2_r.kind)
+    case (p2_r.kind)
       KIND_NARROW: begin
         half_en = (p2_r.ow == 2'd1) ? {{8{lanes_on[1]}}, {8{lanes_on[0]}}} : {16{lanes_on[0]}};
         place_en = p2_r.part[0] ? {half_en, 16'h0000} : {16'h0000, half_en};
@@ -934,19 +934,19 @@ module chv_alu
       alu_out_t [OUT_DEPTH-1:0] queue;
       logic                     placed;
       queue = out_r;
-      for (int i = 0; i < OUT_DEPTH; i++) begin
+      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
         if (i_flush_mask[queue[i].entry]) begin
           queue[i].valid = 1'b0;
         end
       end
       if (pop) begin
-        for (int i = 0; i < OUT_DEPTH - 1; i++) begin
+        for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
           queue[i] = queue[i+1];
         end
         queue[OUT_DEPTH-1] = '0;
       end
       placed = !result.valid || i_flush_mask[result.entry];
-      for (int i = 0; i < OUT_DEPTH; i++) begin
+      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
         if (!placed && !queue[i].valid) begin
           queue[i] = result;
           placed   = 1'b1;
@@ -998,10 +998,10 @@ module chv_alu
         chk_hi[i_disp_entry]      <= i_disp_uop.dst.hi;
         chk_written[i_disp_entry] <= '0;
         if (i_disp_uop.mask_dst) begin
-          chk_first[i_disp_entry] <= EG_ADDR_W'(i_disp_uop.vstart >> 5);
+          chk_first[i_disp_entry] <= i_disp_uop.vstart >> 5;
         end else begin
-          chk_first[i_disp_entry] <= EG_ADDR_W'(i_disp_uop.vstart >>
-                                     (2'd2 - (i_disp_uop.vtype.vsew[1:0] + 2'(i_disp_uop.wide_dst))));
+          chk_first[i_disp_entry] <= i_disp_uop.vstart >>
+                                     (2'd2 - (i_disp_uop.vtype.vsew[1:0] + 2'(i_disp_uop.wide_dst)));
         end
       end
     end

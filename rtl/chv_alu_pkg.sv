@@ -128,7 +128,7 @@ package chv_alu_pkg;
 
   // Element width mask for ow = log2 bytes
   function automatic logic [EG_W-1:0] lane_mask(logic [1:0] ow);
-    unique case (ow)
+    case (ow)
       2'd0:    return 32'h0000_00FF;
       2'd1:    return 32'h0000_FFFF;
       default: return 32'hFFFF_FFFF;
@@ -137,7 +137,7 @@ package chv_alu_pkg;
 
   // Copy the low element across the word
   function automatic logic [EG_W-1:0] replicate(logic [EG_W-1:0] value, logic [1:0] ow);
-    unique case (ow)
+    case (ow)
       2'd0:    return {4{value[7:0]}};
       2'd1:    return {2{value[15:0]}};
       default: return value;
@@ -147,7 +147,7 @@ package chv_alu_pkg;
   // Expand one bit per lane to the lane's bits
   function automatic logic [EG_W-1:0] expand_lanes(logic [LANES-1:0] bits, logic [1:0] ow);
     logic [EG_W-1:0] word;
-    for (int p = 0; p < EG_BYTES; p++) begin
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
       word[p*8+:8] = {8{bits[p>>ow]}};
     end
     return word;

@@ -64,7 +64,7 @@ module chv_alu_red
   // Phase 0 folds one element group into the lanes. Phases 1 and 2 fold the
   // lanes into lane 0, and phase 3 applies the scalar start value.
   always_comb begin
-    unique case (i_phase)
+    case (i_phase)
       2'd0: begin
         opnd_x = i_first ? identity : acc_r;
         opnd_y = i_elem;
@@ -124,8 +124,8 @@ module chv_alu_red
   logic [LANES-1:0] update;
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      int   top;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      int unsigned top;
       logic x_msb;
       logic y_msb;
       logic s_msb;
@@ -142,7 +142,7 @@ module chv_alu_red
   end
 
   always_comb begin
-    for (int p = 0; p < EG_BYTES; p++) begin
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
       if (!is_cmp) begin
         folded[p*SLICE_W+:SLICE_W] = res[p];
       end else if (take_y[p>>i_ow]) begin
@@ -154,7 +154,7 @@ module chv_alu_red
   end
 
   always_comb begin
-    unique case (i_phase)
+    case (i_phase)
       2'd0:    update = i_active;
       2'd1:    update = (i_ow == 2'd0) ? '1 : '0;
       2'd2:    update = (i_ow != 2'd2) ? '1 : '0;

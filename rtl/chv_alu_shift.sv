@@ -24,7 +24,7 @@ module chv_alu_shift
   logic               sticky;
 
   // Shift
-  assign right    = i_arith ? WIDTH'($signed(i_value) >>> i_amount) : (i_value >> i_amount);
+  assign right    = i_arith ? $unsigned($signed(i_value) >>> i_amount) : (i_value >> i_amount);
   assign o_result = i_left ? (i_value << i_amount) : right;
 
   // Bits shifted out, top aligned
@@ -35,7 +35,7 @@ module chv_alu_shift
 
   // Rounding increment
   always_comb begin
-    unique case (i_vxrm)
+    case (i_vxrm)
       VXRM_RNU: o_round = half;
       VXRM_RNE: o_round = half & (sticky | lsb);
       VXRM_RDN: o_round = 1'b0;
