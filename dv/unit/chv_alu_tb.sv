@@ -1,0 +1,856 @@
+// =============================================================================
+// chv_alu_tb.sv : integer unit testbench with element model
+// =============================================================================
+
+module chv_alu_tb;
+
+  import chv_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned NUM_INSTR = 3000;
+  localparam int unsigned MAX_CYCLES = 400000;
+
+  logic i_clk;
+  logic i_rst_n;
+  logic half;
+
+  initial i_clk = 1'b0;
+  always #5 i_clk = !i_clk;
+
+  // ===========================================================================
+  // Test instruction
+  // ===========================================================================
+
+  typedef struct {
+    uop_t   uop;
+    bit     kill;
+    int     writes;
+    bit     vxsat;
+    logic [VLEN-1:0] after [NUM_VREGS];
+  } instr_t;
+
+  instr_t program_q [$];
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  logic [VLEN-1:0] model_vreg [NUM_VREGS];
+
+  function automatic longint unsigned get_elem(int reg_base, int idx, int eew);
+    int byte_off;
+    int reg_num;
+    longint unsigned value;
+    byte_off = idx * (eew / 8);
+    reg_num  = reg_base + byte_off / VLENB;
+    value    = 0;
+    for (int b = 0; b < eew / 8; b++) begin
+      value |= longint'(model_vreg[reg_num][((byte_off % VLENB) + b)*8+:8]) << (8 * b);
+    end
+    return value;
+  endfunction
+
+  function automatic void set_elem(int reg_base, int idx, int eew, longint unsigned value);
+    int byte_off;
+    int reg_num;
+    byte_off = idx * (eew / 8);
+    reg_num  = reg_base + byte_off / VLENB;
+    for (int b = 0; b < eew / 8; b++) begin
+      model_vreg[reg_num][((byte_off % VLENB) + b)*8+:8] = value[8*b+:8];
+    end
+  endfunction
+
+  function automatic bit get_bit(int reg_num, int idx);
+    return model_vreg[reg_num][idx];
+  endfunction
+
+  function automatic longint sext_val(longint unsigned value, int width);
+    return longint'(value << (64 - width)) >>> (64 - width);
+  endfunction
+
+  function automatic longint unsigned trunc(longint unsigned value, int width);
+    if (width >= 64) return value;
+    return value & ((64'd1 << width) - 1);
+  endfunction
+
+  // Rounding increment of RVV fixed point for a right shift by d
+  function automatic longint unsigned round_inc(longint unsigned value, int d, vxrm_e vxrm);
+    bit lsb;
+    bit half_bit;
+    bit sticky;
+    if (d == 0) return 0;
+    lsb      = value[d];
+    half_bit = value[d-1];
+    sticky   = (d >= 2) ? ((value & ((64'd1 << (d - 1)) - 1)) != 0) : 1'b0;
+    case (vxrm)
+      VXRM_RNU: return half_bit;
+      VXRM_RNE: return half_bit & (sticky | lsb);
+      VXRM_RDN: return 0;
+      default:  return !lsb & (half_bit | sticky);
+    endcase
+  endfunction
+
+  function automatic void model_exec(uop_t uop, output bit vxsat, output int writes);
+    alu_op_e op;
+    int sew;
+    int vl;
+    int vstart;
+    int wsew;
+    longint unsigned s1;
+    longint unsigned s2;
+    longint unsigned res;
+    longint sres;
+    longint unsigned umax;
+    longint smax;
+    longint smin;
+    bit active;
+    bit carry;
+    int vd;
+    int vs1;
+    int vs2;
+    int first_eg;
+    int last_eg;
+    op     = alu_op_e'(uop.op);
+    sew    = 8 << uop.vtype.vsew;
+    wsew   = 2 * sew;
+    vl     = uop.vl;
+    vstart = uop.vstart;
+    vd     = uop.vd;
+    vs1    = uop.vs1;
+    vs2    = uop.vs2;
+    vxsat  = 1'b0;
+    umax   = trunc(-64'sd1, sew);
+    smax   = (64'sd1 <<< (sew - 1)) - 1;
+    smin   = -(64'sd1 <<< (sew - 1));
+
+    // Expected number of destination writes
+    writes = 0;
+    if (vl > vstart) begin
+      if (op inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU, ALU_REDMIN,
+                     ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU, ALU_WREDSUM}) begin
+        writes = 1;
+      end else if (uop.mask_dst) begin
+        writes = (vl - 1) / 32 - vstart / 32 + 1;
+      end else begin
+        int deew;
+        deew     = uop.wide_dst ? wsew : sew;
+        first_eg = vstart / (32 / deew);
+        last_eg  = (vl - 1) / (32 / deew);
+        writes   = last_eg - first_eg + 1;
+      end
+    end
+
+    // Reductions
+    if (op inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU, ALU_REDMIN,
+                   ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU, ALU_WREDSUM}) begin
+      int aw;
+      longint unsigned acc;
+      if (vl == 0) return;
+      aw  = (op inside {ALU_WREDSUMU, ALU_WREDSUM}) ? wsew : sew;
+      acc = get_elem(vs1, 0, aw);
+      for (int i = 0; i < vl; i++) begin
+        if (!(uop.vm || get_bit(0, i))) continue;
+        s2 = get_elem(vs2, i, sew);
+        case (op)
+          ALU_REDSUM:   acc = trunc(acc + s2, aw);
+          ALU_WREDSUMU: acc = trunc(acc + s2, aw);
+          ALU_WREDSUM:  acc = trunc(acc + longint'(sext_val(s2, sew)), aw);
+          ALU_REDAND:   acc = acc & s2;
+          ALU_REDOR:    acc = acc | s2;
+          ALU_REDXOR:   acc = acc ^ s2;
+          ALU_REDMINU:  acc = (s2 < acc) ? s2 : acc;
+          ALU_REDMAXU:  acc = (s2 > acc) ? s2 : acc;
+          ALU_REDMIN:   acc = (sext_val(s2, sew) < sext_val(acc, sew)) ? s2 : acc;
+          default:      acc = (sext_val(s2, sew) > sext_val(acc, sew)) ? s2 : acc;
+        endcase
+      end
+      set_elem(vd, 0, aw, acc);
+      return;
+    end
+
+    // Mask logical
+    if (op inside {ALU_MAND, ALU_MNAND, ALU_MANDN, ALU_MXOR, ALU_MOR, ALU_MNOR, ALU_MORN,
+                   ALU_MXNOR}) begin
+      for (int i = vstart; i < vl; i++) begin
+        bit a;
+        bit b;
+        bit r;
+        a = get_bit(vs2, i);
+        b = get_bit(vs1, i);
+        case (op)
+          ALU_MAND:  r = a & b;
+          ALU_MNAND: r = !(a & b);
+          ALU_MANDN: r = a & !b;
+          ALU_MXOR:  r = a ^ b;
+          ALU_MOR:   r = a | b;
+          ALU_MNOR:  r = !(a | b);
+          ALU_MORN:  r = a | !b;
+          default:   r = !(a ^ b);
+        endcase
+        model_vreg[vd][i] = r;
+      end
+      return;
+    end
+
+    // Element-wise, with v0 read before any write to it
+    begin
+      logic [VLEN-1:0] v0_copy;
+      logic [VLEN-1:0] vd_mask;
+      v0_copy = model_vreg[0];
+      vd_mask = model_vreg[vd];
+      for (int i = vstart; i < vl; i++) begin
+        bit mbit;
+        mbit   = v0_copy[i];
+        active = uop.vm || mbit;
+        carry  = uop.carry_in ? mbit : 1'b0;
+        if (!active) continue;
+
+        // Source elements
+        if (op inside {ALU_NSRL, ALU_NSRA, ALU_NCLIPU, ALU_NCLIP}) begin
+          s2 = get_elem(vs2, i, wsew);
+        end else if (op inside {ALU_ZEXT, ALU_SEXT}) begin
+          s2 = get_elem(vs2, i, sew >> uop.ext_factor);
+        end else if (uop.wide_src2) begin
+          s2 = get_elem(vs2, i, wsew);
+        end else begin
+          s2 = get_elem(vs2, i, sew);
+        end
+        if (uop.src1_kind == SRC_VEC) begin
+          s1 = get_elem(vs1, i, sew);
+        end else begin
+          s1 = trunc(uop.scalar, sew);
+        end
+
+        case (op)
+          ALU_ADD:  set_elem(vd, i, sew, trunc(s2 + s1, sew));
+          ALU_SUB:  set_elem(vd, i, sew, trunc(s2 - s1, sew));
+          ALU_RSUB: set_elem(vd, i, sew, trunc(s1 - s2, sew));
+          ALU_ADC:  set_elem(vd, i, sew, trunc(s2 + s1 + carry, sew));
+          ALU_SBC:  set_elem(vd, i, sew, trunc(s2 - s1 - carry, sew));
+          ALU_MADC: vd_mask[i] = ((s2 + s1 + carry) >> sew) & 1;
+          ALU_MSBC: vd_mask[i] = (s2 < s1 + carry);
+          ALU_AND:  set_elem(vd, i, sew, s2 & s1);
+          ALU_OR:   set_elem(vd, i, sew, s2 | s1);
+          ALU_XOR:  set_elem(vd, i, sew, s2 ^ s1);
+          ALU_SLL:  set_elem(vd, i, sew, trunc(s2 << (s1 % sew), sew));
+          ALU_SRL:  set_elem(vd, i, sew, s2 >> (s1 % sew));
+          ALU_SRA:  set_elem(vd, i, sew, trunc(sext_val(s2, sew) >>> (s1 % sew), sew));
+          ALU_NSRL: set_elem(vd, i, sew, trunc(s2 >> (s1 % wsew), sew));
+          ALU_NSRA: set_elem(vd, i, sew, trunc(sext_val(s2, wsew) >>> (s1 % wsew), sew));
+          ALU_MSEQ:  vd_mask[i] = s2 == s1;
+          ALU_MSNE:  vd_mask[i] = s2 != s1;
+          ALU_MSLTU: vd_mask[i] = s2 < s1;
+          ALU_MSLT:  vd_mask[i] = sext_val(s2, sew) < sext_val(s1, sew);
+          ALU_MSLEU: vd_mask[i] = s2 <= s1;
+          ALU_MSLE:  vd_mask[i] = sext_val(s2, sew) <= sext_val(s1, sew);
+          ALU_MSGTU: vd_mask[i] = s2 > s1;
+          ALU_MSGT:  vd_mask[i] = sext_val(s2, sew) > sext_val(s1, sew);
+          ALU_MINU: set_elem(vd, i, sew, (s2 < s1) ? s2 : s1);
+          ALU_MAXU: set_elem(vd, i, sew, (s2 > s1) ? s2 : s1);
+          ALU_MIN:  set_elem(vd, i, sew, (sext_val(s2, sew) < sext_val(s1, sew)) ? s2 : s1);
+          ALU_MAX:  set_elem(vd, i, sew, (sext_val(s2, sew) > sext_val(s1, sew)) ? s2 : s1);
+          ALU_SADDU: begin
+            res = s2 + s1;
+            if (res > umax) begin
+              res   = umax;
+              vxsat = 1'b1;
+            end
+            set_elem(vd, i, sew, res);
+          end
+          ALU_SSUBU: begin
+            if (s2 < s1) begin
+              res   = 0;
+              vxsat = 1'b1;
+            end else begin
+              res = s2 - s1;
+            end
+            set_elem(vd, i, sew, res);
+          end
+          ALU_SADD, ALU_SSUB: begin
+            sres = (op == ALU_SADD) ? sext_val(s2, sew) + sext_val(s1, sew) :
+                                      sext_val(s2, sew) - sext_val(s1, sew);
+            if (sres > smax) begin
+              sres  = smax;
+              vxsat = 1'b1;
+            end else if (sres < smin) begin
+              sres  = smin;
+              vxsat = 1'b1;
+            end
+            set_elem(vd, i, sew, trunc(sres, sew));
+          end
+          ALU_AADDU, ALU_ASUBU: begin
+            res = (op == ALU_AADDU) ? s2 + s1 : s2 - s1;
+            res = (res >> 1) + round_inc(res, 1, uop.vxrm);
+            set_elem(vd, i, sew, trunc(res, sew));
+          end
+          ALU_AADD, ALU_ASUB: begin
+            sres = (op == ALU_AADD) ? sext_val(s2, sew) + sext_val(s1, sew) :
+                                      sext_val(s2, sew) - sext_val(s1, sew);
+            sres = (sres >>> 1) + longint'(round_inc(sres, 1, uop.vxrm));
+            set_elem(vd, i, sew, trunc(sres, sew));
+          end
+          ALU_SSRL: begin
+            int d;
+            d   = s1 % sew;
+            res = (s2 >> d) + round_inc(s2, d, uop.vxrm);
+            set_elem(vd, i, sew, trunc(res, sew));
+          end
+          ALU_SSRA: begin
+            int d;
+            d    = s1 % sew;
+            sres = (sext_val(s2, sew) >>> d) + longint'(round_inc(s2, d, uop.vxrm));
+            set_elem(vd, i, sew, trunc(sres, sew));
+          end
+          ALU_NCLIPU: begin
+            int d;
+            d   = s1 % wsew;
+            res = (s2 >> d) + round_inc(s2, d, uop.vxrm);
+            if (res > umax) begin
+              res   = umax;
+              vxsat = 1'b1;
+            end
+            set_elem(vd, i, sew, res);
+          end
+          ALU_NCLIP: begin
+            int d;
+            d    = s1 % wsew;
+            sres = (sext_val(s2, wsew) >>> d) + longint'(round_inc(s2, d, uop.vxrm));
+            if (sres > smax) begin
+              sres  = smax;
+              vxsat = 1'b1;
+            end else if (sres < smin) begin
+              sres  = smin;
+              vxsat = 1'b1;
+            end
+            set_elem(vd, i, sew, trunc(sres, sew));
+          end
+          ALU_WADDU, ALU_WSUBU: begin
+            res = (op == ALU_WADDU) ? s2 + s1 : s2 - s1;
+            set_elem(vd, i, wsew, trunc(res, wsew));
+          end
+          ALU_WADD, ALU_WSUB: begin
+            longint a;
+            a    = uop.wide_src2 ? sext_val(s2, wsew) : sext_val(s2, sew);
+            sres = (op == ALU_WADD) ? a + sext_val(s1, sew) : a - sext_val(s1, sew);
+            set_elem(vd, i, wsew, trunc(sres, wsew));
+          end
+          ALU_ZEXT: set_elem(vd, i, sew, s2);
+          ALU_SEXT: set_elem(vd, i, sew, trunc(sext_val(s2, sew >> uop.ext_factor), sew));
+          default: $error("model: op %s not handled", op.name());
+        endcase
+      end
+      if (uop.mask_dst) begin
+        model_vreg[vd] = vd_mask;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Random instructions
+  // ===========================================================================
+
+  function automatic eg_range_t make_range(int reg_num, int regs, bit whole);
+    eg_range_t range;
+    range.valid = 1'b1;
+    range.whole = whole;
+    range.lo    = EG_ADDR_W'(reg_num * 4);
+    range.hi    = EG_ADDR_W'(reg_num * 4 + regs * 4 - 1);
+    return range;
+  endfunction
+
+  function automatic bit overlap(int a, int a_regs, int b, int b_regs);
+    return (a < b + b_regs) && (b < a + a_regs);
+  endfunction
+
+  function automatic int pick_reg(int regs);
+    return ($urandom_range(0, 31) / regs) * regs;
+  endfunction
+
+  function automatic uop_t random_uop();
+    uop_t uop;
+    alu_op_e op;
+    int sew_lg;
+    int lmul_lg;
+    int vlmax;
+    int d_regs;
+    int s2_regs;
+    int s1_regs;
+    bit wide_dst;
+    bit wide_src2;
+    bit red;
+    bit mlog;
+    bit narrow;
+    bit mask_dst;
+    bit ext;
+    bit src1_vec;
+    bit legal;
+
+    forever begin
+      uop = '0;
+      op  = alu_op_e'($urandom_range(0, ALU_WREDSUM));
+      red    = op inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU, ALU_REDMIN,
+                          ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU, ALU_WREDSUM};
+      mlog   = op inside {ALU_MAND, ALU_MNAND, ALU_MANDN, ALU_MXOR, ALU_MOR, ALU_MNOR, ALU_MORN,
+                          ALU_MXNOR};
+      narrow = op inside {ALU_NSRL, ALU_NSRA, ALU_NCLIPU, ALU_NCLIP};
+      ext    = op inside {ALU_ZEXT, ALU_SEXT};
+      mask_dst = mlog || (op inside {ALU_MADC, ALU_MSBC, ALU_MSEQ, ALU_MSNE, ALU_MSLTU, ALU_MSLT,
+                                     ALU_MSLEU, ALU_MSLE, ALU_MSGTU, ALU_MSGT});
+      wide_dst  = op inside {ALU_WADDU, ALU_WADD, ALU_WSUBU, ALU_WSUB, ALU_WREDSUMU, ALU_WREDSUM};
+      wide_src2 = narrow || ((op inside {ALU_WADDU, ALU_WADD, ALU_WSUBU, ALU_WSUB}) &&
+                             $urandom_range(0, 1));
+
+      sew_lg  = $urandom_range(0, 2);
+      lmul_lg = $urandom_range(0, 3);
+      if (wide_dst || narrow) begin
+        sew_lg  = $urandom_range(0, 1);
+        lmul_lg = $urandom_range(0, 2);
+      end
+      if (ext) begin
+        uop.ext_factor = 2'($urandom_range(1, 2));
+        sew_lg = (uop.ext_factor == 2) ? 2 : $urandom_range(1, 2);
+      end
+      vlmax = (VLEN << lmul_lg) / (8 << sew_lg);
+
+      uop.unit      = UNIT_ALU;
+      uop.op        = OP_W'(op);
+      uop.vtype     = '{vill: 1'b0, vma: 1'b0, vta: 1'b0, vsew: sew_e'(sew_lg),
+                        vlmul: lmul_e'(lmul_lg)};
+      uop.eew       = ext ? sew_e'(sew_lg - uop.ext_factor) : sew_e'(sew_lg);
+      uop.wide_dst  = wide_dst;
+      uop.wide_src2 = wide_src2;
+      uop.mask_dst  = mask_dst;
+      uop.vxrm      = vxrm_e'($urandom_range(0, 3));
+      uop.trap_free = 1'b1;
+
+      case ($urandom_range(0, 9))
+        0:       uop.vl = '0;
+        1, 2:    uop.vl = VL_W'(vlmax);
+        default: uop.vl = VL_W'($urandom_range(1, vlmax));
+      endcase
+      uop.vstart = '0;
+      if (!red && $urandom_range(0, 3) == 0) begin
+        uop.vstart = VSTART_W'($urandom_range(0, (uop.vl == 0) ? 4 : int'(uop.vl)));
+      end
+
+      // Source kind and carry
+      src1_vec = mlog || red || ($urandom_range(0, 2) != 0);
+      if (ext) src1_vec = 1'b0;
+      if (src1_vec) begin
+        uop.src1_kind = SRC_VEC;
+      end else if ($urandom_range(0, 1)) begin
+        uop.src1_kind = SRC_X;
+        uop.scalar    = $urandom();
+      end else begin
+        uop.src1_kind = SRC_IMM;
+        if (op inside {ALU_SLL, ALU_SRL, ALU_SRA, ALU_SSRL, ALU_SSRA, ALU_NSRL, ALU_NSRA,
+                       ALU_NCLIPU, ALU_NCLIP}) begin
+          uop.scalar = $urandom_range(0, 31);
+        end else begin
+          uop.scalar = 32'($signed(5'($urandom_range(0, 31))));
+        end
+      end
+      if (ext) uop.src1_kind = SRC_VEC;
+      uop.vm = (mlog || $urandom_range(0, 1)) ? 1'b1 : 1'b0;
+      if (op inside {ALU_ADC, ALU_SBC}) begin
+        uop.carry_in = 1'b1;
+        uop.vm       = 1'b1;
+      end else if (op inside {ALU_MADC, ALU_MSBC}) begin
+        uop.carry_in = $urandom_range(0, 1);
+        uop.vm       = 1'b1;
+      end
+
+      // Register groups
+      d_regs  = mask_dst || red ? 1 : ((1 << lmul_lg) << wide_dst);
+      s2_regs = mlog ? 1 : ((1 << lmul_lg) << wide_src2);
+      if (ext) s2_regs = ((1 << lmul_lg) >> uop.ext_factor) < 1 ? 1 :
+                         ((1 << lmul_lg) >> uop.ext_factor);
+      s1_regs = (mlog || red) ? 1 : (1 << lmul_lg);
+      uop.vd  = 5'(pick_reg(d_regs));
+      uop.vs2 = 5'(pick_reg(s2_regs));
+      uop.vs1 = 5'(pick_reg(s1_regs));
+      if (!mlog && !red && !mask_dst && $urandom_range(0, 3) == 0) begin
+        if (wide_dst && !wide_src2 && s2_regs >= 1) begin
+          uop.vs2 = 5'(uop.vd + s2_regs);
+        end else if (!wide_dst && !narrow && !ext) begin
+          uop.vs2 = uop.vd;
+        end
+      end
+
+      // Legality of overlaps
+      legal = 1'b1;
+      if (!mlog && !red) begin
+        bit same2;
+        same2 = (!wide_dst && !wide_src2 && !ext && !mask_dst) || (wide_dst && wide_src2);
+        if (overlap(uop.vd, d_regs, uop.vs2, s2_regs) && !(same2 && uop.vd == uop.vs2) &&
+            !(wide_dst && !wide_src2 && uop.vs2 == uop.vd + s2_regs)) begin
+          legal = 1'b0;
+        end
+        if (src1_vec && overlap(uop.vd, d_regs, uop.vs1, s1_regs) &&
+            !((!wide_dst && !mask_dst) && uop.vd == uop.vs1)) begin
+          legal = 1'b0;
+        end
+        if (!mask_dst && (!uop.vm || uop.carry_in) && uop.vd == 0) begin
+          legal = 1'b0;
+        end
+      end
+      if (int'(uop.vd) + d_regs > 32 || int'(uop.vs2) + s2_regs > 32) legal = 1'b0;
+      if (legal) break;
+    end
+
+    uop.src[OPND_VS2] = make_range(uop.vs2, s2_regs, 1'b0);
+    if (src1_vec && !ext) begin
+      uop.src[OPND_VS1] = make_range(uop.vs1, s1_regs, red);
+    end
+    if (!uop.vm || uop.carry_in) begin
+      uop.src[OPND_VM] = make_range(0, 1, red);
+    end
+    uop.dst = make_range(uop.vd, d_regs, 1'b0);
+    return uop;
+  endfunction
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                                              disp_valid;
+  logic [WIN_IDX_W-1:0]                              disp_entry;
+  uop_t                                              disp_uop;
+  logic                                              disp_ready;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              wr_limit;
+  logic [WIN_DEPTH-1:0]                              may_write;
+  logic [WIN_DEPTH-1:0]                              flush_mask;
+  vrf_rd_req_t                                       rd_req;
+  logic                                              rd_gnt;
+  logic [RD_SLOTS-1:0][EG_W-1:0]                     rd_data;
+  vrf_wr_req_t                                       wr_req;
+  logic                                              wr_gnt;
+  logic [VLEN-1:0]                                   v0;
+  unit_evt_t                                         evt;
+
+  chv_alu u_dut (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_half       (half),
+    .i_disp_valid (disp_valid),
+    .i_disp_entry (disp_entry),
+    .i_disp_uop   (disp_uop),
+    .o_disp_ready (disp_ready),
+    .i_rd_limit   (rd_limit),
+    .i_wr_limit   (wr_limit),
+    .i_may_write  (may_write),
+    .i_flush_mask (flush_mask),
+    .o_rd_req     (rd_req),
+    .i_rd_gnt     (rd_gnt),
+    .i_rd_data    (rd_data),
+    .o_wr_req     (wr_req),
+    .i_wr_gnt     (wr_gnt),
+    .i_v0         (v0),
+    .o_evt        (evt)
+  );
+
+  // ===========================================================================
+  // Register file and window
+  // ===========================================================================
+
+  logic [VLEN-1:0] vrf [NUM_VREGS];
+
+  typedef struct {
+    bit   live;
+    bit   dispatched;
+    bit   resolved;
+    bit   done;
+    int   index;
+    int   writes;
+    bit   vxsat;
+  } slot_t;
+
+  slot_t window [WIN_DEPTH];
+  int    head_slot;
+  int    tail_slot;
+  int    live_count;
+  int    next_instr;
+  int    errors;
+  int    retired;
+  int    busy_rate;
+  int    flush_pending;
+  int    flush_delay;
+  int    cycles;
+  bit    verbose;
+  bit    flushing;
+
+  assign v0 = vrf[0];
+
+  function automatic bit ranges_meet(eg_range_t a, eg_range_t b);
+    return a.valid && b.valid && (a.lo <= b.hi) && (b.lo <= a.hi);
+  endfunction
+
+  // Limits: everything or nothing
+  always @(negedge i_clk) begin
+    rd_limit  = '0;
+    wr_limit  = '0;
+    may_write = '0;
+    for (int e = 0; e < WIN_DEPTH; e++) begin
+      if (window[e].live) begin
+        uop_t mine;
+        bit   older_open;
+        mine       = program_q[window[e].index].uop;
+        older_open = 1'b0;
+        for (int k = 0; k < NUM_SRC; k++) rd_limit[e][k] = EG_LIMIT_W'(NUM_EGS);
+        wr_limit[e] = EG_LIMIT_W'(NUM_EGS);
+        for (int o = 0; o < WIN_DEPTH; o++) begin
+          if (window[o].live && !window[o].done && window[o].index < window[e].index) begin
+            uop_t other;
+            other = program_q[window[o].index].uop;
+            for (int k = 0; k < NUM_SRC; k++) begin
+              if (ranges_meet(other.dst, mine.src[k])) rd_limit[e][k] = '0;
+              if (ranges_meet(other.src[k], mine.dst)) wr_limit[e] = '0;
+            end
+            if (ranges_meet(other.dst, mine.dst)) wr_limit[e] = '0;
+          end
+          if (window[o].live && window[o].index < window[e].index && !window[o].resolved) begin
+            older_open = 1'b1;
+          end
+        end
+        may_write[e] = window[e].resolved && !older_open;
+      end
+    end
+  end
+
+  // Read and write ports
+  always @(posedge i_clk) begin
+    for (int k = 0; k < RD_SLOTS; k++) begin
+      rd_data[k] <= rd_gnt && rd_req.slot_valid[k] ? vrf[rd_req.addr[k] >> 2][rd_req.addr[k][1:0]*32+:32]
+                                                  : $urandom();
+    end
+    if (wr_req.valid && wr_gnt) begin
+      logic [31:0] word;
+      word = vrf[wr_req.addr >> 2][wr_req.addr[1:0]*32+:32];
+      vrf[wr_req.addr >> 2][wr_req.addr[1:0]*32+:32] <= (word & ~wr_req.bit_en) |
+                                                        (wr_req.data & wr_req.bit_en);
+    end
+  end
+
+  logic rd_free;
+  logic wr_free;
+
+  always @(negedge i_clk) begin
+    rd_free <= ($urandom() % 100) >= busy_rate;
+    wr_free <= ($urandom() % 100) >= busy_rate;
+  end
+
+  assign rd_gnt = rd_req.valid && rd_free;
+  assign wr_gnt = wr_req.valid && wr_free;
+
+  // Dispatch, resolve, completion and flush
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      disp_valid <= 1'b0;
+      flush_mask <= '0;
+    end else begin
+      flush_mask <= '0;
+
+      // Write bookkeeping
+      if (wr_req.valid && wr_gnt) begin
+        window[wr_req.entry].writes++;
+        window[wr_req.entry].vxsat |= wr_req.vxsat;
+        if (!window[wr_req.entry].live || program_q[window[wr_req.entry].index].kill) begin
+          $error("write for a dead or unresolved entry %0d", wr_req.entry);
+          errors++;
+        end
+      end
+
+      // Completion
+      if (evt.done && !flush_mask[evt.done_entry]) begin
+        slot_t slot;
+        slot = window[evt.done_entry];
+        if (!slot.live || slot.done) begin
+          $error("done for entry %0d not in flight", evt.done_entry);
+          errors++;
+        end
+        window[evt.done_entry].done = 1'b1;
+        if (verbose) $display("%0t done e%0d", $time, evt.done_entry);
+      end
+
+      // Dispatch handshake
+      if (disp_valid && disp_ready) begin
+        if (verbose) $display("%0t disp e%0d i%0d op%0d sew%0d vl%0d vs%0d vm%0b k%0b", $time, disp_entry,
+                              window[disp_entry].index, disp_uop.op,
+                              8 << disp_uop.vtype.vsew, disp_uop.vl, disp_uop.vstart, disp_uop.vm,
+                              program_q[window[disp_entry].index].kill);
+        window[disp_entry].dispatched = 1'b1;
+        disp_valid <= 1'b0;
+      end
+
+      // Resolve in order, never a killed one
+      for (int e = 0; e < WIN_DEPTH; e++) begin
+        if (window[e].live && !window[e].resolved && !program_q[window[e].index].kill &&
+            $urandom_range(0, 3) == 0) begin
+          window[e].resolved = 1'b1;
+        end
+      end
+
+      // Retire at the head
+      if (live_count > 0 && window[head_slot].done && !program_q[window[head_slot].index].kill) begin
+        instr_t ins;
+        ins = program_q[window[head_slot].index];
+        if (window[head_slot].writes != ins.writes) begin
+          $error("instr %0d op%0d: %0d writes, expected %0d", window[head_slot].index,
+                 ins.uop.op, window[head_slot].writes, ins.writes);
+          errors++;
+        end
+        if (window[head_slot].vxsat != ins.vxsat) begin
+          $error("instr %0d op%0d: vxsat %0b, expected %0b", window[head_slot].index,
+                 ins.uop.op, window[head_slot].vxsat, ins.vxsat);
+          errors++;
+        end
+        for (int r = int'(ins.uop.dst.lo) / 4; r <= int'(ins.uop.dst.hi) / 4; r++) begin
+          bit younger;
+          younger = 1'b0;
+          for (int o = 0; o < WIN_DEPTH; o++) begin
+            if (window[o].live && window[o].index > window[head_slot].index &&
+                int'(program_q[window[o].index].uop.dst.lo) / 4 <= r &&
+                int'(program_q[window[o].index].uop.dst.hi) / 4 >= r) begin
+              younger = 1'b1;
+            end
+          end
+          if (!younger && vrf[r] !== ins.after[r]) begin
+            $error("instr %0d op%0d sew %0d vl %0d vstart %0d vm %0b: v%0d is %h, expected %h",
+                   window[head_slot].index, ins.uop.op, 8 << ins.uop.vtype.vsew,
+                   ins.uop.vl, ins.uop.vstart, ins.uop.vm, r, vrf[r], ins.after[r]);
+            errors++;
+          end
+        end
+        window[head_slot].live = 1'b0;
+        head_slot  = (head_slot + 1) % WIN_DEPTH;
+        live_count--;
+        retired++;
+      end
+
+      // Flush a killed instruction at the tail
+      flushing = 1'b0;
+      if (flush_pending >= 0) begin
+        if (flush_delay > 0) begin
+          flush_delay--;
+        end else if (!(disp_valid && disp_entry == WIN_IDX_W'(flush_pending))) begin
+          flush_mask[flush_pending] <= 1'b1;
+          flushing = 1'b1;
+          window[flush_pending].live = 1'b0;
+          tail_slot  = flush_pending;
+          live_count--;
+          retired++;
+          flush_pending = -1;
+        end
+      end
+
+      // Allocate and present the next instruction
+      if (flush_pending < 0 && !flushing && live_count < WIN_DEPTH && next_instr < NUM_INSTR &&
+          !(disp_valid && !disp_ready) && $urandom_range(0, 7) != 0) begin
+        int e;
+        e = tail_slot;
+        window[e] = '{live: 1'b1, dispatched: 1'b0, resolved: 1'b0, done: 1'b0,
+                      index: next_instr, writes: 0, vxsat: 1'b0};
+        disp_valid <= 1'b1;
+        disp_entry <= WIN_IDX_W'(e);
+        disp_uop   <= program_q[next_instr].uop;
+        if (program_q[next_instr].kill) begin
+          flush_pending = e;
+          flush_delay   = $urandom_range(0, 12);
+        end
+        tail_slot = (tail_slot + 1) % WIN_DEPTH;
+        live_count++;
+        next_instr++;
+      end
+    end
+  end
+
+  // Width changes at random times
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half <= 1'b0;
+    end else if ($urandom_range(0, 15) == 0) begin
+      half <= !half;
+    end
+  end
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    verbose = $test$plusargs("verbose");
+    errors        = 0;
+    retired       = 0;
+    head_slot     = 0;
+    tail_slot     = 0;
+    live_count    = 0;
+    next_instr    = 0;
+    flush_pending = -1;
+    flush_delay   = 0;
+    busy_rate     = 20;
+    for (int e = 0; e < WIN_DEPTH; e++) window[e] = '{default: 0};
+
+    // Register contents, with v0 biased to mixed masks
+    for (int r = 0; r < NUM_VREGS; r++) begin
+      for (int w = 0; w < VLEN / 32; w++) begin
+        model_vreg[r][w*32+:32] = $urandom();
+      end
+      vrf[r] = model_vreg[r];
+    end
+
+    // Program and expected state after each instruction
+    for (int n = 0; n < NUM_INSTR; n++) begin
+      instr_t ins;
+      ins.uop  = random_uop();
+      ins.kill = ($urandom_range(0, 19) == 0);
+      if (ins.kill) begin
+        bit   dummy_sat;
+        int   dummy_writes;
+        logic [VLEN-1:0] keep [NUM_VREGS];
+        keep = model_vreg;
+        model_exec(ins.uop, dummy_sat, dummy_writes);
+        model_vreg   = keep;
+        ins.vxsat    = 1'b0;
+        ins.writes   = 0;
+      end else begin
+        model_exec(ins.uop, ins.vxsat, ins.writes);
+      end
+      ins.after = model_vreg;
+      program_q.push_back(ins);
+    end
+
+    i_rst_n = 1'b0;
+    repeat (4) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+
+    cycles = 0;
+    while (retired < NUM_INSTR && cycles < MAX_CYCLES) begin
+      @(posedge i_clk);
+      cycles++;
+      if (cycles % 5000 == 0) busy_rate = $urandom_range(0, 60);
+    end
+
+    repeat (4) @(posedge i_clk);
+    for (int r = 0; r < NUM_VREGS; r++) begin
+      if (vrf[r] !== model_vreg[r]) begin
+        $error("final v%0d is %h, expected %h", r, vrf[r], model_vreg[r]);
+        errors++;
+      end
+    end
+    if (retired < NUM_INSTR) begin
+      $error("timeout after %0d cycles, %0d of %0d retired", cycles, retired, NUM_INSTR);
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("PASS: %0d instructions in %0d cycles", NUM_INSTR, cycles);
+    end else begin
+      $error("FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
