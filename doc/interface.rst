@@ -326,7 +326,8 @@ SEW/ELEN (mf8 always, mf4 unless SEW is 8, mf2 at SEW 32), or any of bits 31:8 o
 
 Tail-agnostic and mask-agnostic settings are treated as undisturbed. Masked-off elements, elements below vstart and
 tail elements keep their values, including the tail bits of mask destinations. If vstart is not below vl, no element
-is written. vstart is reset to 0 after every vector instruction, including the vsetvl family.
+is written. vstart is reset to 0 after every vector instruction, including the vsetvl family. A CSR instruction is
+not a vector instruction and leaves vstart as it is, unless it writes vstart itself.
 
 Whole-register loads and stores ignore vl and vtype, and vstart applies to them. ``vlm.v`` and ``vsm.v`` use EEW 8
 and ceil(vl/8) elements.
@@ -335,9 +336,10 @@ and ceil(vl/8) elements.
 -----------------------
 
 This release executes the vsetvl family, the CSR instructions above, the integer and fixed-point instructions of
-Zve32x other than multiply and divide, and unit-stride, whole-register and mask loads and stores. Multiply and divide,
-binary16, permutation and mask-scan instructions, and strided, indexed and fault-only-first accesses decode fully
-but raise an illegal-instruction trap in this release.
+Zve32x other than multiply and divide, and unit-stride, whole-register and mask loads and stores. Multiply and divide
+(including ``vsmul``), binary16, permutation and mask-scan instructions (including ``vmerge``, ``vmv.v.*``,
+``vmv.x.s``, ``vmv.s.x``, ``vmv<n>r.v``, ``vid`` and ``viota``), and strided, indexed and fault-only-first accesses
+decode fully but raise an illegal-instruction trap in this release.
 
 11.4 Legality
 -------------
@@ -351,7 +353,8 @@ in effect when it issues:
 * A destination overlaps a source in a way RVV 1.0 does not allow. A widening destination may overlap a source only
   in its highest-numbered part with a source EMUL of at least 1, a narrowing destination only in its lowest-numbered
   part, and a mask destination may overlap any source.
-* A masked instruction that writes a non-mask vector destination names v0 as the destination.
+* A masked instruction names v0 as its destination, unless it writes a mask value (compares and other
+  mask-destination instructions) or the scalar result of a reduction.
 * vstart is not 0 for a reduction, ``vcompress``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` or
   ``viota``.
 * A binary16 operation issues with a reserved frm (5, 6 or 7), or at a SEW other than the one it needs.
