@@ -489,10 +489,7 @@ class chv_tb_core;
     void'(window.pop_front());
     if (entry.marked) meter.marked_ack = cycle;
     if (entry.has_rd) x[entry.rd] = vif.report_result;
-    foreach (hooks[i]) begin
-      hooks[i].retired(entry.pc, entry.instr, entry.has_rd, entry.rd, vif.report_result,
-                       scoreboard.model);
-    end
+    foreach (hooks[i]) hooks[i].vector(entry.pc, entry.instr, scoreboard.model, expected);
   endfunction
 
   function void trap(entry_t entry, int cycle);
@@ -711,7 +708,13 @@ class chv_tb_core;
       end
     endcase
 
-    foreach (hooks[i]) hooks[i].retired(pc, instr, has_rd && rd != 0, rd, x[rd], scoreboard.model);
+    foreach (hooks[i]) begin
+      if (instr[6:0] == OPC_STORE) begin
+        hooks[i].scalar_store(pc, instr, a + imm_s, 1 << funct3[1:0], b);
+      end else begin
+        hooks[i].scalar(pc, instr, has_rd ? rd : 0, x[rd]);
+      end
+    end
     pc = next_pc;
   endfunction
 

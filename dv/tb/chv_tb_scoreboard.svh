@@ -2,11 +2,15 @@
 // chv_tb_scoreboard.svh : reference-model comparison at each acknowledge
 // =============================================================================
 
-// Retire callback for commit logs. Vector register and memory writes of the
-// instruction are in the model's last_vregs and last_mem_* queues.
+// Retire callbacks for commit logs
 class chv_tb_retire_hook;
-  virtual function void retired(bit [31:0] pc, bit [31:0] instr, bit has_rd, bit [4:0] rd,
-                                bit [31:0] value, chv_ref_model model);
+  virtual function void scalar(int unsigned pc, bit [31:0] instr, int unsigned rd, bit [31:0] value);
+  endfunction
+  virtual function void scalar_store(int unsigned pc, bit [31:0] instr, int unsigned addr,
+                                     int unsigned size, bit [31:0] data);
+  endfunction
+  virtual function void vector(int unsigned pc, bit [31:0] instr, chv_ref_model model,
+                               chv_ref_outcome_t outcome);
   endfunction
 endclass
 

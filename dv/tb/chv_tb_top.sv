@@ -72,6 +72,28 @@ module chv_tb_top;
   // Program load and run
   // ===========================================================================
 
+`ifdef CHV_COMMIT_LOG
+  class chv_tb_commit_adapter extends chv_tb_retire_hook;
+    chv_gen_pkg::chv_commit_log log;
+
+    virtual function void scalar(int unsigned pc, bit [31:0] instr, int unsigned rd,
+                                 bit [31:0] value);
+      log.scalar(pc, instr, rd, value);
+    endfunction
+
+    virtual function void scalar_store(int unsigned pc, bit [31:0] instr, int unsigned addr,
+                                       int unsigned size, bit [31:0] data);
+      log.scalar_store(pc, instr, addr, size, data);
+    endfunction
+
+    virtual function void vector(int unsigned pc, bit [31:0] instr,
+                                 chv_ref_pkg::chv_ref_model model,
+                                 chv_ref_pkg::chv_ref_outcome_t outcome);
+      log.vector(pc, instr, model, outcome);
+    endfunction
+  endclass
+`endif
+
   logic [7:0] program_image[65536];
   chv_tb_env  env;
 
@@ -93,8 +115,12 @@ module chv_tb_top;
     env.build();
 `ifdef CHV_COMMIT_LOG
     begin
-      chv_gen_pkg::chv_commit_log commit_log = new();
-      env.core.add_hook(commit_log);
+      string                path = "commit.log";
+      chv_tb_commit_adapter adapter;
+      void'($value$plusargs("COMMIT_LOG=%s", path));
+      adapter     = new();
+      adapter.log = new(path, env.initial_image);
+      env.core.add_hook(adapter);
     end
 `endif
     env.run();

@@ -1,0 +1,123 @@
+# =============================================================================
+# dv.mk : top-level test programs, test list and test targets
+# =============================================================================
+
+include tools/sim.mk
+
+BUILD     ?= build
+RTL_LIST  ?= rtl/chv.f
+DV_BUILD  := $(BUILD)/dv
+CASES     := dv/tests/cases
+
+RV_PREFIX := riscv64-unknown-elf-
+RV_FLAGS  := -march=rv32im_zve32x_zvfh -mabi=ilp32 -nostdlib -T $(CASES)/link.ld -I$(CASES)
+
+# =============================================================================
+# Testbench sources
+# =============================================================================
+
+TB_SOURCES := dv/model/chv_ref_pkg.sv \
+              $(TB_EXTRA_SOURCES) \
+              dv/tb/chv_tb_if.sv \
+              dv/tb/chv_tb_pkg.sv \
+              dv/tb/chv_tb_top.sv
+
+TB_DEPENDS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh)
+
+$(DV_BUILD)/files.f: $(TB_DEPENDS) dv/dv.mk
+	@mkdir -p $(@D)
+	@{ echo "-F $(abspath $(RTL_LIST))"; \
+	   echo "+incdir+$(CURDIR)/dv/model"; \
+	   echo "+incdir+$(CURDIR)/dv/gen"; \
+	   echo "+incdir+$(CURDIR)/dv/tb"; \
+	   for f in $(TB_SOURCES); do echo "$(CURDIR)/$$f"; done; } > $@
+
+# =============================================================================
+# Programs
+# =============================================================================
+
+CASE_HEADERS := $(CASES)/crt0.S $(CASES)/chv_test.h $(CASES)/link.ld $(wildcard $(CASES)/*.inc)
+
+$(DV_BUILD)/%.elf: $(CASES)/%.S $(CASE_HEADERS)
+	@mkdir -p $(@D)
+	$(RV_PREFIX)gcc $(RV_FLAGS) $(CASES)/crt0.S $< -o $@
+
+$(DV_BUILD)/%.hex: $(DV_BUILD)/%.elf
+	$(RV_PREFIX)objcopy -O verilog $< $@
+
+# =============================================================================
+# Test list
+# =============================================================================
+
+TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
+             mem_order stream int_sew8 int_sew16 int_sew32 fixp_vxrm mul_div illegal \
+             reset_traffic fault_unit_stride add_basic_random_state
+
+TOP_SEEDS ?= 1 2
+
+# Defaults: random resolve delays, kills, grant delays and latencies
+TOP_ARGS  ?= +RESOLVE_MAX=4 +KILL_PCT=10 +BUBBLE_PCT=5 +GNT_MAX=3 +GNT_ZERO_PCT=50 \
+             +LAT_MIN=1 +LAT_MAX=4
+
+ONE_CYCLE_MEMORY := +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1
+
+TEST_ARGS_chain                  := $(ONE_CYCLE_MEMORY) +CHECK_CHAIN
+TEST_ARGS_stream                 := $(ONE_CYCLE_MEMORY) +CHECK_STREAM=24
+TEST_ARGS_mem_order              := +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT_MAX=8
+TEST_ARGS_int_sew16              := +HALF=2
+TEST_ARGS_int_sew32              := +HALF=1
+TEST_ARGS_fault_unit_stride      := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f +ERR_LO=a100 +ERR_HI=a10f
+TEST_PROG_add_basic_random_state := add_basic
+TEST_STATE_add_basic_random_state := random
+
+top_prog = $(if $(TEST_PROG_$(1)),$(TEST_PROG_$(1)),$(1))
+top_opts = $(TOP_ARGS) $(TEST_ARGS_$(1)) +PROG=$(DV_BUILD)/$(call top_prog,$(1)).hex \
+           $(if $(TEST_STATE_$(1)),$(call TOP_SIM_RANDOM_STATE,$$seed))
+
+# =============================================================================
+# Targets
+# =============================================================================
+
+.PHONY: test-top test-top-vl
+
+# One test on every seed of TOP_SEEDS, logs in $(DV_BUILD)
+test-top-%: $(DV_BUILD)/files.f
+	@if ! $(MAKE) --no-print-directory $(DV_BUILD)/$(call top_prog,$*).hex > $(DV_BUILD)/$*.build.log 2>&1; then \
+	  echo "FAIL $*"; exit 1; \
+	fi
+	@status=PASS; \
+	for seed in $(TOP_SEEDS); do \
+	  log=$(DV_BUILD)/$*.seed$$seed.log; \
+	  if $(call TOP_SIM_CMD,$(DV_BUILD)/files.f,$$seed,$(call top_opts,$*)) > $$log 2>&1 && \
+	     grep -q '^TEST PASSED' $$log; then :; else status=FAIL; fi; \
+	  grep '^FIGURE' $$log | sed "s/^/$* seed $$seed: /" || true; \
+	done; \
+	echo "$$status $*"; [ $$status = PASS ]
+
+test-top:
+	@mkdir -p $(DV_BUILD)
+	@$(MAKE) --no-print-directory -k $(addprefix test-top-,$(TOP_TESTS)) 2>&1 | \
+	  grep -v '^make' | tee $(DV_BUILD)/test-top.log; \
+	passed=$$(grep -c '^PASS ' $(DV_BUILD)/test-top.log); \
+	failed=$$(( $(words $(TOP_TESTS)) - passed )); \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# Same tests on Verilator (one build, first seed), for coverage runs
+VL_BUILD := $(DV_BUILD)/verilator
+
+$(VL_BUILD)/chv_tb_top: $(DV_BUILD)/files.f
+	$(call TOP_VL_BUILD_CMD,$(DV_BUILD)/files.f,$(VL_BUILD),$(TOP_VL_OPTIONS))
+
+VL_TESTS := $(filter-out %_random_state,$(TOP_TESTS))
+
+test-top-vl: $(VL_BUILD)/chv_tb_top $(foreach t,$(VL_TESTS),$(DV_BUILD)/$(call top_prog,$(t)).hex)
+	@passed=0; failed=0; \
+	$(foreach t,$(VL_TESTS), \
+	  if $(call TOP_VL_RUN_CMD,$(VL_BUILD),$(firstword $(TOP_SEEDS)),$(TOP_ARGS) $(TEST_ARGS_$(t)) \
+	        +PROG=$(DV_BUILD)/$(call top_prog,$(t)).hex) > $(DV_BUILD)/$(t).vl.log 2>&1 && \
+	     grep -q '^TEST PASSED' $(DV_BUILD)/$(t).vl.log; then \
+	    echo "PASS $(t)"; passed=$$((passed + 1)); \
+	  else echo "FAIL $(t)"; failed=$$((failed + 1)); fi;) \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+-include dv/gen/gen.mk

@@ -1,0 +1,17 @@
+/* =============================================================================
+ * chv_test.h : memory map and testbench hints of the test programs
+ * ============================================================================= */
+
+#define DATA_BASE         0x8000
+#define INIT_BASE         0xe000
+#define STACK_TOP         0xe800
+#define TRAP_LOG_ENTRIES  64
+
+/* Testbench hints, executed by the core model as no-ops of its own */
+#define TB_KILL_BEGIN     slti x0, x0, 1
+#define TB_KILL_END       slti x0, x0, 2
+#define TB_RESET          slti x0, x0, 3
+#define TB_MARK           slti x0, x0, 4
+
+/* Install the logging trap handler */
+#define TRAP_SKIP_ON      la t0, trap_skip; csrw mtvec, t0
