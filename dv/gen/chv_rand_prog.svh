@@ -1,0 +1,658 @@
+// =============================================================================
+// chv_rand_prog.svh : constrained-random vector test program
+// =============================================================================
+
+class chv_rand_prog;
+
+  // ===========================================================================
+  // Operation table
+  // ===========================================================================
+
+  typedef enum int {
+    KIND_SINGLE,
+    KIND_CARRY,
+    KIND_CARRY_OUT,
+    KIND_MASK_OUT,
+    KIND_WIDE,
+    KIND_WIDE_W,
+    KIND_NARROW,
+    KIND_EXTEND,
+    KIND_MASK_LOGIC,
+    KIND_REDUCE,
+    KIND_REDUCE_WIDE
+  } kind_e;
+
+  localparam int unsigned FORM_VV = 1;
+  localparam int unsigned FORM_VX = 2;
+  localparam int unsigned FORM_VI = 4;
+
+  localparam bit [2:0] F3_OPIVV = 3'd0;
+  localparam bit [2:0] F3_OPMVV = 3'd2;
+  localparam bit [2:0] F3_OPIVI = 3'd3;
+  localparam bit [2:0] F3_OPIVX = 3'd4;
+  localparam bit [2:0] F3_OPMVX = 3'd6;
+  localparam bit [2:0] F3_CFG   = 3'd7;
+
+  typedef struct {
+    bit [5:0]    funct6;
+    bit          opm;
+    int unsigned forms;
+    kind_e      kind;
+  } op_t;
+
+  protected op_t ops[$];
+
+  // ===========================================================================
+  // Knobs
+  // ===========================================================================
+
+  rand int unsigned length;
+  rand int unsigned weight_config;
+  rand int unsigned weight_scalar;
+  rand int unsigned weight_memory;
+  rand int unsigned weight_csr;
+  rand int unsigned mask_percent;
+  rand int unsigned vstart_percent;
+  rand int unsigned near_percent;
+
+  // Set by plusargs, never randomized
+  int unsigned illegal_percent;
+  bit          arith_vstart;
+
+  constraint c_length {
+    length inside {[150 : 400]};
+  }
+
+  constraint c_mix {
+    weight_config  inside {[4 : 12]};
+    weight_scalar  inside {[4 : 12]};
+    weight_memory  inside {[8 : 24]};
+    weight_csr     inside {[2 : 6]};
+    mask_percent   inside {[0 : 50]};
+    vstart_percent inside {[0 : 15]};
+    near_percent   inside {[40 : 90]};
+  }
+
+  // ===========================================================================
+  // Generation state
+  // ===========================================================================
+
+  protected chv_mem_image mem;
+  protected int unsigned  pc;
+  protected int unsigned  sew;
+  protected int           lmul_log2;
+  protected int unsigned  vl;
+  protected bit           vtype_valid;
+  int unsigned            instructions;
+
+  // The reference simulator rejects arithmetic at a nonzero vstart, which RVV
+  // permits, so +GEN_SPIKE keeps nonzero vstart to loads and stores.
+  function new();
+    illegal_percent = 0;
+    arith_vstart    = !$test$plusargs("GEN_SPIKE");
+    void'($value$plusargs("GEN_ILLEGAL=%d", illegal_percent));
+
+    // Integer
+    add_op(6'b000000, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vadd
+    add_op(6'b000010, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE);               // vsub
+    add_op(6'b000011, 1'b0, FORM_VX | FORM_VI, KIND_SINGLE);               // vrsub
+    add_op(6'b000100, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE);               // vminu
+    add_op(6'b000101, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE);               // vmin
+    add_op(6'b000110, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE);               // vmaxu
+    add_op(6'b000111, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE);               // vmax
+    add_op(6'b001001, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vand
+    add_op(6'b001010, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vor
+    add_op(6'b001011, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vxor
+    add_op(6'b100101, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vsll
+    add_op(6'b101000, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vsrl
+    add_op(6'b101001, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vsra
+    add_op(6'b101100, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_NARROW);     // vnsrl
+    add_op(6'b101101, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_NARROW);     // vnsra
+
+    // Carry
+    add_op(6'b010000, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_CARRY);      // vadc
+    add_op(6'b010010, 1'b0, FORM_VV | FORM_VX, KIND_CARRY);                // vsbc
+    add_op(6'b010001, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_CARRY_OUT);  // vmadc
+    add_op(6'b010011, 1'b0, FORM_VV | FORM_VX, KIND_CARRY_OUT);            // vmsbc
+
+    // Compare
+    add_op(6'b011000, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_MASK_OUT);   // vmseq
+    add_op(6'b011001, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_MASK_OUT);   // vmsne
+    add_op(6'b011010, 1'b0, FORM_VV | FORM_VX, KIND_MASK_OUT);             // vmsltu
+    add_op(6'b011011, 1'b0, FORM_VV | FORM_VX, KIND_MASK_OUT);             // vmslt
+    add_op(6'b011100, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_MASK_OUT);   // vmsleu
+    add_op(6'b011101, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_MASK_OUT);   // vmsle
+    add_op(6'b011110, 1'b0, FORM_VX | FORM_VI, KIND_MASK_OUT);             // vmsgtu
+    add_op(6'b011111, 1'b0, FORM_VX | FORM_VI, KIND_MASK_OUT);             // vmsgt
+
+    // Fixed point
+    add_op(6'b100000, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vsaddu
+    add_op(6'b100001, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vsadd
+    add_op(6'b100010, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE);               // vssubu
+    add_op(6'b100011, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE);               // vssub
+    add_op(6'b101010, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vssrl
+    add_op(6'b101011, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vssra
+    add_op(6'b101110, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_NARROW);     // vnclipu
+    add_op(6'b101111, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_NARROW);     // vnclip
+    add_op(6'b001000, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE);               // vaaddu
+    add_op(6'b001001, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE);               // vaadd
+    add_op(6'b001010, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE);               // vasubu
+    add_op(6'b001011, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE);               // vasub
+
+    // Widening
+    add_op(6'b110000, 1'b1, FORM_VV | FORM_VX, KIND_WIDE);                 // vwaddu
+    add_op(6'b110001, 1'b1, FORM_VV | FORM_VX, KIND_WIDE);                 // vwadd
+    add_op(6'b110010, 1'b1, FORM_VV | FORM_VX, KIND_WIDE);                 // vwsubu
+    add_op(6'b110011, 1'b1, FORM_VV | FORM_VX, KIND_WIDE);                 // vwsub
+    add_op(6'b110100, 1'b1, FORM_VV | FORM_VX, KIND_WIDE_W);               // vwaddu.w
+    add_op(6'b110101, 1'b1, FORM_VV | FORM_VX, KIND_WIDE_W);               // vwadd.w
+    add_op(6'b110110, 1'b1, FORM_VV | FORM_VX, KIND_WIDE_W);               // vwsubu.w
+    add_op(6'b110111, 1'b1, FORM_VV | FORM_VX, KIND_WIDE_W);               // vwsub.w
+    add_op(6'b010010, 1'b1, FORM_VV, KIND_EXTEND);                         // vzext, vsext
+
+    // Mask logic
+    for (int unsigned f = 24; f <= 31; f++) begin
+      add_op(6'(f), 1'b1, FORM_VV, KIND_MASK_LOGIC);
+    end
+
+    // Reductions
+    for (int unsigned f = 0; f <= 7; f++) begin
+      add_op(6'(f), 1'b1, FORM_VV, KIND_REDUCE);
+    end
+    add_op(6'b110000, 1'b0, FORM_VV, KIND_REDUCE_WIDE);                    // vwredsumu
+    add_op(6'b110001, 1'b0, FORM_VV, KIND_REDUCE_WIDE);                    // vwredsum
+  endfunction
+
+  protected function void add_op(bit [5:0] funct6, bit opm, int unsigned forms, kind_e kind);
+    op_t op;
+    op.funct6 = funct6;
+    op.opm    = opm;
+    op.forms  = forms;
+    op.kind  = kind;
+    ops.push_back(op);
+  endfunction
+
+  // ===========================================================================
+  // Program
+  // ===========================================================================
+
+  function void build(chv_mem_image image, int unsigned seed);
+    process thread = process::self();
+
+    this.srandom(seed);
+    if (this.randomize() == 0) begin
+      $error("chv_rand_prog: knob randomization failed for seed %0d", seed);
+    end
+    thread.srandom(seed);
+
+    mem          = image;
+    pc           = GEN_CODE_BASE;
+    instructions = 0;
+    vtype_valid  = 1'b0;
+
+    fill_data();
+    prologue();
+    while (instructions < length && pc < GEN_CODE_LIMIT) begin
+      body_step();
+    end
+    emit(32'h0000_0073);
+  endfunction
+
+  // Random bytes everywhere in the data area except the register init block
+  protected function void fill_data();
+    for (int unsigned addr = GEN_DATA_BASE; addr < GEN_DATA_LIMIT; addr += 4) begin
+      if (addr < GEN_INIT_BASE || addr >= GEN_INIT_LIMIT) begin
+        mem.write32(addr, $urandom());
+      end
+    end
+  endfunction
+
+  // The handler steps over a trapping instruction, so illegal ones only cost a
+  // trap. mtvec is formed with auipc to keep the code position independent.
+  protected function void prologue();
+    emit(enc_jal(0, 24));
+    emit(enc_csr(3'b010, REG_TRAP, 12'h341, 0));
+    emit(enc_addi(REG_TRAP, REG_TRAP, 4));
+    emit(enc_csr(3'b001, 0, 12'h341, REG_TRAP));
+    emit(32'h3020_0073);
+    emit(enc_addi(0, 0, 0));
+    emit(enc_auipc(REG_TRAP, 0));
+    emit(enc_addi(REG_TRAP, REG_TRAP, -20));
+    emit(enc_csr(3'b001, 0, 12'h305, REG_TRAP));
+
+    // Whole vector register file
+    emit_li(REG_ADDR, GEN_INIT_BASE);
+    for (int unsigned group = 0; group < 4; group++) begin
+      emit(enc_load(3'd7, 1'b1, 5'b01000, REG_ADDR, 3'b110, 8 * group));
+      if (group < 3) begin
+        emit(enc_addi(REG_ADDR, REG_ADDR, 128));
+      end
+    end
+
+    // Scalar operands
+    for (int unsigned rd = 1; rd <= REG_LAST; rd++) begin
+      emit_li(rd, random_scalar());
+    end
+
+    emit_config();
+  endfunction
+
+  protected function void body_step();
+    int unsigned total;
+    int unsigned pick;
+
+    total = weight_config + weight_scalar + weight_memory + weight_csr + 50;
+    pick  = $urandom_range(total - 1);
+
+    if (pick < weight_config) begin
+      emit_config();
+      return;
+    end
+    pick -= weight_config;
+
+    if (pick < weight_scalar) begin
+      emit_scalar();
+      return;
+    end
+    pick -= weight_scalar;
+
+    if (pick < weight_memory) begin
+      maybe_vstart(1'b0);
+      emit_memory();
+      return;
+    end
+    pick -= weight_memory;
+
+    if (pick < weight_csr) begin
+      emit_csr_access();
+    end else begin
+      emit_arith();
+    end
+  endfunction
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  protected function void choose_vtype(output int unsigned new_sew, output int new_lmul_log2);
+    int unsigned sew_log2 = $urandom_range(5, 3);
+    new_sew       = 1 << sew_log2;
+    new_lmul_log2 = int'($urandom_range(3 + 3, int'(sew_log2) - 5 + 3)) - 3;
+  endfunction
+
+  protected function int unsigned vlmax_of(int unsigned of_sew, int of_lmul_log2);
+    int unsigned elements = 128 / of_sew;
+    return (of_lmul_log2 >= 0) ? elements << of_lmul_log2 : elements >> -of_lmul_log2;
+  endfunction
+
+  protected function bit [10:0] vtype_bits(int unsigned of_sew, int of_lmul_log2);
+    bit [2:0] vsew = (of_sew == 8) ? 3'd0 : (of_sew == 16) ? 3'd1 : 3'd2;
+    bit [1:0] agnostic = 2'($urandom_range(3));
+    return {3'b000, agnostic, vsew, 3'(of_lmul_log2)};
+  endfunction
+
+  protected function void emit_config();
+    int unsigned new_sew;
+    int          new_lmul_log2;
+    int unsigned vlmax;
+    int unsigned avl;
+    int unsigned rd;
+    int unsigned rs1;
+    bit [10:0]   vtype;
+    int unsigned form = $urandom_range(4);
+
+    choose_vtype(new_sew, new_lmul_log2);
+    vlmax = vlmax_of(new_sew, new_lmul_log2);
+    vtype = vtype_bits(new_sew, new_lmul_log2);
+    rd    = ($urandom_range(3) == 0) ? 0 : $urandom_range(REG_LAST, 1);
+    rs1   = $urandom_range(REG_LAST, 1);
+    avl   = ($urandom_range(3) == 0) ? $urandom_range(200) : $urandom_range(vlmax + 2);
+
+    // Keeping vl needs an unchanged SEW/LMUL ratio
+    if (form == 4 && !(vtype_valid && $clog2(new_sew) - new_lmul_log2 == $clog2(sew) - lmul_log2)) begin
+      form = 0;
+    end
+
+    case (form)
+      0: begin
+        emit_li(rs1, avl);
+        emit(enc_opv({1'b0, vtype[10:6]}, vtype[5], vtype[4:0], 5'(rs1), F3_CFG, 5'(rd)));
+        vl = (avl < vlmax) ? avl : vlmax;
+      end
+      1: begin
+        emit_li(rs1, avl);
+        emit_li(REG_TEMP, 32'(vtype));
+        emit({7'b1000000, 5'(REG_TEMP), 5'(rs1), F3_CFG, 5'(rd), 7'h57});
+        vl = (avl < vlmax) ? avl : vlmax;
+      end
+      2: begin
+        if (rd == 0) rd = rs1;
+        emit(enc_opv({1'b0, vtype[10:6]}, vtype[5], vtype[4:0], 5'd0, F3_CFG, 5'(rd)));
+        vl = vlmax;
+      end
+      3: begin
+        avl = $urandom_range(31);
+        emit(enc_opv({2'b11, vtype[9:6]}, vtype[5], vtype[4:0], 5'(avl), F3_CFG, 5'(rd)));
+        vl = (avl < vlmax) ? avl : vlmax;
+      end
+      default: begin
+        emit(enc_opv({1'b0, vtype[10:6]}, vtype[5], vtype[4:0], 5'd0, F3_CFG, 5'd0));
+      end
+    endcase
+
+    sew         = new_sew;
+    lmul_log2   = new_lmul_log2;
+    vtype_valid = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Scalar and CSR instructions
+  // ===========================================================================
+
+  protected function bit [31:0] random_scalar();
+    case ($urandom_range(5))
+      0:       return $urandom_range(31);
+      1:       return -$urandom_range(32);
+      2:       return 32'h8000_0000 >> $urandom_range(31);
+      3:       return {($urandom_range(1) != 0) ? 16'hffff : 16'h0000, 16'($urandom())};
+      default: return $urandom();
+    endcase
+  endfunction
+
+  protected function void emit_scalar();
+    int unsigned rd = $urandom_range(REG_LAST, 1);
+    if ($urandom_range(1) == 0) begin
+      emit_li(rd, random_scalar());
+    end else begin
+      emit(enc_addi(rd, $urandom_range(REG_LAST, 0), int'($urandom_range(4095)) - 2048));
+    end
+  endfunction
+
+  protected function void emit_csr_access();
+    int unsigned rd = $urandom_range(REG_LAST, 0);
+    case ($urandom_range(7))
+      0, 1: emit(enc_csr(3'b101, rd, 12'h00A, $urandom_range(3)));
+      2:    emit(enc_csr(3'b010, rd, 12'hC20, 0));
+      3:    emit(enc_csr(3'b010, rd, 12'hC21, 0));
+      4:    emit(enc_csr(3'b010, rd, 12'h009, 0));
+      5:    emit(enc_csr(3'b101, rd, 12'h009, 0));
+      6:    emit(enc_csr(3'b010, rd, 12'h00F, 0));
+      default: begin
+        emit_li(REG_TEMP, $urandom_range(7));
+        emit(enc_csr(3'b001, rd, 12'h00F, REG_TEMP));
+      end
+    endcase
+  endfunction
+
+  // Nonzero vstart before the next vector instruction
+  protected function void maybe_vstart(bit forbidden);
+    int unsigned value;
+    if (forbidden || $urandom_range(99) >= vstart_percent) return;
+    value = ($urandom_range(3) == 0) ? $urandom_range(127, 1) : $urandom_range((vl > 1) ? vl : 1, 1);
+    if (value < 32) begin
+      emit(enc_csr(3'b101, 0, 12'h008, value));
+    end else begin
+      emit_li(REG_TEMP, value);
+      emit(enc_csr(3'b001, 0, 12'h008, REG_TEMP));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Register groups
+  // ===========================================================================
+
+  protected function int unsigned regs_of(int emul_log2);
+    return (emul_log2 > 0) ? (1 << emul_log2) : 1;
+  endfunction
+
+  protected function int unsigned pick_group(int unsigned regs, bit avoid_v0);
+    int unsigned first = avoid_v0 ? 1 : 0;
+    return $urandom_range(32 / regs - 1, first) * regs;
+  endfunction
+
+  protected function bit overlaps(int unsigned a, int unsigned a_regs, int unsigned b, int unsigned b_regs);
+    return (a < b + b_regs) && (b < a + a_regs);
+  endfunction
+
+  // A group that avoids another, or sits in its top part when top is set
+  protected function int unsigned pick_apart(int unsigned regs, int unsigned other, int unsigned other_regs,
+                                             bit avoid_v0, bit top);
+    int unsigned reg_num;
+    if (top && other_regs > regs) return other + other_regs - regs;
+    for (int tries = 0; tries < 64; tries++) begin
+      reg_num = pick_group(regs, avoid_v0);
+      if (!overlaps(reg_num, regs, other, other_regs)) return reg_num;
+    end
+    return (other + other_regs) % 32;
+  endfunction
+
+  // ===========================================================================
+  // Arithmetic
+  // ===========================================================================
+
+  protected function void emit_arith();
+    op_t         op;
+    int unsigned form;
+    bit [2:0]    funct3;
+    bit          vm;
+    bit          illegal;
+    int unsigned narrow_regs;
+    int unsigned wide_regs;
+    int unsigned vd, vs1, vs2;
+    bit [4:0]    src1;
+
+    op = ops[$urandom_range(ops.size() - 1)];
+
+    // Shapes that need a wider element or a legal wide group
+    if ((op.kind inside {KIND_WIDE, KIND_WIDE_W, KIND_NARROW, KIND_REDUCE_WIDE})
+        && (sew > 16 || lmul_log2 > 2)) begin
+      op = ops[0];
+    end
+
+    do begin
+      form = 1 << $urandom_range(2);
+    end while ((op.forms & form) == 0);
+    funct3 = op.opm ? ((form == FORM_VV) ? F3_OPMVV : F3_OPMVX)
+                    : ((form == FORM_VV) ? F3_OPIVV : (form == FORM_VX) ? F3_OPIVX : F3_OPIVI);
+
+    narrow_regs = regs_of(lmul_log2);
+    wide_regs   = regs_of(lmul_log2 + 1);
+    vm          = ($urandom_range(99) < mask_percent) ? 1'b0 : 1'b1;
+    illegal     = ($urandom_range(99) < illegal_percent);
+
+    case (op.kind)
+      KIND_SINGLE: begin
+        vd  = pick_group(narrow_regs, !vm);
+        vs2 = pick_group(narrow_regs, 1'b0);
+        vs1 = pick_group(narrow_regs, 1'b0);
+      end
+      KIND_CARRY: begin
+        vm  = 1'b0;
+        vd  = pick_group(narrow_regs, 1'b1);
+        vs2 = pick_group(narrow_regs, 1'b0);
+        vs1 = pick_group(narrow_regs, 1'b0);
+      end
+      KIND_CARRY_OUT, KIND_MASK_OUT: begin
+        vs2 = pick_group(narrow_regs, 1'b0);
+        vs1 = pick_group(narrow_regs, 1'b0);
+        case ($urandom_range(3))
+          0:       vd = vs2;
+          1:       vd = (form == FORM_VV) ? vs1 : vs2;
+          default: begin
+            vd = pick_apart(1, vs2, narrow_regs, 1'b0, 1'b0);
+            if (form == FORM_VV && overlaps(vd, 1, vs1, narrow_regs)) vd = vs1;
+          end
+        endcase
+        if (op.kind == KIND_CARRY_OUT && !vm && vd == 0) vm = 1'b1;
+      end
+      KIND_WIDE: begin
+        vd  = pick_group(wide_regs, !vm);
+        vs2 = pick_apart(narrow_regs, vd, wide_regs, 1'b0, lmul_log2 >= 0 && $urandom_range(3) == 0);
+        vs1 = pick_apart(narrow_regs, vd, wide_regs, 1'b0, 1'b0);
+      end
+      KIND_WIDE_W: begin
+        vd  = pick_group(wide_regs, !vm);
+        vs2 = ($urandom_range(1) == 0) ? vd : pick_group(wide_regs, 1'b0);
+        vs1 = pick_apart(narrow_regs, vd, wide_regs, 1'b0, lmul_log2 >= 0 && $urandom_range(3) == 0);
+      end
+      KIND_NARROW: begin
+        vs2 = pick_group(wide_regs, 1'b0);
+        vd  = ($urandom_range(2) == 0 && !(vs2 == 0 && !vm)) ? vs2 : pick_apart(narrow_regs, vs2, wide_regs, !vm, 1'b0);
+        vs1 = pick_group(narrow_regs, 1'b0);
+      end
+      KIND_EXTEND: begin
+        int unsigned factor_log2 = (sew == 32) ? $urandom_range(2, 1) : 1;
+        if (sew == 8) begin
+          op = ops[0];
+          funct3 = F3_OPIVV;
+          vd  = pick_group(narrow_regs, !vm);
+          vs2 = pick_group(narrow_regs, 1'b0);
+          vs1 = pick_group(narrow_regs, 1'b0);
+        end else begin
+          vd  = pick_group(narrow_regs, !vm);
+          vs2 = pick_apart(regs_of(lmul_log2 - int'(factor_log2)), vd, narrow_regs, 1'b0, 1'b0);
+          vs1 = ((factor_log2 == 2) ? 4 : 6) + $urandom_range(1);
+        end
+      end
+      KIND_MASK_LOGIC: begin
+        vm  = 1'b1;
+        vd  = $urandom_range(31);
+        vs2 = $urandom_range(31);
+        vs1 = $urandom_range(31);
+      end
+      default: begin
+        vd  = $urandom_range(31);
+        vs1 = $urandom_range(31);
+        vs2 = pick_group(narrow_regs, 1'b0);
+      end
+    endcase
+
+    // Illegal variants that every RVV implementation rejects
+    if (illegal) begin
+      if (narrow_regs > 1 && op.kind == KIND_SINGLE) begin
+        vd = vd | 1;
+      end else if (op.kind inside {KIND_SINGLE, KIND_CARRY, KIND_WIDE, KIND_WIDE_W}) begin
+        vm = 1'b0;
+        vd = 0;
+      end else if (op.kind inside {KIND_REDUCE, KIND_REDUCE_WIDE}) begin
+        emit(enc_csr(3'b101, 0, 12'h008, $urandom_range(7, 1)));
+      end
+    end else begin
+      maybe_vstart(!arith_vstart || op.kind inside {KIND_REDUCE, KIND_REDUCE_WIDE});
+    end
+
+    case (form)
+      FORM_VV: src1 = 5'(vs1);
+      FORM_VX: src1 = 5'($urandom_range(REG_LAST, 0));
+      default: src1 = 5'($urandom());
+    endcase
+
+    emit(enc_opv(op.funct6, vm, 5'(vs2), src1, funct3, 5'(vd)));
+  endfunction
+
+  // ===========================================================================
+  // Loads and stores
+  // ===========================================================================
+
+  protected function void emit_address(int unsigned bytes, int unsigned align);
+    int unsigned span = GEN_DATA_LIMIT - GEN_DATA_BASE - 256;
+    int unsigned addr;
+    if ($urandom_range(99) < near_percent) span = 1024;
+    addr = GEN_DATA_BASE + ($urandom_range(span - bytes) & ~(align - 1));
+    emit_li(REG_ADDR, addr);
+  endfunction
+
+  protected function void emit_memory();
+    bit          store = $urandom_range(2) == 0;
+    int unsigned eew_log2;
+    int          emul_log2;
+    int unsigned regs;
+    int unsigned vd;
+    bit          vm;
+    bit [2:0]    width;
+
+    case ($urandom_range(9))
+      0, 1: begin
+        regs     = 1 << $urandom_range(3);
+        eew_log2 = store ? 3 : $urandom_range(5, 3);
+        vd       = pick_group(regs, 1'b0);
+        emit_address(regs * 16, 1 << (eew_log2 - 3));
+        width = (eew_log2 == 3) ? 3'b000 : (eew_log2 == 4) ? 3'b101 : 3'b110;
+        emit(store ? enc_store(3'(regs - 1), 1'b1, 5'b01000, REG_ADDR, width, vd)
+                   : enc_load(3'(regs - 1), 1'b1, 5'b01000, REG_ADDR, width, vd));
+      end
+      2: begin
+        vd = $urandom_range(31);
+        emit_address(16, 1);
+        emit(store ? enc_store(3'd0, 1'b1, 5'b01011, REG_ADDR, 3'b000, vd)
+                   : enc_load(3'd0, 1'b1, 5'b01011, REG_ADDR, 3'b000, vd));
+      end
+      default: begin
+        do begin
+          eew_log2  = $urandom_range(5, 3);
+          emul_log2 = int'(eew_log2) - $clog2(sew) + lmul_log2;
+        end while (emul_log2 < -3 || emul_log2 > 3);
+        regs  = regs_of(emul_log2);
+        vm    = ($urandom_range(99) < mask_percent) ? 1'b0 : 1'b1;
+        vd    = pick_group(regs, !vm && !store);
+        width = (eew_log2 == 3) ? 3'b000 : (eew_log2 == 4) ? 3'b101 : 3'b110;
+        emit_address(regs * 16, 1 << (eew_log2 - 3));
+        emit(store ? enc_store(3'd0, vm, 5'b00000, REG_ADDR, width, vd)
+                   : enc_load(3'd0, vm, 5'b00000, REG_ADDR, width, vd));
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Encoding
+  // ===========================================================================
+
+  protected function void emit(bit [31:0] word);
+    mem.write32(pc, word);
+    pc += 4;
+    instructions++;
+  endfunction
+
+  protected function void emit_li(int unsigned rd, bit [31:0] value);
+    bit [19:0] upper = 20'((value + 32'h800) >> 12);
+    if ($signed(value) >= -2048 && $signed(value) < 2048) begin
+      emit(enc_addi(rd, 0, int'($signed(value))));
+    end else begin
+      emit({upper, 5'(rd), 7'h37});
+      if (value[11:0] != 0) emit(enc_addi(rd, rd, int'($signed(value[11:0]))));
+    end
+  endfunction
+
+  protected function bit [31:0] enc_opv(bit [5:0] funct6, bit vm, bit [4:0] vs2, bit [4:0] src1,
+                                        bit [2:0] funct3, bit [4:0] vd);
+    return {funct6, vm, vs2, src1, funct3, vd, 7'h57};
+  endfunction
+
+  protected function bit [31:0] enc_load(bit [2:0] nf, bit vm, bit [4:0] lumop, int unsigned rs1,
+                                         bit [2:0] width, int unsigned vd);
+    return {nf, 1'b0, 2'b00, vm, lumop, 5'(rs1), width, 5'(vd), 7'h07};
+  endfunction
+
+  protected function bit [31:0] enc_store(bit [2:0] nf, bit vm, bit [4:0] sumop, int unsigned rs1,
+                                          bit [2:0] width, int unsigned vs3);
+    return {nf, 1'b0, 2'b00, vm, sumop, 5'(rs1), width, 5'(vs3), 7'h27};
+  endfunction
+
+  protected function bit [31:0] enc_csr(bit [2:0] funct3, int unsigned rd, bit [11:0] csr, int unsigned rs1);
+    return {csr, 5'(rs1), funct3, 5'(rd), 7'h73};
+  endfunction
+
+  protected function bit [31:0] enc_addi(int unsigned rd, int unsigned rs1, int imm);
+    return {12'(imm), 5'(rs1), 3'b000, 5'(rd), 7'h13};
+  endfunction
+
+  protected function bit [31:0] enc_auipc(int unsigned rd, int unsigned upper);
+    return {20'(upper), 5'(rd), 7'h17};
+  endfunction
+
+  protected function bit [31:0] enc_jal(int unsigned rd, int offset);
+    bit [20:1] imm = 20'(offset >>> 1);
+    return {imm[20], imm[10:1], imm[11], imm[19:12], 5'(rd), 7'h6f};
+  endfunction
+
+endclass
