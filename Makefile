@@ -50,9 +50,9 @@ test: test-unit test-top test-random
 
 UNIT_RTL := rtl/chv_pkg.sv rtl/chv_ram_2r1w.sv rtl/chv_vrf_bank.sv rtl/chv_vrf.sv
 
-.PHONY: test-unit test-unit-vrf test-unit-lsu
+.PHONY: test-unit test-unit-vrf test-unit-lsu test-unit-alu
 
-test-unit: test-unit-vrf test-unit-lsu
+test-unit: test-unit-vrf test-unit-lsu test-unit-alu
 
 test-unit-vrf:
 	$(call check,test-unit-vrf,$(call UNIT_SIM_CMD,chv_vrf_tb,$(UNIT_RTL) dv/unit/chv_vrf_tb.sv))
@@ -61,3 +61,8 @@ LSU_RTL := rtl/chv_pkg.sv rtl/chv_fifo.sv rtl/chv_lsu_addr.sv rtl/chv_lsu_data.s
 
 test-unit-lsu:
 	$(call check,test-unit-lsu,$(call UNIT_SIM_CMD,chv_lsu_tb,$(LSU_RTL) dv/unit/chv_lsu_tb.sv))
+
+ALU_RTL := rtl/chv_pkg.sv rtl/chv_alu_pkg.sv rtl/chv_alu_slice.sv rtl/chv_alu_shift.sv rtl/chv_alu_red.sv rtl/chv_alu.sv
+
+test-unit-alu:
+	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) dv/unit/chv_alu_tb.sv))
