@@ -1,0 +1,775 @@
+// =============================================================================
+// chv_sequencer.sv : instruction window, chaining limits and dispatch
+// =============================================================================
+
+module chv_sequencer
+  import chv_pkg::*;
+(
+  input  logic                                              i_clk,
+  input  logic                                              i_rst_n,
+
+  // Allocation
+  input  logic                                              i_alloc_valid,
+  input  uop_t                                              i_alloc_uop,
+  output logic                                              o_alloc_ready,
+  output logic [WIN_PTR_W-1:0]                              o_alloc_ptr,
+
+  // Resolve, commit and flush
+  input  logic                                              i_resolve_ok,
+  input  logic [WIN_IDX_W-1:0]                              i_resolve_entry,
+  input  logic                                              i_commit,
+  input  logic [WIN_IDX_W-1:0]                              i_commit_entry,
+  input  logic                                              i_flush,
+  input  logic [WIN_PTR_W-1:0]                              i_flush_ptr,
+
+  // Entry status
+  output logic [WIN_DEPTH-1:0]                              o_commit_ok,
+  output logic [WIN_DEPTH-1:0]                              o_trapped,
+  output cause_e [WIN_DEPTH-1:0]                            o_trap_cause,
+  output logic [WIN_DEPTH-1:0][XLEN-1:0]                    o_trap_tval,
+  output logic [WIN_DEPTH-1:0][VSTART_W-1:0]                o_trap_vstart,
+  output logic [WIN_DEPTH-1:0][XLEN-1:0]                    o_result,
+  output logic                                              o_ff_vl_valid,
+  output logic [WIN_IDX_W-1:0]                              o_ff_vl_entry,
+  output logic [VL_W-1:0]                                   o_ff_vl_value,
+  output logic                                              o_empty,
+  output logic                                              o_store_pending,
+  output logic                                              o_access_pending,
+
+  // Dispatch and unit events
+  output logic [NUM_UNITS-1:0]                              o_disp_valid,
+  output logic [NUM_UNITS-1:0][WIN_IDX_W-1:0]               o_disp_entry,
+  output uop_t [NUM_UNITS-1:0]                              o_disp_uop,
+  input  logic [NUM_UNITS-1:0]                              i_disp_ready,
+  input  unit_evt_t [NUM_UNITS-1:0]                         i_unit_evt,
+  input  vrf_rd_req_t [NUM_UNITS-1:0]                       i_rd_evt,
+  input  vrf_wr_req_t [NUM_UNITS-1:0]                       i_wr_evt,
+
+  // Chaining
+  output logic [WIN_IDX_W-1:0]                              o_head,
+  output logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] o_rd_limit,
+  output logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              o_wr_limit,
+  output logic [WIN_DEPTH-1:0]                              o_may_write,
+  output logic [WIN_DEPTH-1:0]                              o_flush_mask
+);
+
+  // ===========================================================================
+  // Window pointers
+  // ===========================================================================
+
+  logic [WIN_PTR_W-1:0]                 head_ptr_r;
+  logic [WIN_PTR_W-1:0]                 head_ptr_nxt;
+  logic [WIN_PTR_W-1:0]                 tail_ptr_r;
+  logic [WIN_PTR_W-1:0]                 tail_ptr_nxt;
+  logic [WIN_PTR_W-1:0]                 count;
+  logic [WIN_PTR_W-1:0]                 count_nxt;
+  logic [WIN_PTR_W-1:0]                 flush_depth;
+  logic [WIN_IDX_W-1:0]                 head_idx;
+  logic [WIN_IDX_W-1:0]                 head_idx_nxt;
+  logic [WIN_IDX_W-1:0]                 tail_idx;
+  logic                                 alloc_fire;
+  logic                                 free_head;
+
+  logic [WIN_DEPTH-1:0]                 live;
+  logic [WIN_DEPTH-1:0]                 live_nxt;
+  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]  older;
+  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]  older_nxt;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  uop_t [WIN_DEPTH-1:0]                               uop_r;
+  logic [WIN_DEPTH-1:0]                               resolved_r;
+  logic [WIN_DEPTH-1:0]                               committed_r;
+  logic [WIN_DEPTH-1:0]                               dispatched_r;
+  logic [WIN_DEPTH-1:0]                               done_r;
+  logic [WIN_DEPTH-1:0]                               trap_free_r;
+  logic [WIN_DEPTH-1:0]                               trapped_r;
+  cause_e [WIN_DEPTH-1:0]                             cause_r;
+  logic [WIN_DEPTH-1:0][XLEN-1:0]                     tval_r;
+  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 trap_vstart_r;
+  logic [WIN_DEPTH-1:0][XLEN-1:0]                     result_r;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_r;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_r;
+
+  uop_t [WIN_DEPTH-1:0]                               uop_nxt;
+  logic [WIN_DEPTH-1:0]                               resolved_nxt;
+  logic [WIN_DEPTH-1:0]                               committed_nxt;
+  logic [WIN_DEPTH-1:0]                               dispatched_nxt;
+  logic [WIN_DEPTH-1:0]                               done_nxt;
+  logic [WIN_DEPTH-1:0]                               trap_free_nxt;
+  logic [WIN_DEPTH-1:0]                               trapped_nxt;
+  cause_e [WIN_DEPTH-1:0]                             cause_nxt;
+  logic [WIN_DEPTH-1:0][XLEN-1:0]                     tval_nxt;
+  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 trap_vstart_nxt;
+  logic [WIN_DEPTH-1:0][XLEN-1:0]                     result_nxt;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_nxt;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_nxt;
+
+  // Events routed to entries
+  logic [WIN_DEPTH-1:0]                               evt_done;
+  logic [WIN_DEPTH-1:0][XLEN-1:0]                     evt_result;
+  logic [WIN_DEPTH-1:0]                               evt_trap_free;
+  logic [WIN_DEPTH-1:0]                               evt_trap;
+  cause_e [WIN_DEPTH-1:0]                             evt_cause;
+  logic [WIN_DEPTH-1:0][XLEN-1:0]                     evt_tval;
+  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 evt_vstart;
+  logic [WIN_DEPTH-1:0][RD_SLOTS-1:0]                 evt_rd;
+  logic [WIN_DEPTH-1:0][RD_SLOTS-1:0][EG_ADDR_W-1:0]  evt_rd_addr;
+  logic [WIN_DEPTH-1:0]                               evt_wr;
+  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0]                evt_wr_addr;
+  logic [WIN_DEPTH-1:0]                               disp_fire;
+
+  // Chaining and commit state
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_r;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_nxt;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_r;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_nxt;
+  logic [WIN_DEPTH-1:0]                               may_write_r;
+  logic [WIN_DEPTH-1:0]                               may_write_nxt;
+  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  own_work_r;
+  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  own_work_nxt;
+  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  bound_r;
+  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  bound_nxt;
+
+  logic                                               ff_vl_valid_r;
+  logic [WIN_IDX_W-1:0]                               ff_vl_entry_r;
+  logic [VL_W-1:0]                                    ff_vl_value_r;
+  logic                                               ff_vl_valid_nxt;
+  logic [WIN_IDX_W-1:0]                               ff_vl_entry_nxt;
+  logic [VL_W-1:0]                                    ff_vl_value_nxt;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Overlap ignores the whole flag, which only stops pointer updates.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ranges_meet(eg_range_t a, eg_range_t b);
+    return a.valid && b.valid && (a.lo <= b.hi) && (b.lo <= a.hi);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [EG_LIMIT_W-1:0] limit_min(logic [EG_LIMIT_W-1:0] a,
+                                                      logic [EG_LIMIT_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [EG_LIMIT_W-1:0] eg_next(logic [EG_ADDR_W-1:0] addr);
+    return {1'b0, addr} + EG_LIMIT_W'(1'b1);
+  endfunction
+
+  function automatic logic [EG_LIMIT_W-1:0] eg_left(logic [EG_ADDR_W-1:0] hi,
+                                                    logic [EG_LIMIT_W-1:0] ptr);
+    return eg_next(hi) - ptr;
+  endfunction
+
+  // ===========================================================================
+  // Window occupancy
+  // ===========================================================================
+
+  assign head_idx    = head_ptr_r[WIN_IDX_W-1:0];
+  assign tail_idx    = tail_ptr_r[WIN_IDX_W-1:0];
+  assign count       = tail_ptr_r - head_ptr_r;
+  assign flush_depth = i_flush_ptr - head_ptr_r;
+
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      logic [WIN_IDX_W-1:0] age;
+      age             = WIN_IDX_W'(e) - head_idx;
+      live[e]         = {1'b0, age} < count;
+      o_flush_mask[e] = i_flush && live[e] && ({1'b0, age} >= flush_depth);
+    end
+
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+        older[e][o] = live[e] && live[o]
+                   && ((WIN_IDX_W'(o) - head_idx) < (WIN_IDX_W'(e) - head_idx));
+      end
+    end
+  end
+
+  assign free_head  = live[head_idx] && done_r[head_idx] && committed_r[head_idx];
+  assign alloc_fire = i_alloc_valid && o_alloc_ready && !i_flush;
+
+  // A flush pulls the tail back to the flush pointer and drops any allocation
+  // offered in the same cycle, because that instruction is younger still.
+  assign tail_ptr_nxt = i_flush ? i_flush_ptr : tail_ptr_r + WIN_PTR_W'(alloc_fire);
+  assign head_ptr_nxt = head_ptr_r + WIN_PTR_W'(free_head);
+  assign count_nxt    = tail_ptr_nxt - head_ptr_nxt;
+  assign head_idx_nxt = head_ptr_nxt[WIN_IDX_W-1:0];
+
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      logic [WIN_IDX_W-1:0] age_nxt;
+      age_nxt     = WIN_IDX_W'(e) - head_idx_nxt;
+      live_nxt[e] = {1'b0, age_nxt} < count_nxt;
+    end
+
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+        older_nxt[e][o] = live_nxt[e] && live_nxt[o]
+                       && ((WIN_IDX_W'(o) - head_idx_nxt) < (WIN_IDX_W'(e) - head_idx_nxt));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_ptr_r <= '0;
+      tail_ptr_r <= '0;
+    end else begin
+      head_ptr_r <= head_ptr_nxt;
+      tail_ptr_r <= tail_ptr_nxt;
+    end
+  end
+
+  // Held low through reset so that no allocation is taken while the window clears
+  assign o_alloc_ready = i_rst_n && (count < WIN_PTR_W'(WIN_DEPTH));
+  assign o_alloc_ptr   = tail_ptr_r;
+  assign o_head        = head_idx;
+  assign o_empty       = (count == '0);
+
+  // ===========================================================================
+  // Dispatch
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned u = 0; u < NUM_UNITS; u++) begin
+      o_disp_valid[u] = 1'b0;
+      o_disp_entry[u] = '0;
+
+      // Oldest first
+      for (int unsigned pos = 0; pos < WIN_DEPTH; pos++) begin
+        logic [WIN_IDX_W-1:0] e;
+        e = head_idx + WIN_IDX_W'(pos);
+        if (!o_disp_valid[u] && live[e] && !dispatched_r[e] && !o_flush_mask[e]
+            && (uop_r[e].unit == unit_e'(UNIT_W'(u)))) begin
+          o_disp_valid[u] = 1'b1;
+          o_disp_entry[u] = e;
+        end
+      end
+
+      o_disp_uop[u] = uop_r[o_disp_entry[u]];
+    end
+
+    disp_fire = '0;
+    for (int unsigned u = 0; u < NUM_UNITS; u++) begin
+      if (o_disp_valid[u] && i_disp_ready[u]) begin
+        disp_fire[o_disp_entry[u]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Event routing
+  // ===========================================================================
+
+  // An event counts only if it names a live entry owned by the sending unit.
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      evt_done[e]      = 1'b0;
+      evt_result[e]    = '0;
+      evt_trap_free[e] = 1'b0;
+      evt_trap[e]      = 1'b0;
+      evt_cause[e]     = CAUSE_ILLEGAL_INSTR;
+      evt_tval[e]      = '0;
+      evt_vstart[e]    = '0;
+      evt_rd[e]        = '0;
+      evt_rd_addr[e]   = '0;
+      evt_wr[e]        = 1'b0;
+      evt_wr_addr[e]   = '0;
+
+      for (int unsigned u = 0; u < NUM_UNITS; u++) begin
+        logic owner;
+        owner = live[e] && (uop_r[e].unit == unit_e'(UNIT_W'(u)));
+
+        if (owner && i_unit_evt[u].done && (i_unit_evt[u].done_entry == WIN_IDX_W'(e))) begin
+          evt_done[e]   = 1'b1;
+          evt_result[e] = i_unit_evt[u].done_result;
+        end
+
+        if (owner && i_unit_evt[u].trap_free
+            && (i_unit_evt[u].trap_free_entry == WIN_IDX_W'(e))) begin
+          evt_trap_free[e] = 1'b1;
+        end
+
+        if (owner && i_unit_evt[u].trap && (i_unit_evt[u].trap_entry == WIN_IDX_W'(e))) begin
+          evt_trap[e]   = 1'b1;
+          evt_cause[e]  = i_unit_evt[u].trap_cause;
+          evt_tval[e]   = i_unit_evt[u].trap_tval;
+          evt_vstart[e] = i_unit_evt[u].trap_vstart;
+        end
+
+        if (owner && i_rd_evt[u].valid && (i_rd_evt[u].entry == WIN_IDX_W'(e))) begin
+          evt_rd[e]      = i_rd_evt[u].slot_valid;
+          evt_rd_addr[e] = i_rd_evt[u].addr;
+        end
+
+        if (owner && i_wr_evt[u].valid && (i_wr_evt[u].entry == WIN_IDX_W'(e))) begin
+          evt_wr[e]      = 1'b1;
+          evt_wr_addr[e] = i_wr_evt[u].addr;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Entry update
+  // ===========================================================================
+
+  always_comb begin
+    uop_nxt         = uop_r;
+    resolved_nxt    = resolved_r;
+    committed_nxt   = committed_r;
+    dispatched_nxt  = dispatched_r | disp_fire;
+    done_nxt        = done_r;
+    trap_free_nxt   = trap_free_r;
+    trapped_nxt     = trapped_r;
+    cause_nxt       = cause_r;
+    tval_nxt        = tval_r;
+    trap_vstart_nxt = trap_vstart_r;
+    result_nxt      = result_r;
+    rd_ptr_nxt      = rd_ptr_r;
+    wr_ptr_nxt      = wr_ptr_r;
+
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+
+      // Unit events
+      if (evt_done[e]) begin
+        done_nxt[e]      = 1'b1;
+        trap_free_nxt[e] = 1'b1;
+        result_nxt[e]    = evt_result[e];
+      end
+
+      if (evt_trap_free[e]) begin
+        trap_free_nxt[e] = 1'b1;
+      end
+
+      if (evt_trap[e]) begin
+        trapped_nxt[e]     = 1'b1;
+        cause_nxt[e]       = evt_cause[e];
+        tval_nxt[e]        = evt_tval[e];
+        trap_vstart_nxt[e] = evt_vstart[e];
+      end
+
+      // Progress pointers
+      for (int unsigned k = 0; k < RD_SLOTS; k++) begin
+        if (evt_rd[e][k] && !uop_r[e].src[k].whole
+            && (eg_next(evt_rd_addr[e][k]) > rd_ptr_r[e][k])) begin
+          rd_ptr_nxt[e][k] = eg_next(evt_rd_addr[e][k]);
+        end
+      end
+
+      if (evt_wr[e] && (eg_next(evt_wr_addr[e]) > wr_ptr_r[e])) begin
+        wr_ptr_nxt[e] = eg_next(evt_wr_addr[e]);
+      end
+
+      // Issue strobes
+      if (i_commit && (i_commit_entry == WIN_IDX_W'(e)) && live[e]) begin
+        committed_nxt[e] = 1'b1;
+      end
+
+      // New entry
+      if (alloc_fire && (tail_idx == WIN_IDX_W'(e))) begin
+        uop_nxt[e]         = i_alloc_uop;
+        resolved_nxt[e]    = 1'b0;
+        committed_nxt[e]   = 1'b0;
+        dispatched_nxt[e]  = 1'b0;
+        done_nxt[e]        = 1'b0;
+        trap_free_nxt[e]   = i_alloc_uop.trap_free;
+        trapped_nxt[e]     = 1'b0;
+        cause_nxt[e]       = CAUSE_ILLEGAL_INSTR;
+        tval_nxt[e]        = '0;
+        trap_vstart_nxt[e] = '0;
+        result_nxt[e]      = '0;
+        wr_ptr_nxt[e]      = {1'b0, i_alloc_uop.dst.lo};
+        for (int unsigned k = 0; k < NUM_SRC; k++) begin
+          rd_ptr_nxt[e][k] = {1'b0, i_alloc_uop.src[k].lo};
+        end
+      end
+
+      // The issue unit may forward a resolve in the cycle the entry is allocated.
+      if (i_resolve_ok && (i_resolve_entry == WIN_IDX_W'(e))) begin
+        resolved_nxt[e] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uop_r         <= '0;
+      resolved_r    <= '0;
+      committed_r   <= '0;
+      dispatched_r  <= '0;
+      done_r        <= '0;
+      trap_free_r   <= '0;
+      trapped_r     <= '0;
+      cause_r       <= '{default: CAUSE_ILLEGAL_INSTR};
+      tval_r        <= '0;
+      trap_vstart_r <= '0;
+      result_r      <= '0;
+      rd_ptr_r      <= '0;
+      wr_ptr_r      <= '0;
+    end else begin
+      uop_r         <= uop_nxt;
+      resolved_r    <= resolved_nxt;
+      committed_r   <= committed_nxt;
+      dispatched_r  <= dispatched_nxt;
+      done_r        <= done_nxt;
+      trap_free_r   <= trap_free_nxt;
+      trapped_r     <= trapped_nxt;
+      cause_r       <= cause_nxt;
+      tval_r        <= tval_nxt;
+      trap_vstart_r <= trap_vstart_nxt;
+      result_r      <= result_nxt;
+      rd_ptr_r      <= rd_ptr_nxt;
+      wr_ptr_r      <= wr_ptr_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Chaining limits
+  // ===========================================================================
+
+  // Every term comes from registered state. An entry's limits read 0 until the
+  // cycle after its first full cycle in the window.
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      logic                                   keep;
+      logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]   per_older;
+      keep = live[e] && !o_flush_mask[e] && !(free_head && (head_idx == WIN_IDX_W'(e)));
+
+      // Read after write
+      for (int unsigned k = 0; k < NUM_SRC; k++) begin
+        for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+          per_older[o] = EG_LIMIT_W'(NUM_EGS);
+          if (older[e][o] && !done_r[o] && ranges_meet(uop_r[o].dst, uop_r[e].src[k])) begin
+            per_older[o] = wr_ptr_r[o];
+          end
+        end
+        rd_limit_nxt[e][k] = keep ? limit_min(limit_min(per_older[0], per_older[1]),
+                                              limit_min(per_older[2], per_older[3]))
+                                  : '0;
+      end
+
+      // Write after write and write after read
+      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+        logic [NUM_SRC:0][EG_LIMIT_W-1:0] term;
+        for (int unsigned t = 0; t <= NUM_SRC; t++) begin
+          term[t] = EG_LIMIT_W'(NUM_EGS);
+        end
+        if (older[e][o] && !done_r[o]) begin
+          if (ranges_meet(uop_r[o].dst, uop_r[e].dst)) begin
+            term[NUM_SRC] = wr_ptr_r[o];
+          end
+          for (int unsigned k = 0; k < NUM_SRC; k++) begin
+            if (ranges_meet(uop_r[o].src[k], uop_r[e].dst)) begin
+              term[k] = rd_ptr_r[o][k];
+            end
+          end
+        end
+        per_older[o] = limit_min(limit_min(limit_min(term[0], term[1]),
+                                           limit_min(term[2], term[3])),
+                                 term[4]);
+      end
+      wr_limit_nxt[e] = keep ? limit_min(limit_min(per_older[0], per_older[1]),
+                                         limit_min(per_older[2], per_older[3]))
+                             : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Write permission
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      may_write_nxt[e] = live_nxt[e] && resolved_nxt[e];
+      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+        if (older_nxt[e][o] && !committed_nxt[o]) begin
+          may_write_nxt[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Work bound
+  // ===========================================================================
+
+  localparam int unsigned WORK_W    = BOUND_W + 4;
+  localparam int unsigned BOUND_MAX = (1 << BOUND_W) - 1;
+  localparam int unsigned PORT_LOSS = 3;
+  localparam int unsigned LSU_LAT   = 2;
+
+  // Pipeline depth per unit, from operand grant to write grant
+  localparam int unsigned DEPTH_ALU  = 4;
+  localparam int unsigned DEPTH_MUL  = 5;
+  localparam int unsigned DEPTH_FPU  = 5;
+  localparam int unsigned DEPTH_LSU  = 2;
+  localparam int unsigned DEPTH_PERM = 4;
+
+  // Beats per EG at half width. An ordered FP reduction waits one FMA
+  // latency per element, two elements per EG.
+  function automatic logic [3:0] beats_per_eg(unit_e unit, logic [OP_W-1:0] op, sew_e sew);
+    if (unit == UNIT_MUL) begin
+      return (sew == SEW_8) ? 4'd2 : (sew == SEW_16) ? 4'd4 : 4'd8;
+    end else if (unit == UNIT_FPU) begin
+      return (fpu_op_e'(op) == FPU_REDOSUM) ? 4'd6 : 4'd2;
+    end else if (unit == UNIT_LSU) begin
+      return (lsu_op_e'(op) inside {LSU_STRIDED, LSU_INDEXED_UNORD, LSU_INDEXED_ORD}) ? 4'd4 : 4'd1;
+    end
+    return 4'd2;
+  endfunction
+
+  function automatic logic [WORK_W-1:0] fixed_work(unit_e unit);
+    if (unit == UNIT_MUL) return WORK_W'(DEPTH_MUL);
+    if (unit == UNIT_FPU) return WORK_W'(DEPTH_FPU);
+    if (unit == UNIT_LSU) return WORK_W'(DEPTH_LSU + LSU_LAT);
+    if (unit == UNIT_PERM) return WORK_W'(DEPTH_PERM);
+    return WORK_W'(DEPTH_ALU);
+  endfunction
+
+  // The iterative divider has no per-EG rate that fits the bound, so a divide
+  // reads as saturated until it is done and never commits early.
+  function automatic logic is_divide(unit_e unit, logic [OP_W-1:0] op);
+    return (unit == UNIT_MUL) && (mul_op_e'(op) inside {MUL_DIVU, MUL_DIV, MUL_REMU, MUL_REM});
+  endfunction
+
+  function automatic logic [BOUND_W-1:0] saturate(logic [WORK_W-1:0] value);
+    return (value > WORK_W'(BOUND_MAX)) ? BOUND_W'(BOUND_MAX) : value[BOUND_W-1:0];
+  endfunction
+
+  // Own remaining work
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      logic [EG_LIMIT_W-1:0] left;
+      left = '0;
+      if (uop_r[e].dst.valid) begin
+        left = eg_left(uop_r[e].dst.hi, wr_ptr_r[e]);
+      end
+      for (int unsigned k = 0; k < RD_SLOTS; k++) begin
+        if (uop_r[e].src[k].valid && (eg_left(uop_r[e].src[k].hi, rd_ptr_r[e][k]) > left)) begin
+          left = eg_left(uop_r[e].src[k].hi, rd_ptr_r[e][k]);
+        end
+      end
+
+      if (!live[e] || is_divide(uop_r[e].unit, uop_r[e].op)) begin
+        own_work_nxt[e] = BOUND_W'(BOUND_MAX);
+      end else if (done_r[e]) begin
+        own_work_nxt[e] = '0;
+      end else begin
+        own_work_nxt[e] = saturate(WORK_W'(left) * WORK_W'(beats_per_eg(uop_r[e].unit, uop_r[e].op, uop_r[e].vtype.vsew))
+                                   + fixed_work(uop_r[e].unit));
+      end
+    end
+  end
+
+  // Finish time, including every older entry this one waits on
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      logic [BOUND_W-1:0] wait_on;
+      wait_on = '0;
+      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+        logic linked;
+        linked = (uop_r[o].unit == uop_r[e].unit)
+              || ranges_meet(uop_r[o].dst, uop_r[e].dst);
+        for (int unsigned k = 0; k < NUM_SRC; k++) begin
+          linked = linked
+                || ranges_meet(uop_r[o].dst, uop_r[e].src[k])
+                || ranges_meet(uop_r[o].src[k], uop_r[e].dst);
+        end
+        if (older[e][o] && !done_r[o] && linked && (bound_r[o] > wait_on)) begin
+          wait_on = bound_r[o];
+        end
+      end
+
+      if (!live[e]) begin
+        bound_nxt[e] = BOUND_W'(BOUND_MAX);
+      end else if (done_r[e]) begin
+        bound_nxt[e] = '0;
+      end else begin
+        bound_nxt[e] = saturate(WORK_W'(own_work_r[e]) + WORK_W'(wait_on) + WORK_W'(PORT_LOSS));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // First-fault vl
+  // ===========================================================================
+
+  always_comb begin
+    ff_vl_valid_nxt = 1'b0;
+    ff_vl_entry_nxt = ff_vl_entry_r;
+    ff_vl_value_nxt = ff_vl_value_r;
+    for (int unsigned u = 0; u < NUM_UNITS; u++) begin
+      logic [WIN_IDX_W-1:0] e;
+      e = i_unit_evt[u].ff_vl_entry;
+      if (i_unit_evt[u].ff_vl && live[e] && !o_flush_mask[e]
+          && (uop_r[e].unit == unit_e'(UNIT_W'(u)))) begin
+        ff_vl_valid_nxt = 1'b1;
+        ff_vl_entry_nxt = e;
+        ff_vl_value_nxt = i_unit_evt[u].ff_vl_value;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Derived registers
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_limit_r    <= '0;
+      wr_limit_r    <= '0;
+      may_write_r   <= '0;
+      own_work_r    <= '1;
+      bound_r       <= '1;
+      ff_vl_valid_r <= 1'b0;
+      ff_vl_entry_r <= '0;
+      ff_vl_value_r <= '0;
+    end else begin
+      rd_limit_r    <= rd_limit_nxt;
+      wr_limit_r    <= wr_limit_nxt;
+      may_write_r   <= may_write_nxt;
+      own_work_r    <= own_work_nxt;
+      bound_r       <= bound_nxt;
+      ff_vl_valid_r <= ff_vl_valid_nxt;
+      ff_vl_entry_r <= ff_vl_entry_nxt;
+      ff_vl_value_r <= ff_vl_value_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_comb begin
+    o_store_pending  = 1'b0;
+    o_access_pending = 1'b0;
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      o_commit_ok[e] = live[e] && resolved_r[e] && trap_free_r[e] && !trapped_r[e]
+                    && (bound_r[e] <= BOUND_W'(COMMIT_BOUND))
+                    && (!uop_r[e].scalar_dst || done_r[e]);
+
+      if (live[e] && !done_r[e] && (uop_r[e].unit == UNIT_LSU)) begin
+        o_access_pending = 1'b1;
+        o_store_pending  = o_store_pending | uop_r[e].mem_store;
+      end
+    end
+  end
+
+  assign o_trapped     = trapped_r & live;
+  assign o_trap_cause  = cause_r;
+  assign o_trap_tval   = tval_r;
+  assign o_trap_vstart = trap_vstart_r;
+  assign o_result      = result_r;
+  assign o_ff_vl_valid = ff_vl_valid_r;
+  assign o_ff_vl_entry = ff_vl_entry_r;
+  assign o_ff_vl_value = ff_vl_value_r;
+  assign o_rd_limit    = rd_limit_r;
+  assign o_wr_limit    = wr_limit_r;
+  assign o_may_write   = may_write_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  chv_seq_no_alloc_when_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_ready |-> (count < WIN_PTR_W'(WIN_DEPTH)));
+
+  chv_seq_no_alloc_in_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flush |-> !(i_alloc_valid && o_alloc_ready));
+
+  chv_seq_count_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count <= WIN_PTR_W'(WIN_DEPTH));
+
+  chv_seq_flush_ptr_in_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flush |-> (flush_depth <= count));
+
+  chv_seq_flush_keeps_committed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flush |-> ((o_flush_mask & committed_r) == '0));
+
+  chv_seq_commit_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_commit |-> o_commit_ok[i_commit_entry]);
+
+  chv_seq_resolve_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_resolve_ok |-> (live[i_resolve_entry] || (alloc_fire && (i_resolve_entry == tail_idx))));
+
+  chv_seq_one_writer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(may_write_r & ~committed_r & live));
+
+  chv_seq_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({o_alloc_ready, o_disp_valid, o_commit_ok, o_trapped, o_may_write,
+                 o_flush_mask, o_ff_vl_valid, o_empty}));
+
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit_checks
+    chv_seq_disp_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disp_valid[u] |-> (live[o_disp_entry[u]] && !dispatched_r[o_disp_entry[u]]));
+
+    chv_seq_write_permitted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_evt[u].valid |-> o_may_write[i_wr_evt[u].entry]);
+
+    chv_seq_write_in_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_evt[u].valid |-> ({1'b0, i_wr_evt[u].addr} < o_wr_limit[i_wr_evt[u].entry]));
+
+    for (genvar k = 0; k < RD_SLOTS; k++) begin : g_slot
+      chv_seq_read_in_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_rd_evt[u].valid && i_rd_evt[u].slot_valid[k])
+        |-> ({1'b0, i_rd_evt[u].addr[k]} < o_rd_limit[i_rd_evt[u].entry][k]));
+    end
+  end
+
+  // Shadow copies for the monotonic checks. Verilator samples a combinational
+  // antecedent after the edge, so the checks compare registers only.
+  logic [WIN_DEPTH-1:0]                               stayed_r;
+  logic [WIN_DEPTH-1:0]                               committed_prev_r;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_prev_r;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stayed_r         <= '0;
+      committed_prev_r <= '0;
+      wr_ptr_prev_r    <= '0;
+      rd_ptr_prev_r    <= '0;
+    end else begin
+      for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+        stayed_r[e] <= live[e] && !o_flush_mask[e] && !(free_head && (head_idx == WIN_IDX_W'(e)));
+      end
+      committed_prev_r <= committed_r;
+      wr_ptr_prev_r    <= wr_ptr_r;
+      rd_ptr_prev_r    <= rd_ptr_r;
+    end
+  end
+
+  for (genvar e = 0; e < WIN_DEPTH; e++) begin : g_entry_checks
+    chv_seq_committed_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (stayed_r[e] && committed_prev_r[e]) |-> committed_r[e]);
+
+    chv_seq_commit_needs_resolve : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (live[e] && committed_r[e]) |-> resolved_r[e]);
+
+    chv_seq_wr_ptr_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stayed_r[e] |-> (wr_ptr_r[e] >= wr_ptr_prev_r[e]));
+
+    chv_seq_wr_ptr_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (live[e] && uop_r[e].dst.valid)
+      |-> ((wr_ptr_r[e] >= {1'b0, uop_r[e].dst.lo}) && (wr_ptr_r[e] <= eg_next(uop_r[e].dst.hi))));
+
+    for (genvar k = 0; k < NUM_SRC; k++) begin : g_operand
+      chv_seq_rd_ptr_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stayed_r[e] |-> (rd_ptr_r[e][k] >= rd_ptr_prev_r[e][k]));
+
+      chv_seq_rd_ptr_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (live[e] && uop_r[e].src[k].valid)
+        |-> ((rd_ptr_r[e][k] >= {1'b0, uop_r[e].src[k].lo})
+             && (rd_ptr_r[e][k] <= eg_next(uop_r[e].src[k].hi))));
+    end
+  end
+`endif
+
+endmodule
