@@ -351,8 +351,9 @@ in effect when it issues:
 * SEW or an effective EEW is above 32, or the effective EMUL is above 8 or below 1/8 or below EEW/ELEN.
 * A vector register operand is not aligned to its group size.
 * A destination overlaps a source in a way RVV 1.0 does not allow. A widening destination may overlap a source only
-  in its highest-numbered part with a source EMUL of at least 1, a narrowing destination only in its lowest-numbered
-  part, and a mask destination may overlap any source.
+  in its highest-numbered part with a source EMUL of at least 1. A narrowing destination, and a mask destination of
+  an instruction whose source is not a mask, may overlap a source only in its lowest-numbered register (the
+  destination is the first register of the source group). A mask destination may overlap a mask source freely.
 * A masked instruction names v0 as its destination, unless it writes a mask value (compares and other
   mask-destination instructions) or the scalar result of a reduction.
 * vstart is not 0 for a reduction, ``vcompress``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` or
