@@ -1,0 +1,220 @@
+=========================================
+Chimayo-VPU Top-Level Verification Plan
+=========================================
+
+1. Testbench
+============
+
+The top-level testbench (``chv_tb_top``) places the block (``chv_top``) between a model of the core, a memory
+responder and a PMP model, all written from the interface specification. A scoreboard runs the transaction-level
+reference model (``chv_ref_pkg``) on every acknowledge with the operands that the core model issued, and compares
+the outcome with the report. The testbench is class-based SystemVerilog and runs under the simulator and under
+Verilator, which measures line and branch coverage from the same sources.
+
+The parts of the testbench are listed in the table below.
+
+=======================  ====================  ==========================================================
+Part                     Source                Function
+=======================  ====================  ==========================================================
+Top                      ``chv_tb_top.sv``     Clock, reset, block instance, program load, port assertions
+Signal bundle            ``chv_tb_if.sv``      Port signals and the same-cycle PMP answer
+Settings                 ``chv_tb_cfg.svh``    Plusargs of a run
+Core model               ``chv_tb_core.svh``   RV32IM interpreter, vector issue, resolves, traps, end of test
+Memory responder         ``chv_tb_mem.svh``    Grants, in-order responses, error region, bus-error check
+PMP model                ``chv_tb_pmp.svh``    Deny regions
+Scoreboard               ``chv_tb_scoreboard.svh``  Reference-model comparison, memory comparison
+Meter                    ``chv_tb_meter.svh``  Port-level figures and cover counters
+Environment              ``chv_tb_env.svh``    Cycle loop, resets in mid-traffic, watchdog
+=======================  ====================  ==========================================================
+
+1.1 Cycle loop
+--------------
+
+Every input is driven 1 ns after the rising clock edge, and every output is sampled at the falling edge. The PMP
+answer is combinational in the signal bundle, so it follows ``o_pmp_valid`` in the same cycle. A grant decided at
+the drive point can therefore arrive in the request cycle.
+
+1.2 Core model
+--------------
+
+The core model executes the program from the shared 64 KiB memory. It presents vector instructions (OP-V,
+LOAD-FP and STORE-FP with a vector width, and CSR instructions on the vector CSRs) with a tag and the values of
+x[rs1] and x[rs2], back to back, up to a window of 12 unacknowledged instructions. A scalar instruction executes
+only after every older vector instruction is acknowledged. A vector instruction that reads an x register written
+by an unacknowledged vector instruction waits for that acknowledge. A scalar load is held while
+``o_vstore_pending`` is high, and a scalar store while ``o_vaccess_pending`` is high. Every scalar load is compared
+with the reference model's memory.
+
+Each accepted instruction is resolved in order after a random delay of 0 to ``RESOLVE_MAX`` cycles counted from
+the cycle after acceptance. With probability ``KILL_PCT`` the resolve is a kill, after which the core model fetches
+again from the killed instruction. The core model presents nothing in a kill cycle or in a trap-report cycle. On a
+trap report it drops every younger instruction, sets mepc, mcause and mtval, and jumps to mtvec. A trap with mtvec
+at 0 is an error.
+
+At ``ecall`` the core model waits for every acknowledge and for ``o_idle``, then issues the end-of-test sequence:
+CSR reads of vl, vtype, vstart, vxrm and vxsat, and ``vs8r.v`` of v0, v8, v16 and v24 to 0xF000, 0xF080, 0xF100
+and 0xF180. The whole memory is then compared with the reference model's memory.
+
+1.3 Testbench hints
+-------------------
+
+Directed programs control the core model with hint instructions (``slti x0, x0, N``), which it treats as its own
+no-ops without a retire wait. The hints are listed in the table below.
+
+====  ================  ============================================================================
+N     Name              Effect
+====  ================  ============================================================================
+1     ``TB_KILL_BEGIN``  The following vector instructions are a wrong path
+2     ``TB_KILL_END``    The first wrong-path instruction is resolved with a kill, and fetch resumes here
+3     ``TB_RESET``       A reset is asserted 5 to 40 cycles later, once per run
+4     ``TB_MARK``        The acknowledge cycle of the next vector instruction is recorded
+====  ================  ============================================================================
+
+1.4 Memory and PMP
+------------------
+
+The memory responder grants a request after 0 to ``GNT_MAX`` cycles (0 with probability ``GNT_ZERO_PCT``) and
+answers 1 (``LAT_MIN``) to ``LAT_MAX`` cycles after the grant, in request order. Words inside the error region
+answer with ``i_mem_err``, leave memory unchanged, and must be followed by ``o_bus_err`` with the same word
+address. The responder reports an error when more than two requests are outstanding. The PMP denies every range
+that touches a deny region. The reference model is given the same regions.
+
+1.5 Reset
+---------
+
+A reset in mid-traffic lowers ``i_rst_n`` for 3 cycles. The memory responder drops its outstanding responses, the
+shared memory and the reference model's memory return to the loaded image, the reference model takes its CSR reset
+values, and the core model restarts the program at address 0. The start-up code begins with a vector instruction,
+so an instruction is presented in the first cycle after every reset.
+
+1.6 Port assertions
+-------------------
+
+The top carries the concurrent assertions listed in the table below.
+
+==========================  ==================================================================================
+Label                       Property
+==========================  ==================================================================================
+``chv_tb_mem_hold``         A request is held with its fields until granted
+``chv_tb_store_is_access``  ``o_vstore_pending`` implies ``o_vaccess_pending``
+``chv_tb_idle_no_access``   ``o_idle`` implies no vector access pending
+``chv_tb_trap_not_ready``   ``o_issue_ready`` is low in a trap-report cycle
+``chv_tb_pmp_length``       A PMP check has a nonzero length
+``chv_tb_outputs_known``    Control outputs are known outside reset
+``chv_tb_reset_quiet``      From the second reset cycle, no ready, acknowledge, memory request or PMP check
+==========================  ==================================================================================
+
+2. Programs
+===========
+
+Programs are assembled from ``dv/tests/cases`` with the RISC-V GCC for ``rv32im_zve32x_zvfh`` and converted to
+Verilog hex, which the testbench loads with ``+PROG=``. Code starts at 0, data at 0x8000, and the end-of-test dump
+area is 0xF000 to 0xFFFF. The start-up code loads all 32 vector registers from 0xE000 to 0xE1FF, which the
+testbench fills with a seed-dependent pattern, because the register file is not reset. It also provides
+``trap_skip``, a handler that logs mcause, mtval, mepc and vstart and resumes after the trapping instruction.
+
+3. Tests
+========
+
+The directed tests are listed in the table below. Each is self-checking through the scoreboard and the final
+memory comparison.
+
+========================  ===========================================================================  ==================
+Test                      Checks                                                                       Settings
+========================  ===========================================================================  ==================
+``add_basic``             vle32, vadd.vv and vse32 end to end, and a partial vl at SEW 8               default
+``chain``                 Element chaining from a LMUL-8 vle32 into vadd.vv and vse32 (figure)         one-cycle memory
+``sew_chain``             vsetvli changing SEW between chained producers and consumers on LMUL-8        default
+                          groups, in place and with a tail
+``widen_overlap``         Widening destination over the highest part of a source, narrowing over       default
+                          the lowest part, and the reserved lowest-part widening overlap
+``masked_vstart``         Masked, tail- and mask-agnostic execution from vstart 3, 5 and 2, vstart     default
+                          at vl, mask destination tail, vxsat of active elements
+``kill_config``           Killed vsetvli, vxrm and vstart writes followed by dependent instructions,   default
+                          one behind a store in progress
+``mem_order``             Scalar loads after vector stores and scalar stores after vector loads of     long delays
+                          the same words
+``stream``                Four back-to-back LMUL-8 vle32 with one-cycle grants (figure)                one-cycle memory
+``int_sew8``              Every integer and fixed-point instruction at SEW 8                           default
+``int_sew16``             The same at SEW 16                                                           width toggling
+``int_sew32``             The same at SEW 32, widening and narrowing reserved                          half width
+``fixp_vxrm``             Averaging, scaling shifts and clips in all four vxrm modes, vxsat and vcsr   default
+``mul_div``               Multiply, multiply-add, vsmul and divide at every SEW                        default
+``illegal``               Illegal-instruction traps with cause 2 and tval: misaligned groups,          default
+                          overlaps, reserved CSR writes, vstart, EEW 64, segments, reserved vtype
+``reset_traffic``         Reset in mid-traffic, instruction in the first cycle after reset, rerun      default
+``fault_unit_stride``     PMP load and store faults at element j with vstart and the elements below    deny 0xA040-0xA07F,
+                          written, masked-off elements, resume from vstart, misaligned base, error     error 0xA100-0xA10F
+                          responses on loads and stores
+``add_basic_random_state`` ``add_basic`` from a random start state of the block                         random state
+========================  ===========================================================================  ==================
+
+The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
+cycles (half of them 0) and a latency of 1 to 4 cycles. One-cycle memory grants every request in its request cycle,
+answers one cycle later, and has no kills. Long delays are grants of 0 to 6 cycles and latencies of 1 to 8 cycles.
+
+4. Figures
+==========
+
+The figures are measured at the ports by the meter and printed by ``make test-top`` as ``FIGURE`` lines. Only
+traffic in the data area (0x8000 to 0xDFFF) is counted, which leaves out the start-up loads and the end-of-test
+stores.
+
+The figures and their pass conditions are listed in the table below.
+
+=========  ==============================================================================  ============================
+Figure     Measurement                                                                     Pass condition
+=========  ==============================================================================  ============================
+Chain      Cycles from the acknowledge of the marked vadd.vv to the last load response of  Lead above 0 cycles
+           its LMUL-8 producer. An acknowledge requires at most 16 cycles of remaining
+           work, so a lead shows that the consumer ran before its producer finished.
+Stream     Longest run of read grants in consecutive cycles, and read grants per cycle     Run of at least 24 words
+           from the first to the last read grant
+=========  ==============================================================================  ============================
+
+5. Cover points
+===============
+
+The meter counts the events listed in the table below and prints them at the end of every run (``cover:`` lines).
+
+=================================  ==============================================================
+Counter                            Event
+=================================  ==============================================================
+zero-delay resolves                Resolve in the cycle after acceptance
+resolve-and-ack                    Resolve of one instruction in the cycle of another's acknowledge
+kills, kills-with-store            Kills, and kills while a vector store is pending
+first-cycle issues                 Instruction presented in the first cycle after a reset
+resets                             Resets in mid-traffic
+zero-delay grants                  Grant in the request cycle
+two-outstanding                    Grant that makes two requests outstanding
+error responses                    Error responses sent
+PMP checks, denied                 PMP checks, and checks answered with a deny
+scalar loads held, stores held     Scalar accesses held by the status outputs
+width changes                      Changes of ``o_half_active``
+traps by cause                     Trap reports with cause 2, 4, 5, 6 and 7
+=================================  ==============================================================
+
+6. Running
+==========
+
+``make test-top`` builds every program, runs every test on seeds 1 and 2 (``TOP_SEEDS``), prints ``PASS name`` or
+``FAIL name`` per test and a final count. ``make test-top-NAME`` runs one test, and ``make test-top-vl`` runs the
+tests once on the Verilator build. Logs are kept in ``build/dv``. The simulator command lines are in ``tools/``.
+
+The plusargs of a run are listed in the table below.
+
+==================================  ================================================================
+Plusarg                             Meaning
+==================================  ================================================================
+``+PROG=file``                      Program image in Verilog hex
+``+MAX_CYCLES=n``                   Watchdog limit, 200000 by default
+``+RESOLVE_MAX=n``, ``+KILL_PCT=n``  Resolve delay limit and kill probability
+``+BUBBLE_PCT=n``, ``+WINDOW=n``    Issue bubble probability and window of unacknowledged instructions
+``+HALF=n``                         0 full width, 1 half width, 2 random toggling of ``i_half_req``
+``+GNT_MAX=n``, ``+GNT_ZERO_PCT=n``  Grant delay limit and probability of a grant in the request cycle
+``+LAT_MIN=n``, ``+LAT_MAX=n``      Response latency range
+``+ERR_LO=h``, ``+ERR_HI=h``        Error region
+``+PMP_DENY0_LO=h`` and ``_HI``     First PMP deny region (``PMP_DENY1`` for the second)
+``+RESET_DELAY=n``                  Cycles from ``TB_RESET`` to the reset
+``+CHECK_CHAIN``, ``+CHECK_STREAM=n``  Figure checks
+==================================  ================================================================
