@@ -37,7 +37,10 @@ module chv_top
   output logic [XLEN-1:0]      o_report_result,
 
   // Stop
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Not used until the interrupt stop is built
   input  logic                 i_stop_req,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic                 o_stop_done,
   output logic                 o_stop_restart,
   output logic [TAG_W-1:0]     o_stop_tag,
@@ -125,6 +128,7 @@ module chv_top
   logic                                  seq_store_pending;
   logic                                  seq_access_pending;
   logic                                  issue_empty;
+  logic                                  report_valid;
   logic                                  issue_store_pending;
   logic                                  issue_access_pending;
 
@@ -135,16 +139,22 @@ module chv_top
   logic [WIN_DEPTH-1:0]                              may_write;
   logic [WIN_DEPTH-1:0]                              flush_mask;
 
+  // The ports of units not yet built are left open
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_UNITS-1:0]                  disp_valid;
   logic [NUM_UNITS-1:0][WIN_IDX_W-1:0]   disp_entry;
   uop_t [NUM_UNITS-1:0]                  disp_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_UNITS-1:0]                  disp_ready;
   unit_evt_t [NUM_UNITS-1:0]             unit_evt;
 
   // Register file requests
   vrf_rd_req_t [NUM_UNITS-1:0]                       rd_req;
   logic [NUM_UNITS-1:0]                              rd_gnt;
+  // Read slots that a unit does not use are left open
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_UNITS-1:0][RD_SLOTS-1:0][EG_W-1:0]      rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   vrf_wr_req_t [NUM_UNITS-1:0]                       wr_req;
   logic [NUM_UNITS-1:0]                              wr_gnt;
   vrf_rd_req_t [NUM_UNITS-1:0]                       rd_evt;
@@ -154,6 +164,8 @@ module chv_top
   logic [4:0]                                        fflags_set;
 
   logic                                  lsu_busy;
+  logic                                  lsu_mem_req;
+  logic                                  lsu_pmp_valid;
 
   // ===========================================================================
   // Issue and CSR
@@ -174,7 +186,7 @@ module chv_top
     .i_resolve_valid      (i_resolve_valid),
     .i_resolve_tag        (i_resolve_tag),
     .i_resolve_kill       (i_resolve_kill),
-    .o_report_valid       (o_report_valid),
+    .o_report_valid       (report_valid),
     .o_report_tag         (o_report_tag),
     .o_report_trap        (o_report_trap),
     .o_report_cause       (o_report_cause),
@@ -331,7 +343,7 @@ module chv_top
     .o_busy               (lsu_busy),
     .o_bus_err            (o_bus_err),
     .o_bus_err_addr       (o_bus_err_addr),
-    .o_mem_req            (o_mem_req),
+    .o_mem_req            (lsu_mem_req),
     .i_mem_gnt            (i_mem_gnt),
     .o_mem_addr           (o_mem_addr),
     .o_mem_we             (o_mem_we),
@@ -340,7 +352,7 @@ module chv_top
     .i_mem_rvalid         (i_mem_rvalid),
     .i_mem_rdata          (i_mem_rdata),
     .i_mem_err            (i_mem_err),
-    .o_pmp_valid          (o_pmp_valid),
+    .o_pmp_valid          (lsu_pmp_valid),
     .o_pmp_addr           (o_pmp_addr),
     .o_pmp_len            (o_pmp_len),
     .o_pmp_write          (o_pmp_write),
@@ -374,6 +386,12 @@ module chv_top
   // ===========================================================================
   // Status
   // ===========================================================================
+
+  // Requests are held off in reset, before the first clock edge has reset
+  // the state behind them.
+  assign o_mem_req      = lsu_mem_req & i_rst_n;
+  assign o_report_valid = report_valid & i_rst_n;
+  assign o_pmp_valid = lsu_pmp_valid & i_rst_n;
 
   assign o_vstore_pending  = issue_store_pending | seq_store_pending;
   assign o_vaccess_pending = issue_access_pending | seq_access_pending | lsu_busy;
