@@ -198,8 +198,10 @@ module chv_lsu_data
     go         = i_stream_valid && !trap_wait_r && i_may_write[i_stream_entry]
                  && !i_flush_mask[i_stream_entry] && credit;
     word_ready = go && !tail && covered && mask_ready && (!needs_read || read_ready);
-    advance    = (go && tail) || (word_ready && (!needs_read || i_rd_gnt));
   end
+
+  // Kept apart from the request logic above, which must not depend on the grant
+  assign advance = (go && tail) || (word_ready && (!needs_read || i_rd_gnt));
 
   assign o_release = advance && (tail || is_last);
 
