@@ -174,12 +174,21 @@ module chv_sequencer
   assign count       = tail_ptr_r - head_ptr_r;
   assign flush_depth = i_flush_ptr - head_ptr_r;
 
+  // Flush mask kept apart from the entry state, which must not depend on the
+  // flush inputs
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       logic [WIN_IDX_W-1:0] age;
       age             = WIN_IDX_W'(e) - head_idx;
-      live[e]         = {1'b0, age} < count;
       o_flush_mask[e] = i_flush && live[e] && ({1'b0, age} >= flush_depth);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      logic [WIN_IDX_W-1:0] age;
+      age     = WIN_IDX_W'(e) - head_idx;
+      live[e] = {1'b0, age} < count;
     end
 
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
