@@ -71,7 +71,7 @@ TEST_PROG_add_basic_random_state := add_basic
 TEST_STATE_add_basic_random_state := random
 
 top_prog = $(if $(TEST_PROG_$(1)),$(TEST_PROG_$(1)),$(1))
-top_opts = $(TOP_ARGS) $(TEST_ARGS_$(1)) +PROG=$(DV_BUILD)/$(call top_prog,$(1)).hex \
+top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1)).hex \
            $(if $(TEST_STATE_$(1)),$(call TOP_SIM_RANDOM_STATE,$$seed))
 
 # =============================================================================
@@ -113,7 +113,7 @@ VL_TESTS := $(filter-out %_random_state,$(TOP_TESTS))
 test-top-vl: $(VL_BUILD)/chv_tb_top $(foreach t,$(VL_TESTS),$(DV_BUILD)/$(call top_prog,$(t)).hex)
 	@passed=0; failed=0; \
 	$(foreach t,$(VL_TESTS), \
-	  if $(call TOP_VL_RUN_CMD,$(VL_BUILD),$(firstword $(TOP_SEEDS)),$(TOP_ARGS) $(TEST_ARGS_$(t)) \
+	  if $(call TOP_VL_RUN_CMD,$(VL_BUILD),$(firstword $(TOP_SEEDS)),$(TEST_ARGS_$(t)) $(TOP_ARGS) \
 	        +PROG=$(DV_BUILD)/$(call top_prog,$(t)).hex) > $(DV_BUILD)/$(t).vl.log 2>&1 && \
 	     grep -q '^TEST PASSED' $(DV_BUILD)/$(t).vl.log; then \
 	    echo "PASS $(t)"; passed=$$((passed + 1)); \
