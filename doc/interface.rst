@@ -344,23 +344,48 @@ decode fully but raise an illegal-instruction trap in this release.
 11.4 Legality
 -------------
 
-An instruction raises an illegal-instruction trap when any of the following holds for the vtype, vl, vstart and frm
-in effect when it issues:
+A vector instruction raises an illegal-instruction trap when any of the rules below holds for the vtype, vl, vstart
+and frm in effect when it issues.
 
-* vill is set and the instruction depends on vtype.
-* SEW or an effective EEW is above 32, or the effective EMUL is above 8 or below 1/8 or below EEW/ELEN.
-* A vector register operand is not aligned to its group size.
-* A destination overlaps a source in a way RVV 1.0 does not allow. A widening destination may overlap a source only
-  in its highest-numbered part with a source EMUL of at least 1. A narrowing destination, and a mask destination of
-  an instruction whose source is not a mask, may overlap a source only in its lowest-numbered register (the
-  destination is the first register of the source group). A mask destination may overlap a mask source freely.
-* A masked instruction names v0 as its destination, unless it writes a mask value (compares and other
-  mask-destination instructions) or the scalar result of a reduction.
-* vstart is not 0 for a reduction, ``vcompress``, ``vcpop.m``, ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` or
-  ``viota``.
-* A binary16 operation issues with a reserved frm (5, 6 or 7), or at a SEW other than the one it needs.
-* The instruction is a segment access, an access with EEW 64, floating-point divide, square root or reciprocal
-  estimate, widening floating-point arithmetic, or any other encoding outside the subset.
+1. The encoding is outside the subset. This includes an operand form that funct6 does not define, a nonzero vs2
+   field in ``vmv.v.*``, ``vfmv.v.f``, ``vmv.s.x``, ``vfmv.s.f`` and ``vid.v``, and a ``vmv<nr>r.v`` whose simm5
+   field is not 0, 1, 3 or 7. For loads and stores it includes mew = 1, a width code other than 000, 101, 110 or
+   111, a unit-stride lumop or sumop other than 00000, 01000, 01011 or 10000 (10000 for loads only), nf other than
+   0 (other than 0, 1, 3 or 7 for whole-register accesses), and a width code other than 000 for ``vs<n>r.v``,
+   ``vlm.v`` and ``vsm.v``. Floating-point divide, square root, reciprocal estimates, widening floating-point
+   arithmetic and reductions, ``vzext.vf8``, ``vsext.vf8``, segment accesses and EEW 64 are outside the subset.
+2. vtype is unusable: vill is set, SEW is above 32, vlmul is 100, or LMUL is below SEW/32. Whole-register moves,
+   loads and stores are exempt.
+3. An operand's EEW is outside 8 to 32 or its EMUL (EEW / SEW x LMUL) is outside 1/8 to 8.
+4. A register-group operand with EMUL above 1 has a register number that is not a multiple of EMUL, or a
+   whole-register operand has a register number that is not a multiple of its register count.
+5. The destination group shares a register with the vs1 or vs2 group, the instruction is not a reduction, and
+   none of the cases below allows it. Mask operands count as EEW 1.
+
+   * Equal EEW allows any overlap.
+   * A destination EEW below the source EEW is allowed when the destination starts at the first register of the
+     source group.
+   * A destination EEW above the source EEW is allowed when the source EMUL is at least 1 and the source group
+     ends at the last register of the destination group.
+
+   ``vslideup``, ``vslide1up``, ``vfslide1up``, ``vrgather``, ``vrgatherei16``, ``vcompress``, ``viota``,
+   ``vmsbf``, ``vmsif`` and ``vmsof`` allow no overlap at all.
+6. vm = 0 (a mask, carry-in or merge selector in v0) and the destination group contains v0. Reductions and
+   mask-destination instructions are exempt, except ``vmsbf``, ``vmsif`` and ``vmsof``. ``vadc``, ``vsbc``,
+   ``vmerge``, ``vfmerge`` and masked loads into v0 are therefore illegal, and ``vmadc`` and ``vmsbc`` into v0 are
+   legal. Stores write no register and are not affected.
+7. vm = 0 for the mask-logical instructions, ``vcompress``, ``vmv.x.s``, ``vmv.s.x``, ``vfmv.f.s``,
+   ``vfmv.s.f``, ``vmv<nr>r.v``, whole-register loads and stores, ``vlm.v`` and ``vsm.v``, or vm = 1 for ``vadc``
+   and ``vsbc``.
+8. vstart is not 0 for a reduction (integer, widening or floating-point), ``vcompress``, ``vcpop.m``,
+   ``vfirst.m``, ``vmsbf``, ``vmsif``, ``vmsof`` or ``viota``.
+9. A floating-point instruction (OPFVV or OPFVF) issues at a SEW other than 16, or other than 8 for
+   ``vfwcvt.f.xu.v``, ``vfwcvt.f.x.v``, ``vfncvt.xu.f.w``, ``vfncvt.x.f.w``, ``vfncvt.rtz.xu.f.w`` and
+   ``vfncvt.rtz.x.f.w``.
+10. A floating-point instruction other than ``vfmv.f.s`` and ``vfmv.s.f`` issues with frm = 5, 6 or 7.
+11. The instruction belongs to a unit or an access mode that this release does not execute (section 11.3).
+
+The legality of CSR instructions is given in section 10. The vsetvl family is never illegal.
 
 12. Reset
 =========
