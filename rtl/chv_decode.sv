@@ -466,39 +466,49 @@ module chv_decode
 
   assign legal_vec = (o_class == CLASS_VEC) && !o_illegal;
 
+  // The decode register holds no instruction before reset, so checks are
+  // made only on a known instruction and snapshot.
+  logic inputs_known;
+
+  assign inputs_known = !$isunknown({i_instr, i_vtype, i_vl, i_vstart, i_frm});
+
   always_comb begin
-    chv_decode_legal_unit :
-    assert final (!legal_vec || (o_uop.unit != UNIT_NONE));
-    chv_decode_setvl_legal :
-    assert final ((o_class != CLASS_SETVL) || !o_illegal);
-    chv_decode_dst_order :
-    assert final (!o_uop.dst.valid || (o_uop.dst.lo <= o_uop.dst.hi));
-    chv_decode_mem_lsu :
-    assert final (!o_mem || (o_uop.unit == UNIT_LSU));
-    chv_decode_store_is_mem :
-    assert final (!o_store || o_mem);
-    chv_decode_ff_is_load :
-    assert final (!o_fault_first || (o_mem && !o_store));
-    chv_decode_trap_free :
-    assert final (!legal_vec || (o_uop.trap_free == !o_mem));
-    chv_decode_mask_dst_one_reg :
-    assert final (!legal_vec || !o_uop.mask_dst ||
-                  (o_uop.dst.hi == o_uop.dst.lo + EG_ADDR_W'(EGS_PER_REG - 1)));
-    chv_decode_dst_kind :
-    assert final (!legal_vec || !(o_uop.mask_dst && o_uop.scalar_dst));
-    chv_decode_dst_aligned :
-    assert final (!legal_vec || !o_uop.dst.valid ||
-                  ((o_uop.dst.lo & (o_uop.dst.hi - o_uop.dst.lo)) == '0));
-    chv_decode_tag_zero :
-    assert final (o_uop.tag == '0);
+    if (inputs_known) begin
+      chv_decode_legal_unit :
+      assert final (!legal_vec || (o_uop.unit != UNIT_NONE));
+      chv_decode_setvl_legal :
+      assert final ((o_class != CLASS_SETVL) || !o_illegal);
+      chv_decode_dst_order :
+      assert final (!o_uop.dst.valid || (o_uop.dst.lo <= o_uop.dst.hi));
+      chv_decode_mem_lsu :
+      assert final (!o_mem || (o_uop.unit == UNIT_LSU));
+      chv_decode_store_is_mem :
+      assert final (!o_store || o_mem);
+      chv_decode_ff_is_load :
+      assert final (!o_fault_first || (o_mem && !o_store));
+      chv_decode_trap_free :
+      assert final (!legal_vec || (o_uop.trap_free == !o_mem));
+      chv_decode_mask_dst_one_reg :
+      assert final (!legal_vec || !o_uop.mask_dst ||
+                    (o_uop.dst.hi == o_uop.dst.lo + EG_ADDR_W'(EGS_PER_REG - 1)));
+      chv_decode_dst_kind :
+      assert final (!legal_vec || !(o_uop.mask_dst && o_uop.scalar_dst));
+      chv_decode_dst_aligned :
+      assert final (!legal_vec || !o_uop.dst.valid ||
+                    ((o_uop.dst.lo & (o_uop.dst.hi - o_uop.dst.lo)) == '0));
+      chv_decode_tag_zero :
+      assert final (o_uop.tag == '0);
+    end
   end
 
   for (genvar k = 0; k < NUM_SRC; k++) begin : gen_src_checks
     always_comb begin
-      chv_decode_src_order :
-      assert final (!o_uop.src[k].valid || (o_uop.src[k].lo <= o_uop.src[k].hi));
-      chv_decode_src_whole_valid :
-      assert final (!o_uop.src[k].whole || o_uop.src[k].valid);
+      if (inputs_known) begin
+        chv_decode_src_order :
+        assert final (!o_uop.src[k].valid || (o_uop.src[k].lo <= o_uop.src[k].hi));
+        chv_decode_src_whole_valid :
+        assert final (!o_uop.src[k].whole || o_uop.src[k].valid);
+      end
     end
   end
 `endif
