@@ -40,13 +40,29 @@ sit behind the storage wrapper ``chv_ram_2r1w``.
 2.1 Issue
 ---------
 
-An accepted instruction enters the decode register. It leaves it (issues) when its checks are done and, for a vector
-instruction, when the sequencer has a free entry. Decode checks legality against the vl, vtype, vstart, vxrm and frm
-in effect, and every vector instruction carries this snapshot through execution, so a vsetvl never drains the block.
-The vsetvl family and the CSR writes of vxrm, frm and vstart take effect as they issue. Configuration and CSR
-instructions take no sequencer entry. Every accepted instruction takes a slot in the eight-entry report queue, which
-keeps program order for acknowledges and saves the values of vl, vtype, vstart, vxrm and frm from before the
-instruction.
+An accepted instruction enters the decode register D, which always holds the youngest accepted instruction. It
+leaves D (issues) when no hold applies and, for a vector instruction, when the sequencer has a free entry. Decode
+checks legality against the vl, vtype, vstart, vxrm and frm in effect, and every vector instruction carries this
+snapshot through execution, so a vsetvl never drains the block. The vsetvl family and the CSR writes of vxrm, frm and
+vstart take effect at the edge at which they leave D, and the next instruction in D sees them without a bubble.
+Configuration, CSR and illegal instructions take no sequencer entry.
+
+Every accepted instruction takes a slot in the eight-entry report queue at acceptance. The queue is a circular
+buffer with three pointers (oldest unreported, oldest unresolved, tail), and since resolves arrive in order no
+per-slot resolved bit is needed. A slot holds the tag, the kind of instruction, the sequencer pointer at the time
+the instruction left D, the values of vl, vtype, vstart, vxrm and frm from just before it, and its scalar result or
+instruction word.
+
+The holds at D are listed in the table below.
+
+====================================  ==========================================================================
+Hold                                  Released
+====================================  ==========================================================================
+A fault-only-first load has left D    When the final vl of that load is known. Every instruction waits, so no
+                                      report slot can save a vl that the load later trims.
+Access to vxsat, fflags, vcsr, fcsr   When the sequencer is empty, because in-flight instructions accrue flags
+The same access has left D            When it has been acknowledged, since it reads and writes at its report
+====================================  ==========================================================================
 
 2.2 Resolve and kill
 --------------------
@@ -105,27 +121,63 @@ bubble.
 3.2 Element-group hazards
 -------------------------
 
-Each entry carries, per operand (vs1, vs2, vs3 and the mask in v0) and for its destination, the EG address range it
-can touch and a pointer to the next EG not yet passed. Units walk groups in increasing EG order. The sequencer
-advances read pointers from the register-file read grants and write pointers from the write grants, and derives two
-registered limits per entry:
+Each entry carries, per operand (vs1, vs2, vs3 and the mask in v0) and for its destination, the EG address range
+that the whole register group covers and a pointer to the next EG not yet passed, starting at the low end of the
+range. Units walk groups in increasing EG order. A granted read bundle for an entry moves the read pointer of each
+operand it read to one past the EG read, and a granted write moves the write pointer the same way. Slot 0 of a read
+bundle is vs1, slot 1 vs2 and slot 2 vs3. Operands that are read out of order (gather and slide sources, the scalar
+operand of reductions, mask sources of mask scans) and the v0 mask, whose bits come from the shadow register, keep
+their pointer at the low end until the instruction completes.
 
-* The read limit of an operand is the smallest write pointer among older unfinished instructions whose destination
-  range overlaps the operand's range. An EG below the limit can be read (RAW).
-* The write limit is the smallest pointer among older unfinished instructions that read (WAR) or write (WAW) a range
-  overlapping the destination. An EG below the limit can be written.
+The sequencer derives the registered limits below for every entry e, where o runs over the older entries that are
+live and not done and the minimum of an empty set is 128. A unit may read EG a of an operand only if a is below that
+operand's read limit, and may write EG a only if a is below the write limit and the entry may write.
 
-Because ranges are EG addresses, a change of SEW or LMUL between a producer and a consumer needs no special case.
-Operands that are read out of order (gather and slide sources, the scalar operand of reductions, mask sources of mask
-scans) count as not passed until their instruction completes. A limit is computed from registered pointers and is
-itself registered, so a consumer reads an EG at the earliest two cycles after its producer wrote it.
+===================  ============================================================================================
+Limit                Value
+===================  ============================================================================================
+Read limit (RAW)     Minimum write pointer of the entries o whose destination overlaps the operand
+Write limit          Minimum of the write pointer of every o whose destination overlaps e's destination (WAW) and
+                     of the read pointer of every source of o that overlaps e's destination (WAR)
+May write            e is resolved and every older live entry is committed
+===================  ============================================================================================
+
+Because ranges are EG addresses, a change of SEW or LMUL between a producer and a consumer needs no special case. A
+limit is computed from registered pointers and is itself registered, so a consumer reads an EG at the earliest two
+cycles after its producer wrote it. Limits are 0 for an entry in the cycle after its allocation, until they have been
+computed from its registered state. A widening destination that legally overlaps its source is safe, because a unit
+reads a source EG before it writes the destination EG that overlaps it.
 
 3.3 Work bound
 --------------
 
-The bound of an entry is its own remaining work at half-width rates plus the largest bound among the instruction
-ahead of it in the same unit, the producers of its operands and every older instruction whose ranges overlap its
-destination, plus an allowance of three cycles for register-file ports that older instructions can take from it.
+The work bound of an entry is kept in two registers. The own work is computed from the registered pointers, and the
+bound from the registered own work and the registered bounds of older entries, so both lag by a cycle and err on the
+safe side. Values saturate at 255.
+
+.. code-block:: text
+
+   left  = max over the valid ranges r of {dst, vs1, vs2, vs3} of (hi_r + 1 - ptr_r)
+   own   = 0 when done, 255 for a divide, else min(255, left x beats + fixed)
+   bound = 0 when done, else min(255, own + max(bound of linked entries) + 3)
+
+An older entry is linked when it is live and not done and it runs in the same unit, or its destination overlaps a
+source or the destination of the entry, or one of its sources overlaps the destination of the entry. The last case
+covers an instruction that must wait for an older reader before it can write. The three cycles are the allowance for
+register-file ports that older instructions can take. The rates are at half width, so that a later switch to half
+width cannot stretch a committed instruction past the stop budget, and are listed in the table below.
+
+===========================  ====================================  ==========================================
+Unit                         Beats per EG                          Fixed cycles
+===========================  ====================================  ==========================================
+Integer and fixed point      2                                     4
+Multiplier                   2, 4 and 8 at SEW 8, 16 and 32        5
+FP16                         2, or 6 for the ordered reduction     5
+Load-store                   1, or 4 for strided and indexed       4 (memory latency and write path)
+Permutation                  2                                     4
+===========================  ====================================  ==========================================
+
+A divide has no per-EG rate that fits the bound, so it commits only once it is done.
 
 4. Register file
 ================
@@ -148,18 +200,65 @@ muxing.
 5.1 Integer and fixed-point unit
 --------------------------------
 
-The integer unit has two stages over four 8-bit slices with carry and compare chaining between slices. Fixed-point
-rounding follows the instruction's vxrm, and saturation sets vxsat. Reductions keep partial results and combine them
-at the end, writing element 0 of the destination.
+The integer unit (``chv_alu``) executes one instruction at a time in element-group steps. A step reads at most one
+vs1 EG and one vs2 EG and is issued only when the whole read bundle is granted. Stage 1 forms the operands (scalar
+replication, widening and extension, the operand swap of ``vrsub``) and passes them through four 8-bit slices
+(``chv_alu_slice``) with carry and equality chained from slice to slice, and through the shifters. Stage 2 forms the
+element results (compare bits, min and max, saturation, averaging, rounding increments under the instruction's vxrm,
+narrowing clips) and places them in a 32-bit word with bit enables. Results wait in a four-entry write-back queue for
+their register-file write. The steps of each kind of instruction are listed in the table below.
+
+===============================================  ======================================  =========================
+Kind                                             One step reads                          Write
+===============================================  ======================================  =========================
+Single-width, ``vzext``, ``vsext``               vs2 EG and vs1 EG of one index          One destination EG a step
+Widening (``.vv``, ``.vx``, ``.wv``, ``.wx``)    vs2 EG d/2 or d, vs1 EG d/2             One destination EG a step
+Narrowing (``vnsrl``, ``vnsra``, ``vnclip[u]``)  Wide vs2 EG s, vs1 EG s/2               Every second step
+Compares, ``vmadc``, ``vmsbc``                   vs2 EG, vs1 EG                          Once per mask EG
+Mask-logical                                     vs2 and vs1 mask EGs                    One EG a step
+Reductions                                       vs2 EG, and vs1 EG 0 on the first step  Once, after three folds
+===============================================  ======================================  =========================
+
+A narrowing or mask destination EG collects its bits over several steps and is written once, and the vxsat of the
+EG rides on that write. Reductions keep one partial result per element lane of a 32-bit accumulator (four lanes at
+SEW 8, two at SEW 16, one at SEW 32, and lanes of 2 x SEW for ``vwredsum[u]``). Lane j accumulates elements j, j+L,
+j+2L and so on. After the last step three fold steps combine lane 0 with lane 2 and lane 1 with lane 3 (8-bit lanes
+only), then lane 0 with lane 1 (8-bit and 16-bit lanes), and finally vs1[0] with lane 0, which is written to element
+0 of vd. The order depends only on SEW, never on the width.
+
+At half width a step takes two beats in stage 1. Slices 0 and 1 take bits 15:0 on the first beat and bits 31:16 on
+the second, with the carry and equality out of slice 1 registered between the beats, and the inputs of slices 2 and
+3 are held constant. The width is sampled when a step is issued. The latencies are listed in the table below,
+counted from the read grant of a step with every write granted at once.
+
+==========================================  ===========  ===========
+Event                                       Full width   Half width
+==========================================  ===========  ===========
+Write request of the step's EG              3            4
+Done after the last write grant             1            1
+Reduction write after the last vs2 grant    6            7
+==========================================  ===========  ===========
 
 5.2 Load-store unit
 -------------------
 
-The load-store unit executes one instruction's requests at a time, in program order, with at most two requests
-outstanding and a three-entry response buffer that takes every response, so the port sustains one word per cycle.
-Unit-stride accesses move one aligned word per request with byte enables and realign bytes between memory words and
-EGs. The address and PMP stage works one instruction ahead. It sends no request for an instruction that may not yet
-write.
+The load-store unit (``chv_lsu``) holds two accesses. The next access sits in the address stage (``chv_lsu_addr``),
+which computes its byte range and checks it with the PMP, while the current access streams words through the memory
+port (``chv_lsu_data``). Accesses use the port one at a time in program order, with at most two requests
+outstanding and a three-entry response buffer that takes every response. Unit-stride, whole-register and mask
+accesses move one aligned word per request with byte enables, and bytes are realigned between memory words and EGs
+in the unit, so the port carries one word per cycle. When the base is not a multiple of four an access of n EGs takes
+n + 1 words. A word without an enabled byte is not requested. The unit sends no request and writes no EG for an
+entry that may not yet write.
+
+The address stage checks each access once over the bytes from its first element at or above vstart to its last
+element, masked-off elements included. The request is on the PMP port three cycles after dispatch and its answer is
+registered, so a passing access is trap-free five cycles after dispatch at the earliest. If the check fails, or the
+range crosses the top of the address space, each active element is checked on its own, in order, in two cycles per
+element, and words are requested only for bytes that have passed. A misaligned base traps at the first active
+element. A trap is raised only once every active element below the faulting one has been written (loads) or sent
+(stores). An error response is reported on the bus-error strobe at the earliest two cycles after the response, and
+the load bytes of that word are not written.
 
 6. Width switch
 ===============
