@@ -3,7 +3,8 @@
 # =============================================================================
 
 BUILD    := build
-RTL_LIST := rtl/chv.f
+RTL_DIR  := rtl
+RTL_LIST := $(RTL_DIR)/chv.f
 TOP      := chv_top
 
 include tools/tools.mk
@@ -46,23 +47,55 @@ elab:
 # Tests
 # =============================================================================
 
-test: test-unit test-top test-random
+test: test-unit test-top test-random mutants
 
-UNIT_RTL := rtl/chv_pkg.sv rtl/chv_ram_2r1w.sv rtl/chv_vrf_bank.sv rtl/chv_vrf.sv
+UNIT_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_ram_2r1w.sv chv_vrf_bank.sv chv_vrf.sv)
 
-.PHONY: test-unit test-unit-vrf test-unit-lsu test-unit-alu
+.PHONY: test-unit test-unit-vrf test-unit-lsu test-unit-alu test-unit-seq
 
-test-unit: test-unit-vrf test-unit-lsu test-unit-alu
+test-unit: test-unit-vrf test-unit-lsu test-unit-alu test-unit-seq
 
 test-unit-vrf:
 	$(call check,test-unit-vrf,$(call UNIT_SIM_CMD,chv_vrf_tb,$(UNIT_RTL) dv/unit/chv_vrf_tb.sv))
 
-LSU_RTL := rtl/chv_pkg.sv rtl/chv_fifo.sv rtl/chv_lsu_addr.sv rtl/chv_lsu_data.sv rtl/chv_lsu.sv
+LSU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fifo.sv chv_lsu_addr.sv chv_lsu_data.sv chv_lsu.sv)
 
 test-unit-lsu:
 	$(call check,test-unit-lsu,$(call UNIT_SIM_CMD,chv_lsu_tb,$(LSU_RTL) dv/unit/chv_lsu_tb.sv))
 
-ALU_RTL := rtl/chv_pkg.sv rtl/chv_alu_pkg.sv rtl/chv_alu_slice.sv rtl/chv_alu_shift.sv rtl/chv_alu_red.sv rtl/chv_alu.sv
+ALU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_alu_pkg.sv chv_alu_slice.sv chv_alu_shift.sv chv_alu_red.sv \
+             chv_alu.sv)
 
 test-unit-alu:
 	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) dv/unit/chv_alu_tb.sv))
+
+SEQ_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_sequencer.sv)
+
+test-unit-seq:
+	$(call check,test-unit-seq,$(call UNIT_SIM_CMD,chv_sequencer_tb,$(SEQ_RTL) dv/unit/chv_sequencer_tb.sv))
+
+# =============================================================================
+# Mutants
+# =============================================================================
+
+# Units whose own tests pass; the others join when theirs do
+MUTANT_UNITS := seq vrf lsu alu
+
+# Top-level programs from a two-state random start, for the decoder and issue
+# mutants. The four-state runs stop on a decoder check that fires in reset.
+TEST_PROG_illegal_random_state      := illegal
+TEST_STATE_illegal_random_state     := random
+TEST_PROG_kill_config_random_state  := kill_config
+TEST_STATE_kill_config_random_state := random
+TEST_PROG_fixp_vxrm_random_state    := fixp_vxrm
+TEST_STATE_fixp_vxrm_random_state   := random
+
+.PHONY: mutants
+
+mutants:
+	@mkdir -p $(BUILD)
+	@sh mutants/run.sh $(MUTANT_UNITS) > $(BUILD)/mutants.log 2>&1; \
+	awk '$$1 == "KILLED" { print "PASS mutant-" $$2; next } \
+	     $$3 == "waived" { print "KNOWN mutant-" $$2 " (waived)"; next } \
+	     { print "FAIL mutant-" $$2 " (" tolower($$1) ")"; failed = 1 } \
+	     END { exit failed }' $(BUILD)/mutants.log
