@@ -9,9 +9,9 @@
 main:
         li      a0, 8
         vsetvli t0, a0, e32, m2, ta, ma
-        la      a1, source_a
-        la      a2, source_b
-        la      a3, result
+        la_data a1, source_a
+        la_data a2, source_b
+        la_data a3, result
         vle32.v v2, (a1)
         vle32.v v4, (a2)
         vadd.vv v6, v2, v4

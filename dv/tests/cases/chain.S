@@ -8,8 +8,8 @@
         .globl  main
 main:
         li      a0, 32
-        la      a1, source
-        la      a3, result
+        la_data a1, source
+        la_data a3, result
         vsetvli t0, a0, e32, m8, ta, ma
         vle32.v v8, (a1)
         TB_MARK

@@ -13,5 +13,12 @@
 #define TB_RESET          slti x0, x0, 3
 #define TB_MARK           slti x0, x0, 4
 
+/* Data addresses are absolute because the reference simulator runs the code
+ * at another base, where la would form them relative to the pc. */
+.macro la_data register, symbol
+        lui     \register, %hi(\symbol)
+        addi    \register, \register, %lo(\symbol)
+.endm
+
 /* Install the logging trap handler */
 #define TRAP_SKIP_ON      la t0, trap_skip; csrw mtvec, t0

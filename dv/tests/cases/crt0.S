@@ -37,18 +37,22 @@ trap_skip:
         sw      t2, -12(sp)
 
         # Log entry: mcause, mtval, mepc, vstart
-        la      t0, trap_count
+        la_data t0, trap_count
         lw      t1, 0(t0)
         slli    t2, t1, 4
         addi    t1, t1, 1
         sw      t1, 0(t0)
-        la      t0, trap_log
+        la_data t0, trap_log
         add     t0, t0, t2
         csrr    t1, mcause
         sw      t1, 0(t0)
         csrr    t1, mtval
         sw      t1, 4(t0)
+        # mepc is logged from the program start, so that the log does not
+        # depend on where the code is placed
         csrr    t1, mepc
+        la      t2, _start
+        sub     t1, t1, t2
         sw      t1, 8(t0)
         csrr    t1, vstart
         sw      t1, 12(t0)

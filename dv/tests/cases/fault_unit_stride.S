@@ -45,7 +45,7 @@ fill:
         # Masked-off elements over the denied bytes never fault
         li      a0, 16
         vsetvli t0, a0, e32, m4, ta, ma
-        la      t0, mask
+        la_data t0, mask
         vlm.v   v0, (t0)
         li      a1, AREA + 0x20
         vle32.v v16, (a1), v0.t

@@ -68,11 +68,11 @@
         .globl  main
 main:
         TRAP_SKIP_ON
-        la      a2, operands
+        la_data a2, operands
         vl8re32.v v8, (a2)
         addi    t0, a2, 128
         vl8re32.v v16, (t0)
-        la      a1, result
+        la_data a1, result
 
         ALL_MODES e8, 16
         ALL_MODES e16, 7

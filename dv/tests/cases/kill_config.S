@@ -7,8 +7,8 @@
         .text
         .globl  main
 main:
-        la      a1, source
-        la      a4, result
+        la_data a1, source
+        la_data a4, result
         li      a3, 100
         li      a0, 8
         vsetvli t0, a0, e32, m2, ta, ma

@@ -7,9 +7,9 @@
         .text
         .globl  main
 main:
-        la      a1, mask
-        la      a2, source
-        la      a5, result
+        la_data a1, mask
+        la_data a2, source
+        la_data a5, result
 
         li      a0, 12
         vsetvli t0, a0, e32, m4, ta, ma

@@ -7,8 +7,8 @@
         .text
         .globl  main
 main:
-        la      a1, source
-        la      a2, buffer
+        la_data a1, source
+        la_data a2, buffer
         li      a0, 16
         vsetvli t0, a0, e32, m4, ta, ma
         li      s0, 8

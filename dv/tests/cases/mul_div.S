@@ -34,9 +34,9 @@
         .globl  main
 main:
         TRAP_SKIP_ON
-        la      a2, operands
+        la_data a2, operands
         vl8re32.v v8, (a2)
-        la      a1, result
+        la_data a1, result
         li      a0, 0x80000007
         .irp    sew, e8, e16, e32
         li      a3, 64

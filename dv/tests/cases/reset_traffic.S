@@ -7,8 +7,8 @@
         .text
         .globl  main
 main:
-        la      a1, source
-        la      a2, result
+        la_data a1, source
+        la_data a2, result
         li      a0, 32
         vsetvli t0, a0, e32, m8, ta, ma
         TB_RESET

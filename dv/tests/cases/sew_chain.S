@@ -7,8 +7,8 @@
         .text
         .globl  main
 main:
-        la      a1, source
-        la      a2, result
+        la_data a1, source
+        la_data a2, result
 
         # e32 producer, e16 consumer in place, e8 consumer of that
         li      a0, 32

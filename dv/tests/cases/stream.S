@@ -7,7 +7,7 @@
         .text
         .globl  main
 main:
-        la      a1, source
+        la_data a1, source
         addi    a2, a1, 128
         addi    a3, a1, 256
         addi    a4, a1, 384
@@ -19,7 +19,7 @@ main:
         vle32.v v24, (a4)
         vadd.vv v0, v0, v8
         vadd.vv v16, v16, v24
-        la      a5, result
+        la_data a5, result
         vse32.v v0, (a5)
         addi    a5, a5, 128
         vse32.v v16, (a5)

@@ -8,8 +8,8 @@
         .globl  main
 main:
         TRAP_SKIP_ON
-        la      a1, source
-        la      a2, result
+        la_data a1, source
+        la_data a2, result
 
         li      a0, 16
         vsetvli t0, a0, e16, m2, ta, ma
