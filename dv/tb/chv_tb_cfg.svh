@@ -76,7 +76,7 @@ class chv_tb_cfg;
   endfunction
 
   function void print();
-    $display("tb: program %s", program_path);
+    if (program_path != "") $display("tb: program %s", program_path);
     $display("tb: resolve delay 0..%0d, kill %0d%%, issue bubbles %0d%%, window %0d, half mode %0d",
              resolve_max, kill_percent, bubble_percent, window_max, half_mode);
     $display("tb: grant delay 0..%0d (%0d%% zero), latency %0d..%0d", grant_max, grant_zero,

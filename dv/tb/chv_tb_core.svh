@@ -489,7 +489,9 @@ class chv_tb_core;
     void'(window.pop_front());
     if (entry.marked) meter.marked_ack = cycle;
     if (entry.has_rd) x[entry.rd] = vif.report_result;
-    foreach (hooks[i]) hooks[i].vector(entry.pc, entry.instr, scoreboard.model, expected);
+    if (!entry.synthetic) begin
+      foreach (hooks[i]) hooks[i].vector(entry.pc, entry.instr, scoreboard.model, expected);
+    end
   endfunction
 
   function void trap(entry_t entry, int cycle);

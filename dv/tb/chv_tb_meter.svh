@@ -20,6 +20,13 @@ class chv_tb_meter;
   int          marked_accept        = -1;
   int          marked_ack           = -1;
 
+  // Register-file grants on the chained group (v8 to v15)
+  localparam int unsigned CHAIN_EG_LO = 32;
+  localparam int unsigned CHAIN_EG_HI = 63;
+
+  int          consumer_first_read  = -1;
+  int          producer_last_write  = -1;
+
   // Cover counters
   int unsigned count_accepts        = 0;
   int unsigned count_acks           = 0;
@@ -71,25 +78,43 @@ class chv_tb_meter;
     if (!write && in_data(addr)) last_load_response = cycle;
   endfunction
 
+  // Only reads from the marked instruction on count as the consumer's
+  function void on_alu_read(int cycle, int unsigned eg);
+    if (eg < CHAIN_EG_LO || eg > CHAIN_EG_HI) return;
+    if (marked_accept < 0 || cycle <= marked_accept) return;
+    if (consumer_first_read < 0) consumer_first_read = cycle;
+  endfunction
+
+  function void on_lsu_write(int cycle, int unsigned eg);
+    if (eg >= CHAIN_EG_LO && eg <= CHAIN_EG_HI) producer_last_write = cycle;
+  endfunction
+
   // ===========================================================================
   // Figures and checks
   // ===========================================================================
 
   function int check_chain();
     int lead;
-    if (marked_ack < 0 || last_load_response < 0) begin
-      $error("chain: no marked acknowledge or no data load seen");
-      return 1;
+
+    // Port-level timing, for information
+    if (marked_ack >= 0 && last_load_response >= 0) begin
+      $display("FIGURE chain port: consumer acknowledged at cycle %0d, producer last load response at %0d",
+               marked_ack, last_load_response);
     end
-    lead = last_load_response - marked_ack;
-    $display("FIGURE chain: consumer acknowledged at cycle %0d, producer last load response at %0d, lead %0d cycles",
-             marked_ack, last_load_response, lead);
-    if (first_store_request >= 0) begin
-      $display("FIGURE chain: first store request %0d cycles after the last load response",
+    if (first_store_request >= 0 && last_load_response >= 0) begin
+      $display("FIGURE chain port: first store request %0d cycles after the last load response",
                first_store_request - last_load_response);
     end
+
+    if (consumer_first_read < 0 || producer_last_write < 0) begin
+      $error("chain: no consumer read or no producer write of v8 to v15 seen");
+      return 1;
+    end
+    lead = producer_last_write - consumer_first_read;
+    $display("FIGURE chain: first consumer read at cycle %0d, last producer write at %0d, lead %0d cycles",
+             consumer_first_read, producer_last_write, lead);
     if (lead <= 0) begin
-      $error("chain: consumer was acknowledged %0d cycles after the producer finished", -lead);
+      $error("chain: first consumer read came %0d cycles after the last producer write", -lead);
       return 1;
     end
     return 0;

@@ -97,34 +97,77 @@ module chv_tb_top;
   logic [7:0] program_image[65536];
   chv_tb_env  env;
 
-  initial begin
+  function automatic bit load_program();
     int file;
 
-    env = new(tb_if);
+`ifdef CHV_COMMIT_LOG
+    int unsigned               seed;
+    chv_gen_pkg::chv_rand_prog generator;
+    if ($value$plusargs("GEN_SEED=%d", seed)) begin
+      generator = new();
+      generator.build(env.dut_image, seed);
+      $display("tb: random program of seed %0d, %0d instructions", seed, generator.instructions);
+      return 1;
+    end
+`endif
+
     foreach (program_image[i]) program_image[i] = 8'h00;
     file = $fopen(env.cfg.program_path, "r");
     if (file == 0) begin
       $error("tb: cannot open program '%s' (+PROG=)", env.cfg.program_path);
-      $display("TEST FAILED");
-      $finish;
+      return 0;
     end
     $fclose(file);
     $readmemh(env.cfg.program_path, program_image);
     foreach (program_image[i]) env.load_byte(i, program_image[i]);
+    return 1;
+  endfunction
 
+  initial begin
+    env = new(tb_if);
+    if (!load_program()) begin
+      $display("TEST FAILED");
+      $finish;
+    end
     env.build();
+
 `ifdef CHV_COMMIT_LOG
     begin
-      string                path = "commit.log";
+      string                path;
       chv_tb_commit_adapter adapter;
-      void'($value$plusargs("COMMIT_LOG=%s", path));
-      adapter     = new();
-      adapter.log = new(path, env.initial_image);
-      env.core.add_hook(adapter);
+      if ($value$plusargs("COMMIT_LOG=%s", path)) begin
+        adapter     = new();
+        adapter.log = new(path, env.initial_image);
+        env.core.add_hook(adapter);
+      end
+      env.run();
+      if (adapter != null) adapter.log.close();
     end
-`endif
+`else
     env.run();
+`endif
     $finish;
+  end
+
+  // ===========================================================================
+  // Register-file grants for the chain figure
+  // ===========================================================================
+
+  // The chain figure is taken inside the block, because the commit rule holds
+  // the consumer's acknowledge until the producer is close to done.
+  always @(negedge clk) begin
+    if (env != null && tb_if.rst_n === 1'b1) begin
+      if (dut.rd_evt[chv_pkg::UNIT_ALU].valid === 1'b1) begin
+        for (int slot = 0; slot < chv_pkg::RD_SLOTS; slot++) begin
+          if (dut.rd_evt[chv_pkg::UNIT_ALU].slot_valid[slot] === 1'b1) begin
+            env.meter.on_alu_read(env.cycle, dut.rd_evt[chv_pkg::UNIT_ALU].addr[slot]);
+          end
+        end
+      end
+      if (dut.wr_evt[chv_pkg::UNIT_LSU].valid === 1'b1) begin
+        env.meter.on_lsu_write(env.cycle, dut.wr_evt[chv_pkg::UNIT_LSU].addr);
+      end
+    end
   end
 
   // ===========================================================================
