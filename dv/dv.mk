@@ -16,17 +16,22 @@ RV_FLAGS  := -march=rv32im_zve32x_zvfh -mabi=ilp32 -nostdlib -T $(CASES)/link.ld
 # Testbench sources
 # =============================================================================
 
+# The random generator and the commit-log adapter of the top come in together
+TB_EXTRA_SOURCES := dv/gen/chv_gen_pkg.sv
+TB_DEFINES       := CHV_COMMIT_LOG
+
 TB_SOURCES := dv/model/chv_ref_pkg.sv \
               $(TB_EXTRA_SOURCES) \
               dv/tb/chv_tb_if.sv \
               dv/tb/chv_tb_pkg.sv \
               dv/tb/chv_tb_top.sv
 
-TB_DEPENDS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh)
+TB_DEPENDS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/gen/*.sv dv/gen/*.svh)
 
 $(DV_BUILD)/files.f: $(TB_DEPENDS) dv/dv.mk
 	@mkdir -p $(@D)
-	@{ echo "-F $(abspath $(RTL_LIST))"; \
+	@{ for d in $(TB_DEFINES); do echo "+define+$$d"; done; \
+	   echo "-F $(abspath $(RTL_LIST))"; \
 	   echo "+incdir+$(CURDIR)/dv/model"; \
 	   echo "+incdir+$(CURDIR)/dv/gen"; \
 	   echo "+incdir+$(CURDIR)/dv/tb"; \
@@ -44,6 +49,8 @@ $(DV_BUILD)/%.elf: $(CASES)/%.S $(CASE_HEADERS)
 
 $(DV_BUILD)/%.hex: $(DV_BUILD)/%.elf
 	$(RV_PREFIX)objcopy -O verilog $< $@
+
+.PRECIOUS: $(DV_BUILD)/%.elf
 
 # =============================================================================
 # Test list
@@ -75,6 +82,34 @@ top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1))
            $(if $(TEST_STATE_$(1)),$(call TOP_SIM_RANDOM_STATE,$$seed))
 
 # =============================================================================
+# Known failures
+# =============================================================================
+
+KNOWN_FAILURES := dv/tests/known_failures.txt
+
+# Prints the verdict of test $(1) from the shell variable ok and counts it in
+# passed, failed or known. A listed test that fails prints KNOWN, so CI keeps
+# counting FAIL lines only, and a listed test that passes says so.
+define verdict
+  listed=0; grep -q "^$(1)[[:space:]]" $(KNOWN_FAILURES) 2> /dev/null && listed=1; \
+  if [ "$$ok" = 1 ] && [ $$listed = 1 ]; then \
+    echo "PASS $(1) (listed in $(KNOWN_FAILURES), remove it there)"; passed=$$((passed + 1)); \
+  elif [ "$$ok" = 1 ]; then \
+    echo "PASS $(1)"; passed=$$((passed + 1)); \
+  elif [ $$listed = 1 ]; then \
+    echo "KNOWN $(1)"; known=$$((known + 1)); \
+  else \
+    echo "FAIL $(1)"; failed=$$((failed + 1)); \
+  fi;
+endef
+
+# Closing count of a runner
+define summary
+  if [ $$known -gt 0 ]; then echo "$$known known failures"; fi; \
+  echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+endef
+
+# =============================================================================
 # Targets
 # =============================================================================
 
@@ -82,25 +117,26 @@ top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1))
 
 # One test on every seed of TOP_SEEDS, logs in $(DV_BUILD)
 test-top-%: $(DV_BUILD)/files.f
-	@if ! $(MAKE) --no-print-directory $(DV_BUILD)/$(call top_prog,$*).hex > $(DV_BUILD)/$*.build.log 2>&1; then \
-	  echo "FAIL $*"; exit 1; \
-	fi
-	@status=PASS; \
-	for seed in $(TOP_SEEDS); do \
+	@passed=0; failed=0; known=0; ok=1; seeds="$(TOP_SEEDS)"; \
+	if ! $(MAKE) --no-print-directory $(DV_BUILD)/$(call top_prog,$*).hex > $(DV_BUILD)/$*.build.log 2>&1; then \
+	  ok=0; seeds=; \
+	fi; \
+	for seed in $$seeds; do \
 	  log=$(DV_BUILD)/$*.seed$$seed.log; \
 	  if $(call TOP_SIM_CMD,$(DV_BUILD)/files.f,$$seed,$(call top_opts,$*)) > $$log 2>&1 && \
-	     grep -q '^TEST PASSED' $$log; then :; else status=FAIL; fi; \
+	     grep -q '^TEST PASSED' $$log; then :; else ok=0; fi; \
 	  grep '^FIGURE' $$log | sed "s/^/$* seed $$seed: /" || true; \
 	done; \
-	echo "$$status $*"; [ $$status = PASS ]
+	$(call verdict,$*) [ $$failed -eq 0 ]
 
 test-top:
 	@mkdir -p $(DV_BUILD)
 	@$(MAKE) --no-print-directory -k $(addprefix test-top-,$(TOP_TESTS)) 2>&1 | \
 	  grep -v '^make' | tee $(DV_BUILD)/test-top.log; \
 	passed=$$(grep -c '^PASS ' $(DV_BUILD)/test-top.log); \
-	failed=$$(( $(words $(TOP_TESTS)) - passed )); \
-	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	known=$$(grep -c '^KNOWN ' $(DV_BUILD)/test-top.log); \
+	failed=$$(( $(words $(TOP_TESTS)) - passed - known )); \
+	$(summary)
 
 # Same tests on Verilator (one build, first seed), for coverage runs
 VL_BUILD := $(DV_BUILD)/verilator
@@ -111,13 +147,34 @@ $(VL_BUILD)/chv_tb_top: $(DV_BUILD)/files.f
 VL_TESTS := $(filter-out %_random_state,$(TOP_TESTS))
 
 test-top-vl: $(VL_BUILD)/chv_tb_top $(foreach t,$(VL_TESTS),$(DV_BUILD)/$(call top_prog,$(t)).hex)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	$(foreach t,$(VL_TESTS), \
+	  ok=0; \
 	  if $(call TOP_VL_RUN_CMD,$(VL_BUILD),$(firstword $(TOP_SEEDS)),$(TEST_ARGS_$(t)) $(TOP_ARGS) \
 	        +PROG=$(DV_BUILD)/$(call top_prog,$(t)).hex) > $(DV_BUILD)/$(t).vl.log 2>&1 && \
-	     grep -q '^TEST PASSED' $(DV_BUILD)/$(t).vl.log; then \
-	    echo "PASS $(t)"; passed=$$((passed + 1)); \
-	  else echo "FAIL $(t)"; failed=$$((failed + 1)); fi;) \
-	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	     grep -q '^TEST PASSED' $(DV_BUILD)/$(t).vl.log; then ok=1; fi; \
+	  grep '^FIGURE' $(DV_BUILD)/$(t).vl.log | sed "s/^/$(t): /" || true; \
+	  $(call verdict,$(t))) \
+	$(summary)
+
+# =============================================================================
+# Random programs and reference-simulator comparison
+# =============================================================================
+
+# Directed programs that run unchanged on the reference simulator. The others
+# need testbench hints with an effect (kills, resets), PMP or error regions,
+# arithmetic from a nonzero vstart, which the reference simulator refuses, or
+# multiply, divide and segment accesses, which it executes and this release
+# traps.
+DV_PROGRAMS := add_basic chain sew_chain widen_overlap mem_order stream \
+               int_sew8 int_sew16 int_sew32 fixp_vxrm
+DV_PROG_HEX  = $(DV_BUILD)/$(1).hex
+
+TB_FILE_LIST := $(DV_BUILD)/files.f
+TB_RUN_SEED  := 1
+TB_RUN_ARGS  := $(TOP_ARGS) +HALF=2
+
+test-random: $(DV_BUILD)/files.f
+test-spike: $(DV_BUILD)/files.f $(foreach p,$(DV_PROGRAMS),$(call DV_PROG_HEX,$(p)))
 
 -include dv/gen/gen.mk

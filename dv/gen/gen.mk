@@ -13,7 +13,7 @@ DV_PROGRAMS     ?=
 DV_PROG_HEX     ?= $(BUILD)/tests/$(1).hex
 
 # The testbench run itself, $(1) being extra plusargs, comes from the
-# simulator include
+# simulator include, and the verdict and summary lines from dv.mk
 GEN_NEED_RUN = $(if $(value TB_RUN),,$(error the simulator include defines no TB_RUN))
 
 .PHONY: test-random test-spike
@@ -25,15 +25,13 @@ GEN_NEED_RUN = $(if $(value TB_RUN),,$(error the simulator include defines no TB
 test-random:
 	$(GEN_NEED_RUN)
 	@mkdir -p $(GEN_BUILD)
-	@pass=0; fail=0; \
+	@passed=0; failed=0; known=0; \
 	for seed in $(GEN_SEEDS); do \
-	  if $(call TB_RUN,+GEN_SEED=$$seed) > $(GEN_BUILD)/random-$$seed.log 2>&1; then \
-	    echo "PASS random-$$seed"; pass=$$((pass + 1)); \
-	  else \
-	    echo "FAIL random-$$seed"; fail=$$((fail + 1)); \
-	  fi; \
+	  log=$(GEN_BUILD)/random-$$seed.log; ok=0; \
+	  if $(call TB_RUN,+GEN_SEED=$$seed) > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then ok=1; fi; \
+	  $(call verdict,random-$$seed) \
 	done; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	$(summary)
 
 # =============================================================================
 # Commit-by-commit comparison
@@ -42,19 +40,21 @@ test-random:
 # Each run leaves NAME.commits and its start image NAME.commits.hex, which the
 # script runs on the reference simulator and compares
 define SPIKE_ONE
-  log=$(SPIKE_BUILD)/$$name; \
+  log=$(SPIKE_BUILD)/$$name; ok=0; rm -f $$log.check.log; \
   if $(call TB_RUN,$$plusargs +COMMIT_LOG=$$log.commits) > $$log.sim.log 2>&1 \
+     && grep -q '^TEST PASSED' $$log.sim.log \
      && $(SPIKE_CHECK) $$log.commits.hex $$log.commits --work $$log.work > $$log.check.log 2>&1; then \
-    echo "PASS spike-$$name"; pass=$$((pass + 1)); \
+    ok=1; \
   else \
-    tail -n 3 $$log.check.log 2> /dev/null; echo "FAIL spike-$$name"; fail=$$((fail + 1)); \
-  fi;
+    tail -n 3 $$log.check.log 2> /dev/null; \
+  fi; \
+  $(call verdict,spike-$$name)
 endef
 
 test-spike:
 	$(GEN_NEED_RUN)
 	@mkdir -p $(SPIKE_BUILD)
-	@pass=0; fail=0; \
+	@passed=0; failed=0; known=0; \
 	for program in $(DV_PROGRAMS); do \
 	  name=$$program; plusargs="+PROG=$(call DV_PROG_HEX,$$program)"; \
 	  $(SPIKE_ONE) \
@@ -63,4 +63,4 @@ test-spike:
 	  name=random-$$seed; plusargs="+GEN_SEED=$$seed +GEN_SPIKE"; \
 	  $(SPIKE_ONE) \
 	done; \
-	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	$(summary)

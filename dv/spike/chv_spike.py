@@ -22,7 +22,9 @@ MEMORY_SIZE  = 0x10000
 CODE_OFFSET  = 0x80000000
 MEMORY_MAP   = "-m0x8000:0x8000,0x80000000:0x9000"
 ECALL        = 0x00000073
-MAX_COMMITS  = 200000
+HINT_MASK    = 0x000fffff
+HINT_LOW     = 0x00002013
+MAX_COMMITS  = 20000000
 CSR_NAMES    = {"vstart": "vstart", "vl": "vl", "vtype": "vtype", "vxrm": "vxrm", "vxsat": "vxsat"}
 TOOL_PREFIX  = os.environ.get("RISCV_PREFIX", "riscv64-unknown-elf-")
 
@@ -131,7 +133,7 @@ def parse_spike_line(match):
         elif re.match(r"^x\d+$", token):
             number = int(token[1:])
             if number != 0:
-                commit.xregs[number] = relocate(int(tokens[k + 1], 16))
+                commit.xregs[number] = int(tokens[k + 1], 16)
             k += 2
         elif re.match(r"^v\d+$", token):
             commit.vregs[int(token[1:])] = int(tokens[k + 1], 16)
@@ -148,6 +150,11 @@ def parse_spike_line(match):
     return commit
 
 
+# The testbench core treats slti x0, x0, N as its own no-op and logs nothing
+def is_hint(instr):
+    return (instr & HINT_MASK) == HINT_LOW and (instr >> 20) != 0
+
+
 def spike_command():
     spike = os.environ.get("SPIKE", "spike")
     if shutil.which(spike) is None:
@@ -160,6 +167,9 @@ TRACE_LINE = re.compile(r"core\s+\d+:\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)\s+(.*)
 
 # The instruction trace runs alongside the commit log because trapping
 # instructions, the final ecall included, leave no commit line.
+#
+# The instruction limit is far above the program length because every trap
+# uses up a whole scheduling slice of the limit (5000 instructions) there.
 def run_spike(elf, work):
     command = [spike_command(), "-l", "--log-commits", "--isa=" + ISA, MEMORY_MAP,
                "--instructions=%d" % MAX_COMMITS, elf]
@@ -185,7 +195,7 @@ def run_spike(elf, work):
                 continue
             commit = parse_spike_line(match)
             started = started or commit.pc == 0
-            if started:
+            if started and not is_hint(commit.instr):
                 commits.append(commit)
     process.kill()
     process.wait()
@@ -248,7 +258,8 @@ def hex_of(value, digits):
 
 
 # A write named by one side only is checked against the other side's register
-# or memory contents, which then must be unchanged.
+# or memory contents, which then must be unchanged. An x value may also be a
+# code address, which differs by the code relocation.
 def compare_commit(index, expected, got, ref_state, dut_state):
     if (expected.pc, expected.instr) != (got.pc, got.instr):
         return "commit %d: expected %s, got %s" % (index, expected.where(), got.where())
@@ -259,7 +270,7 @@ def compare_commit(index, expected, got, ref_state, dut_state):
     for number in sorted(set(expected.xregs) | set(got.xregs)):
         want = ref_state.xregs.get(number, 0)
         have = dut_state.xregs.get(number, 0)
-        if want != have:
+        if want != have and relocate(want) != have:
             problems.append("x%d expected %s got %s" % (number, hex_of(want, 8), hex_of(have, 8)))
     for number in sorted(set(expected.vregs) | set(got.vregs)):
         want = ref_state.vregs.get(number)
