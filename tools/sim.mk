@@ -19,7 +19,7 @@ TOP_SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module chv_top
 
 # Verilator build of the same testbench: $(1) file list, $(2) build folder,
 # $(3) extra options
-TOP_VL_BUILD_CMD = verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+TOP_VL_BUILD_CMD = verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 0 \
   --top-module chv_tb_top -f $(1) -Mdir $(2) -o chv_tb_top $(3)
 
 # Verilator run: $(1) build folder, $(2) seed, $(3) plusargs
