@@ -58,7 +58,7 @@ $(DV_BUILD)/%.hex: $(DV_BUILD)/%.elf
 
 TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              mem_order stream int_sew8 int_sew16 int_sew32 fixp_vxrm mul_div illegal \
-             reset_traffic fault_unit_stride add_basic_random_state
+             reset_traffic fault_unit_stride trap_younger add_basic_random_state
 
 TOP_SEEDS ?= 1 2
 
@@ -71,6 +71,7 @@ ONE_CYCLE_MEMORY := +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_
 TEST_ARGS_chain                  := $(ONE_CYCLE_MEMORY) +CHECK_CHAIN
 TEST_ARGS_stream                 := $(ONE_CYCLE_MEMORY) +CHECK_STREAM=24
 TEST_ARGS_mem_order              := +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT_MAX=8
+TEST_ARGS_trap_younger           := $(ONE_CYCLE_MEMORY)
 TEST_ARGS_int_sew16              := +HALF=2
 TEST_ARGS_int_sew32              := +HALF=1
 TEST_ARGS_fault_unit_stride      := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f +ERR_LO=a100 +ERR_HI=a10f

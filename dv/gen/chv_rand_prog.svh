@@ -177,12 +177,17 @@ class chv_rand_prog;
   // ===========================================================================
 
   function void build(chv_mem_image image, int unsigned seed);
-    process thread = process::self();
+    process      thread = process::self();
+    int unsigned limit;
 
     this.srandom(seed);
     if (this.randomize() == 0) begin
       $error("chv_rand_prog: knob randomization failed for seed %0d", seed);
     end
+
+    // A shorter run of the same seed keeps the program up to the cut, which
+    // lets a failure be narrowed down to one instruction
+    if ($value$plusargs("GEN_LENGTH=%d", limit) && limit < length) length = limit;
     thread.srandom(seed);
 
     mem          = image;

@@ -3,6 +3,7 @@
 # =============================================================================
 
 GEN_SEEDS       ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+GEN_TRAP_SEEDS  ?= 21 22 23 24 25 26 27 28 29 30
 GEN_SPIKE_SEEDS ?= 101 102 103 104 105
 GEN_BUILD       := $(BUILD)/gen
 SPIKE_BUILD     := $(BUILD)/spike
@@ -30,6 +31,11 @@ test-random:
 	  log=$(GEN_BUILD)/random-$$seed.log; ok=0; \
 	  if $(call TB_RUN,+GEN_SEED=$$seed) > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then ok=1; fi; \
 	  $(call verdict,random-$$seed) \
+	done; \
+	for seed in $(GEN_TRAP_SEEDS); do \
+	  log=$(GEN_BUILD)/random-trap-$$seed.log; ok=0; \
+	  if $(call TB_RUN,+GEN_SEED=$$seed +GEN_ILLEGAL=10) > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then ok=1; fi; \
+	  $(call verdict,random-trap-$$seed) \
 	done; \
 	$(summary)
 

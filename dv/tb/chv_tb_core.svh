@@ -496,6 +496,8 @@ class chv_tb_core;
 
   function void trap(entry_t entry, int cycle);
     meter.count_traps[vif.report_cause]++;
+    $display("tb: cycle %0d pc %h trap cause %0d tval %h vstart %0d, %0d younger removed", cycle,
+             entry.pc, vif.report_cause, vif.report_tval, vif.report_vstart, window.size() - 1);
     window.delete();
     presenting        = 0;
     wrong_path        = 0;
@@ -714,7 +716,7 @@ class chv_tb_core;
       if (instr[6:0] == OPC_STORE) begin
         hooks[i].scalar_store(pc, instr, a + imm_s, 1 << funct3[1:0], b);
       end else begin
-        hooks[i].scalar(pc, instr, has_rd ? rd : 0, x[rd]);
+        hooks[i].scalar(pc, instr, has_rd ? 32'(rd) : 0, x[rd]);
       end
     end
     pc = next_pc;

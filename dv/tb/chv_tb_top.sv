@@ -155,20 +155,42 @@ module chv_tb_top;
 
   // The chain figure is taken inside the block, because the commit rule holds
   // the consumer's acknowledge until the producer is close to done.
+  bit vrf_trace = $test$plusargs("VRF_TRACE");
+
   always @(negedge clk) begin
     if (env != null && tb_if.rst_n === 1'b1) begin
+      if (vrf_trace) trace_vrf();
       if (dut.rd_evt[chv_pkg::UNIT_ALU].valid === 1'b1) begin
         for (int slot = 0; slot < chv_pkg::RD_SLOTS; slot++) begin
           if (dut.rd_evt[chv_pkg::UNIT_ALU].slot_valid[slot] === 1'b1) begin
-            env.meter.on_alu_read(env.cycle, dut.rd_evt[chv_pkg::UNIT_ALU].addr[slot]);
+            env.meter.on_alu_read(env.cycle, 32'(dut.rd_evt[chv_pkg::UNIT_ALU].addr[slot]));
           end
         end
       end
       if (dut.wr_evt[chv_pkg::UNIT_LSU].valid === 1'b1) begin
-        env.meter.on_lsu_write(env.cycle, dut.wr_evt[chv_pkg::UNIT_LSU].addr);
+        env.meter.on_lsu_write(env.cycle, 32'(dut.wr_evt[chv_pkg::UNIT_LSU].addr));
       end
     end
   end
+
+  // Register-file traffic of every unit, for debugging with +VRF_TRACE
+  function automatic void trace_vrf();
+    for (int unit = 0; unit < chv_pkg::NUM_UNITS; unit++) begin
+      if (dut.rd_evt[unit].valid === 1'b1) begin
+        for (int slot = 0; slot < chv_pkg::RD_SLOTS; slot++) begin
+          if (dut.rd_evt[unit].slot_valid[slot] === 1'b1) begin
+            $display("vrf: cycle %0d unit %0d entry %0d reads EG %0d", env.cycle, unit,
+                     dut.rd_evt[unit].entry, dut.rd_evt[unit].addr[slot]);
+          end
+        end
+      end
+      if (dut.wr_evt[unit].valid === 1'b1) begin
+        $display("vrf: cycle %0d unit %0d entry %0d writes EG %0d data %h enable %h", env.cycle, unit,
+                 dut.wr_evt[unit].entry, dut.wr_evt[unit].addr, dut.wr_evt[unit].data,
+                 dut.wr_evt[unit].bit_en);
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // Port protocol assertions
