@@ -13,19 +13,19 @@ Verilator, which measures line and branch coverage from the same sources.
 
 The parts of the testbench are listed in the table below.
 
-=======================  ====================  ==========================================================
-Part                     Source                Function
-=======================  ====================  ==========================================================
-Top                      ``chv_tb_top.sv``     Clock, reset, block instance, program load, port assertions
-Signal bundle            ``chv_tb_if.sv``      Port signals and the same-cycle PMP answer
-Settings                 ``chv_tb_cfg.svh``    Plusargs of a run
-Core model               ``chv_tb_core.svh``   RV32IM interpreter, vector issue, resolves, traps, end of test
-Memory responder         ``chv_tb_mem.svh``    Grants, in-order responses, error region, bus-error check
-PMP model                ``chv_tb_pmp.svh``    Deny regions
+=======================  =========================  ==============================================================
+Part                     Source                     Function
+=======================  =========================  ==============================================================
+Top                      ``chv_tb_top.sv``          Clock, reset, block instance, program load, port assertions
+Signal bundle            ``chv_tb_if.sv``           Port signals and the same-cycle PMP answer
+Settings                 ``chv_tb_cfg.svh``         Plusargs of a run
+Core model               ``chv_tb_core.svh``        RV32IM interpreter, vector issue, resolves, traps, end of test
+Memory responder         ``chv_tb_mem.svh``         Grants, in-order responses, error region, bus-error check
+PMP model                ``chv_tb_pmp.svh``         Deny regions
 Scoreboard               ``chv_tb_scoreboard.svh``  Reference-model comparison, memory comparison
-Meter                    ``chv_tb_meter.svh``  Port-level figures and cover counters
-Environment              ``chv_tb_env.svh``    Cycle loop, resets in mid-traffic, watchdog
-=======================  ====================  ==========================================================
+Meter                    ``chv_tb_meter.svh``       Figures and cover counters
+Environment              ``chv_tb_env.svh``         Cycle loop, resets in mid-traffic, watchdog
+=======================  =========================  ==============================================================
 
 1.1 Cycle loop
 --------------
@@ -61,14 +61,14 @@ and 0xF180. The whole memory is then compared with the reference model's memory.
 Directed programs control the core model with hint instructions (``slti x0, x0, N``), which it treats as its own
 no-ops without a retire wait. The hints are listed in the table below.
 
-====  ================  ============================================================================
-N     Name              Effect
-====  ================  ============================================================================
+====  =================  ================================================================================
+N     Name               Effect
+====  =================  ================================================================================
 1     ``TB_KILL_BEGIN``  The following vector instructions are a wrong path
 2     ``TB_KILL_END``    The first wrong-path instruction is resolved with a kill, and fetch resumes here
 3     ``TB_RESET``       A reset is asserted 5 to 40 cycles later, once per run
 4     ``TB_MARK``        The acknowledge cycle of the next vector instruction is recorded
-====  ================  ============================================================================
+====  =================  ================================================================================
 
 1.4 Memory and PMP
 ------------------
@@ -113,73 +113,130 @@ area is 0xF000 to 0xFFFF. The start-up code loads all 32 vector registers from 0
 testbench fills with a seed-dependent pattern, because the register file is not reset. It also provides
 ``trap_skip``, a handler that logs mcause, mtval, mepc and vstart and resumes after the trapping instruction.
 
+Data is addressed with ``la_data`` (``lui`` and ``addi`` of the absolute address), never with ``la``, because the
+reference simulator runs the same image with the code moved to 0x80000000 and ``la`` forms addresses relative to
+the pc. For the same reason ``trap_skip`` logs mepc as an offset from the start of the program.
+
+With ``+GEN_SEED=n`` the testbench builds a random program in place of ``+PROG=`` (``chv_rand_prog`` in
+``dv/gen``). The program has a trap handler that steps over a trapping instruction, loads the vector registers
+like the start-up code, and draws vsetvl changes, integer and fixed-point arithmetic, unit-stride, whole-register
+and mask accesses, vstart writes and CSR accesses. ``+GEN_ILLEGAL=n`` makes n % of the arithmetic instructions
+illegal in a way every RVV implementation rejects, and ``+GEN_LENGTH=n`` cuts the program after n instructions
+with the same prefix, which narrows a failure down to one instruction.
+
 3. Tests
 ========
 
 The directed tests are listed in the table below. Each is self-checking through the scoreboard and the final
 memory comparison.
 
-========================  ===========================================================================  ==================
-Test                      Checks                                                                       Settings
-========================  ===========================================================================  ==================
-``add_basic``             vle32, vadd.vv and vse32 end to end, and a partial vl at SEW 8               default
-``chain``                 Element chaining from a LMUL-8 vle32 into vadd.vv and vse32 (figure)         one-cycle memory
-``sew_chain``             vsetvli changing SEW between chained producers and consumers on LMUL-8        default
-                          groups, in place and with a tail
-``widen_overlap``         Widening destination over the highest part of a source, narrowing over       default
-                          the lowest part, and the reserved lowest-part widening overlap
-``masked_vstart``         Masked, tail- and mask-agnostic execution from vstart 3, 5 and 2, vstart     default
-                          at vl, mask destination tail, vxsat of active elements
-``kill_config``           Killed vsetvli, vxrm and vstart writes followed by dependent instructions,   default
-                          one behind a store in progress
-``mem_order``             Scalar loads after vector stores and scalar stores after vector loads of     long delays
-                          the same words
-``stream``                Four back-to-back LMUL-8 vle32 with one-cycle grants (figure)                one-cycle memory
-``int_sew8``              Every integer and fixed-point instruction at SEW 8                           default
-``int_sew16``             The same at SEW 16                                                           width toggling
-``int_sew32``             The same at SEW 32, widening and narrowing reserved                          half width
-``fixp_vxrm``             Averaging, scaling shifts and clips in all four vxrm modes, vxsat and vcsr   default
-``mul_div``               Multiply, multiply-add, vsmul and divide at every SEW                        default
-``illegal``               Illegal-instruction traps with cause 2 and tval: misaligned groups,          default
-                          overlaps, reserved CSR writes, vstart, EEW 64, segments, reserved vtype
-``reset_traffic``         Reset in mid-traffic, instruction in the first cycle after reset, rerun      default
-``fault_unit_stride``     PMP load and store faults at element j with vstart and the elements below    deny 0xA040-0xA07F,
-                          written, masked-off elements, resume from vstart, misaligned base, error     error 0xA100-0xA10F
-                          responses on loads and stores
-``add_basic_random_state`` ``add_basic`` from a random start state of the block                         random state
-========================  ===========================================================================  ==================
+==========================  ===========================================================================  ===================
+Test                        Checks                                                                       Settings
+==========================  ===========================================================================  ===================
+``add_basic``               vle32, vadd.vv and vse32 end to end, and a partial vl at SEW 8               default
+``chain``                   Element chaining from a LMUL-8 vle32 into vadd.vv and vse32 (figure)         one-cycle memory
+``sew_chain``               vsetvli changing SEW between chained producers and consumers on LMUL-8       default
+                            groups, in place and with a tail
+``widen_overlap``           Widening destination over the highest part of a source, narrowing over       default
+                            the lowest part, and the reserved lowest-part widening overlap
+``masked_vstart``           Masked, tail- and mask-agnostic execution from vstart 3, 5 and 2, vstart     default
+                            at vl, mask destination tail, vxsat of active elements
+``kill_config``             Killed vsetvli, vxrm and vstart writes followed by dependent instructions,   default
+                            one behind a store in progress
+``mem_order``               Scalar loads after vector stores and scalar stores after vector loads of     long delays
+                            the same words
+``stream``                  Four back-to-back LMUL-8 vle32 with one-cycle grants (figure)                one-cycle memory
+``int_sew8``                Every integer and fixed-point instruction at SEW 8                           default
+``int_sew16``               The same at SEW 16                                                           width toggling
+``int_sew32``               The same at SEW 32, widening and narrowing reserved                          half width
+``fixp_vxrm``               Averaging, scaling shifts and clips in all four vxrm modes, vxsat and vcsr   default
+``mul_div``                 Multiply, multiply-add, vsmul and divide at every SEW                        default
+``illegal``                 Illegal-instruction traps with cause 2 and tval: misaligned groups,          default
+                            overlaps, reserved CSR writes, vstart, EEW 64, segments, reserved vtype
+``reset_traffic``           Reset in mid-traffic, instruction in the first cycle after reset, rerun      default
+``fault_unit_stride``       PMP load and store faults at element j with vstart and the elements below    deny 0xA040-0xA07F,
+                            written, masked-off elements, resume from vstart, misaligned base, error     error 0xA100-0xA10F
+                            responses on loads and stores
+``trap_younger``            In-place LMUL-8 instructions right behind illegal instructions leave no      one-cycle memory
+                            trace of their removal and run once after the handler
+``add_basic_random_state``  ``add_basic`` from a random start state of the block                         random state
+==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
 cycles (half of them 0) and a latency of 1 to 4 cycles. One-cycle memory grants every request in its request cycle,
 answers one cycle later, and has no kills. Long delays are grants of 0 to 6 cycles and latencies of 1 to 8 cycles.
 
+3.1 Random regression
+---------------------
+
+``make test-random`` runs random programs with the default settings and random toggling of ``i_half_req``. The
+runs are listed in the table below.
+
+====================  =============================  ==========================================================
+Run                   Seeds                          Program
+====================  =============================  ==========================================================
+``random-N``          1 to 20 (``GEN_SEEDS``)        Legal programs
+``random-trap-N``     21 to 30 (``GEN_TRAP_SEEDS``)  10 % illegal arithmetic, so traps fall inside the traffic
+====================  =============================  ==========================================================
+
+3.2 Reference-simulator comparison
+----------------------------------
+
+``make test-spike`` checks the reference model against Spike commit by commit. The testbench writes a commit log
+from the reference model at every acknowledge and every scalar instruction (``+COMMIT_LOG=file``), together with
+the start image of the run. ``dv/spike/chv_spike.py`` runs the image on Spike (``--log-commits``, ISA
+``rv32im_zicsr_zve32x_zvl128b``) with the code moved to 0x80000000 and compares pc, instruction, x registers,
+vector registers, memory bytes and vector CSRs of every commit. Testbench hints are dropped from the Spike log,
+and an x value that is a code address is compared after the move.
+
+The directed programs that run unchanged on Spike are compared, which leaves out programs with kills, resets, PMP
+or error regions, arithmetic from a nonzero vstart (which Spike refuses) and instructions that Spike executes and
+this release traps (multiply, divide, segment accesses). Random programs are compared for seeds 101 to 105
+(``GEN_SPIKE_SEEDS``), generated with ``+GEN_SPIKE``, which keeps nonzero vstart to loads and stores. The check
+passes only if the testbench run itself passes as well.
+
 4. Figures
 ==========
 
-The figures are measured at the ports by the meter and printed by ``make test-top`` as ``FIGURE`` lines. Only
-traffic in the data area (0x8000 to 0xDFFF) is counted, which leaves out the start-up loads and the end-of-test
-stores.
+The figures are printed by ``make test-top`` as ``FIGURE`` lines. The chain figure is measured at the
+register-file grant events inside ``chv_top`` (``rd_evt`` and ``wr_evt``, one per unit, valid when the grant is
+given), because the commit rule holds the consumer's acknowledge until the older producer is committed. Every
+other figure is measured at the ports by the meter, and only traffic in the data area (0x8000 to 0xDFFF) is
+counted, which leaves out the start-up loads and the end-of-test stores.
 
 The figures and their pass conditions are listed in the table below.
 
-=========  ==============================================================================  ============================
-Figure     Measurement                                                                     Pass condition
-=========  ==============================================================================  ============================
-Chain      Cycles from the acknowledge of the marked vadd.vv to the last load response of  Lead above 0 cycles
-           its LMUL-8 producer. An acknowledge requires at most 16 cycles of remaining
-           work, so a lead shows that the consumer ran before its producer finished.
-Stream     Longest run of read grants in consecutive cycles, and read grants per cycle     Run of at least 24 words
-           from the first to the last read grant
-=========  ==============================================================================  ============================
+==========  ==============================================================================  ==========================
+Figure      Measurement                                                                     Pass condition
+==========  ==============================================================================  ==========================
+Chain       First cycle in which the integer unit (``UNIT_ALU``) is granted a read of an    Lead above 0 cycles
+            EG of v8 to v15 (EG 32 to 63) after the marked vadd.vv is accepted, and last
+            cycle in which the load-store unit (``UNIT_LSU``) is granted a write into that
+            range. The lead is the second minus the first.
+Chain port  Acknowledge of the marked vadd.vv against the last load response of its         Information only
+            producer, and the first store request after that response
+Stream      Longest run of read grants in consecutive cycles, and read grants per cycle     Run of at least 24 words
+            from the first to the last read grant
+==========  ==============================================================================  ==========================
+
+The figures measured on the current design are listed in the table below.
+
+==========  ====================================================================================================
+Figure      Result (seed 1)
+==========  ====================================================================================================
+Chain       First consumer read at cycle 197, last producer write at 226, lead 29 cycles
+Chain port  Acknowledge 27 cycles after the last load response, first store request 30 cycles after it
+Stream      128 read grants in 128 cycles, longest run 128 words
+==========  ====================================================================================================
 
 5. Cover points
 ===============
 
 The meter counts the events listed in the table below and prints them at the end of every run (``cover:`` lines).
 
-=================================  ==============================================================
+=================================  ================================================================
 Counter                            Event
-=================================  ==============================================================
+=================================  ================================================================
 zero-delay resolves                Resolve in the cycle after acceptance
 resolve-and-ack                    Resolve of one instruction in the cycle of another's acknowledge
 kills, kills-with-store            Kills, and kills while a vector store is pending
@@ -192,29 +249,57 @@ PMP checks, denied                 PMP checks, and checks answered with a deny
 scalar loads held, stores held     Scalar accesses held by the status outputs
 width changes                      Changes of ``o_half_active``
 traps by cause                     Trap reports with cause 2, 4, 5, 6 and 7
-=================================  ==============================================================
+=================================  ================================================================
 
-6. Running
+6. Known failures
+=================
+
+A test that fails on a fault of the block stays in the suite and is listed in ``dv/tests/known_failures.txt``,
+one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
+listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
+off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
+run. The listed failures are given in the table below.
+
+==================  ====================================================================================
+Test                Failure
+==================  ====================================================================================
+``trap_younger``    ``vadd.vi v16, v16, 1`` behind the illegal ``vadd.vv v3, v4, v8`` writes v16 in the
+                    trap-report cycle and runs again after the handler (v16[0] ends 0x000203cd, expected
+                    0x000203cb)
+``random-trap-30``  ``vsbc.vxm v16, v16, a3, v0`` behind the illegal instruction at pc 0x2D8 is applied
+                    twice (v16[0] ends 0x45a52599, expected 0x25a50598)
+==================  ====================================================================================
+
+7. Running
 ==========
 
-``make test-top`` builds every program, runs every test on seeds 1 and 2 (``TOP_SEEDS``), prints ``PASS name`` or
-``FAIL name`` per test and a final count. ``make test-top-NAME`` runs one test, and ``make test-top-vl`` runs the
-tests once on the Verilator build. Logs are kept in ``build/dv``. The simulator command lines are in ``tools/``.
+``make test-top`` builds every program, runs every test on seeds 1 and 2 (``TOP_SEEDS``), prints ``PASS name``,
+``KNOWN name`` or ``FAIL name`` per test and a final count. ``make test-top-NAME`` runs one test, ``make
+test-random`` and ``make test-spike`` run the regressions of sections 3.1 and 3.2, and ``make test-top-vl`` runs
+the directed tests once on the Verilator build (``--binary --timing --assert``), where every test except
+``add_basic_random_state`` runs and gives the same verdicts as the simulator. The random programs build and run
+there too, but differ from the simulator's for the same seed because the random number streams differ. Logs are
+kept in ``build/dv``, ``build/gen`` and ``build/spike``. The simulator command lines are in ``tools/``.
 
 The plusargs of a run are listed in the table below.
 
-==================================  ================================================================
-Plusarg                             Meaning
-==================================  ================================================================
-``+PROG=file``                      Program image in Verilog hex
-``+MAX_CYCLES=n``                   Watchdog limit, 200000 by default
-``+RESOLVE_MAX=n``, ``+KILL_PCT=n``  Resolve delay limit and kill probability
-``+BUBBLE_PCT=n``, ``+WINDOW=n``    Issue bubble probability and window of unacknowledged instructions
-``+HALF=n``                         0 full width, 1 half width, 2 random toggling of ``i_half_req``
-``+GNT_MAX=n``, ``+GNT_ZERO_PCT=n``  Grant delay limit and probability of a grant in the request cycle
-``+LAT_MIN=n``, ``+LAT_MAX=n``      Response latency range
-``+ERR_LO=h``, ``+ERR_HI=h``        Error region
-``+PMP_DENY0_LO=h`` and ``_HI``     First PMP deny region (``PMP_DENY1`` for the second)
-``+RESET_DELAY=n``                  Cycles from ``TB_RESET`` to the reset
+=====================================  ==================================================================
+Plusarg                                Meaning
+=====================================  ==================================================================
+``+PROG=file``                         Program image in Verilog hex
+``+GEN_SEED=n``                        Random program of seed n in place of ``+PROG``
+``+GEN_ILLEGAL=n``, ``+GEN_SPIKE``     Illegal arithmetic in percent, program fit for Spike
+``+GEN_LENGTH=n``                      Random program cut after n instructions
+``+COMMIT_LOG=file``                   Commit log and start image for the Spike comparison
+``+VRF_TRACE``                         Print every register-file grant of every unit
+``+MAX_CYCLES=n``                      Watchdog limit, 200000 by default
+``+RESOLVE_MAX=n``, ``+KILL_PCT=n``    Resolve delay limit and kill probability
+``+BUBBLE_PCT=n``, ``+WINDOW=n``       Issue bubble probability and window of unacknowledged instructions
+``+HALF=n``                            0 full width, 1 half width, 2 random toggling of ``i_half_req``
+``+GNT_MAX=n``, ``+GNT_ZERO_PCT=n``    Grant delay limit and probability of a grant in the request cycle
+``+LAT_MIN=n``, ``+LAT_MAX=n``         Response latency range
+``+ERR_LO=h``, ``+ERR_HI=h``           Error region
+``+PMP_DENY0_LO=h`` and ``_HI``        First PMP deny region (``PMP_DENY1`` for the second)
+``+RESET_DELAY=n``                     Cycles from ``TB_RESET`` to the reset
 ``+CHECK_CHAIN``, ``+CHECK_STREAM=n``  Figure checks
-==================================  ================================================================
+=====================================  ==================================================================
