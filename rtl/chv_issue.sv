@@ -145,6 +145,7 @@ module chv_issue
   logic                   ff_wait_r;
   logic [WIN_IDX_W-1:0]   ff_entry_r;
   logic                   serial_wait_r;
+  logic                   illegal_wait_r;
   logic [11:0]            serial_addr_r;
   csr_op_e                serial_op_r;
   logic                   serial_write_r;
@@ -459,7 +460,7 @@ module chv_issue
   logic                   d_leave;
   logic                   accept;
 
-  assign d_hold      = ff_wait_r || serial_wait_r || (d_serial && !i_seq_empty);
+  assign d_hold      = ff_wait_r || serial_wait_r || illegal_wait_r || (d_serial && !i_seq_empty);
   assign d_can_leave = d_valid_r && !d_hold && (!d_vec || i_alloc_ready);
   assign d_remove    = kill_hit || trap_report;
   assign d_leave     = i_rst_n && d_can_leave && !d_remove;
@@ -573,12 +574,20 @@ module chv_issue
   assign ff_done = ff_wait_r && i_ff_vl_valid && i_ff_vl_entry == ff_entry_r && !restore;
 
   // Any restore removes the youngest slot that left D, which is the
-  // fault-only-first load or the serial access while either hold is up.
+  // fault-only-first load, the serial access or the illegal instruction while
+  // its hold is up. An illegal instruction has no sequencer entry, so nothing
+  // younger may reach the sequencer, where it could write before the trap.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ff_wait_r     <= 1'b0;
-      serial_wait_r <= 1'b0;
+      ff_wait_r      <= 1'b0;
+      serial_wait_r  <= 1'b0;
+      illegal_wait_r <= 1'b0;
     end else begin
+      if (restore) begin
+        illegal_wait_r <= 1'b0;
+      end else if (d_leave && dec_illegal) begin
+        illegal_wait_r <= 1'b1;
+      end
       if (restore || ff_done) begin
         ff_wait_r <= 1'b0;
       end else if (d_leave && d_vec && dec_fault_first) begin
