@@ -89,6 +89,11 @@ TEST_PROG_kill_config_random_state  := kill_config
 TEST_STATE_kill_config_random_state := random
 TEST_PROG_fixp_vxrm_random_state    := fixp_vxrm
 TEST_STATE_fixp_vxrm_random_state   := random
+TEST_PROG_setvl_flags_random_state  := setvl_flags
+TEST_STATE_setvl_flags_random_state := random
+TEST_PROG_pmp_vstart_random_state   := pmp_vstart
+TEST_STATE_pmp_vstart_random_state  := random
+TEST_ARGS_pmp_vstart_random_state   := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f
 
 .PHONY: mutants
 
@@ -96,6 +101,7 @@ mutants:
 	@mkdir -p $(BUILD)
 	@sh mutants/run.sh $(MUTANT_UNITS) > $(BUILD)/mutants.log 2>&1; \
 	awk '$$1 == "KILLED" { print "PASS mutant-" $$2; next } \
+	     $$1 == "EQUIVALENT" { print "PASS mutant-" $$2 " (equivalent)"; next } \
 	     $$3 == "waived" { print "KNOWN mutant-" $$2 " (waived)"; next } \
 	     { print "FAIL mutant-" $$2 " (" tolower($$1) ")"; failed = 1 } \
 	     END { exit failed }' $(BUILD)/mutants.log

@@ -36,12 +36,15 @@ while IFS="$tab" read -r id unit file line class old new test waiver; do
   dir=$scratch/$id
   rm -rf "$dir" && mkdir -p "$dir" && cp -r rtl "$dir/rtl"
 
-  # Old text must still sit on its line
+  # Old text on its line, or on the one line it has moved to
   copy=$dir/$file
   found=$(sed -n "${line}p" "$copy" | sed 's/^ *//; s/ *$//')
   if [ "$found" != "$old" ]; then
-    echo "GONE $id"
-    continue
+    line=$(sed 's/^ *//; s/ *$//' "$copy" | grep -n -x -F -- "$old" | cut -d: -f1)
+    if [ "$(echo "$line" | wc -w)" -ne 1 ]; then
+      echo "GONE $id"
+      continue
+    fi
   fi
   OLD="$old" NEW="$new" awk -v n="$line" \
     'NR == n { i = index($0, ENVIRON["OLD"]); $0 = substr($0, 1, i - 1) ENVIRON["NEW"] } { print }' \
@@ -56,7 +59,11 @@ while IFS="$tab" read -r id unit file line class old new test waiver; do
   timeout "$limit" make --no-print-directory "$test" RTL_DIR="$dir/rtl" BUILD="$dir/build" \
     > "$dir/test.log" 2>&1
   case $? in
-    0)   echo "SURVIVED $id${waiver:+ waived}" ;;
+    0)   case $waiver in
+           equivalent*) echo "EQUIVALENT $id" ;;
+           waived*)     echo "SURVIVED $id waived" ;;
+           *)           echo "SURVIVED $id" ;;
+         esac ;;
     124) echo "TIMEOUT $id" ;;
     *)   echo "KILLED $id" ;;
   esac
