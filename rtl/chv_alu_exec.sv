@@ -1,0 +1,601 @@
+// =============================================================================
+// chv_alu_exec.sv : integer unit operand and result stages
+// =============================================================================
+
+module chv_alu_exec
+  import chv_pkg::*;
+  import chv_alu_pkg::*;
+(
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_issue,
+    input  alu_step_t                           i_step,
+    input  logic      [WIN_DEPTH-1:0]           i_flush_mask,
+    input  logic      [          1:0][EG_W-1:0] i_rd_data,
+    output logic                                o_beat_block,
+    output logic                                o_p1_valid,
+    output logic                                o_p2_valid,
+    output alu_out_t                            o_result
+);
+
+  // ===========================================================================
+  // Stage 1: operands, slices and shifters
+  // ===========================================================================
+
+  logic                 p1_valid_r;
+  logic                 p1_beat_r;
+  alu_step_t            p1_r;
+  logic                 beat_block;
+  logic      [EG_W-1:0] hold1_r;
+  logic      [EG_W-1:0] hold2_r;
+  logic                 beat_hi;
+  logic                 last_beat;
+  logic      [EG_W-1:0] raw1;
+  logic      [EG_W-1:0] raw2;
+  logic      [EG_W-1:0] opnd_a;
+  logic      [EG_W-1:0] opnd_b;
+  logic      [EG_W-1:0] opnd_x;
+  logic      [EG_W-1:0] opnd_y;
+  alu_ctl_t             ctl1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+      p1_beat_r  <= 1'b0;
+      p1_r       <= '0;
+    end else if (i_issue) begin
+      p1_valid_r <= !i_flush_mask[i_step.entry];
+      p1_beat_r  <= 1'b0;
+      p1_r       <= i_step;
+    end else if (beat_block) begin
+      p1_valid_r <= !i_flush_mask[p1_r.entry];
+      p1_beat_r  <= 1'b1;
+    end else begin
+      p1_valid_r <= 1'b0;
+      p1_beat_r  <= 1'b0;
+    end
+  end
+
+  assign beat_block = p1_valid_r && p1_r.half && !p1_beat_r;
+  assign beat_hi    = p1_r.half && p1_beat_r;
+  assign last_beat  = !p1_r.half || p1_beat_r;
+  assign raw1       = beat_hi ? hold1_r : i_rd_data[0];
+  assign raw2       = beat_hi ? hold2_r : i_rd_data[1];
+  assign ctl1       = alu_ctl(p1_r.op);
+
+  // The register file returns data only in the cycle after the grant, so the
+  // second beat at half width works from a copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold1_r <= '0;
+      hold2_r <= '0;
+    end else if (beat_block) begin
+      hold1_r <= i_rd_data[0];
+      hold2_r <= i_rd_data[1];
+    end
+  end
+
+  // Operand A from vs2
+  always_comb begin
+    logic [15:0] half_word;
+    logic [ 7:0] byte_word;
+    half_word = p1_r.part[0] ? raw2[31:16] : raw2[15:0];
+    byte_word = raw2[{p1_r.part, 3'b000}+:8];
+    if (p1_r.a_half || p1_r.ext == 2'd1) begin
+      opnd_a = widen_half(half_word, p1_r.src_lg, p1_r.sext);
+    end else if (p1_r.ext == 2'd2) begin
+      opnd_a = {{24{p1_r.sext & byte_word[7]}}, byte_word};
+    end else begin
+      opnd_a = raw2;
+    end
+  end
+
+  // Operand B from vs1 or the scalar
+  always_comb begin
+    logic [15:0] half_word;
+    half_word = p1_r.part[0] ? raw1[31:16] : raw1[15:0];
+    if (p1_r.ext != 2'd0) begin
+      opnd_b = '0;
+    end else if (p1_r.kind == KIND_RED) begin
+      opnd_b = raw1;
+    end else if (p1_r.src1_vec) begin
+      opnd_b = p1_r.b_half ? widen_half(half_word, p1_r.src_lg, p1_r.sext) : raw1;
+    end else begin
+      opnd_b = p1_r.sword;
+    end
+  end
+
+  assign opnd_x = ctl1.swap ? opnd_b : opnd_a;
+  assign opnd_y = ctl1.swap ? opnd_a : opnd_b;
+
+  // Slices. At half width slices 0 and 1 take the low half on the first beat
+  // and the high half on the second, and slices 2 and 3 see constant inputs.
+  logic                             carry_hold_r;
+  logic                             eq_hold_r;
+  logic [        15:0]              lo_res_r;
+  logic [         1:0]              lo_cout_r;
+  logic [         1:0]              lo_eq_r;
+  logic [EG_BYTES-1:0]              sl_start;
+  logic [EG_BYTES-1:0]              sl_cin_start;
+  logic [EG_BYTES-1:0]              sl_cout;
+  logic [EG_BYTES-1:0]              sl_eq;
+  logic [EG_BYTES-1:0][SLICE_W-1:0] sl_x;
+  logic [EG_BYTES-1:0][SLICE_W-1:0] sl_y;
+  logic [EG_BYTES-1:0][SLICE_W-1:0] sl_res;
+
+  always_comb begin
+    for (int unsigned s = 0; s < EG_BYTES; s++) begin
+      int unsigned pos;
+      pos = p1_r.half ? (p1_beat_r ? s + 2 : s) : s;
+      if (p1_r.half && s >= 2) begin
+        sl_x[s]         = '0;
+        sl_y[s]         = '0;
+        sl_start[s]     = 1'b1;
+        sl_cin_start[s] = 1'b0;
+      end else begin
+        sl_x[s]         = opnd_x[pos*SLICE_W+:SLICE_W];
+        sl_y[s]         = opnd_y[pos*SLICE_W+:SLICE_W];
+        sl_start[s]     = (pos & ((1 << p1_r.ow) - 1)) == 0;
+        sl_cin_start[s] = p1_r.cin[pos>>p1_r.ow];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < EG_BYTES; s++) begin : g_slice
+    logic cin_chain;
+    logic eq_chain;
+
+    if (s == 0) begin : g_first
+      assign cin_chain = carry_hold_r;
+      assign eq_chain  = eq_hold_r;
+    end else begin : g_next
+      assign cin_chain = sl_cout[s-1];
+      assign eq_chain  = sl_eq[s-1];
+    end
+
+    chv_alu_slice u_slice (
+        .i_start    (sl_start[s]),
+        .i_cin_start(sl_cin_start[s]),
+        .i_cin      (cin_chain),
+        .i_eq       (eq_chain),
+        .i_x        (sl_x[s]),
+        .i_y        (sl_y[s]),
+        .i_inv_y    (ctl1.inv_y),
+        .i_fn_and   (ctl1.fn_and),
+        .i_fn_or    (ctl1.fn_or),
+        .i_fn_xor   (ctl1.fn_xor),
+        .i_inv_out  (ctl1.inv_out),
+        .o_res      (sl_res[s]),
+        .o_cout     (sl_cout[s]),
+        .o_eq       (sl_eq[s])
+    );
+  end
+
+  // First-beat results and the carries between beats
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carry_hold_r <= 1'b0;
+      eq_hold_r    <= 1'b1;
+      lo_res_r     <= '0;
+      lo_cout_r    <= '0;
+      lo_eq_r      <= '0;
+    end else if (beat_block) begin
+      carry_hold_r <= sl_cout[1];
+      eq_hold_r    <= sl_eq[1];
+      lo_res_r     <= {sl_res[1], sl_res[0]};
+      lo_cout_r    <= sl_cout[1:0];
+      lo_eq_r      <= sl_eq[1:0];
+    end
+  end
+
+  // Shifters, one set per element width
+  logic [ EG_W-1:0] sh8_res;
+  logic [      3:0] sh8_rnd;
+  logic [ EG_W-1:0] sh16_res;
+  logic [      1:0] sh16_rnd;
+  logic [     31:0] sh32_res;
+  logic             sh32_rnd;
+  logic [ EG_W-1:0] sh_res;
+  logic [LANES-1:0] sh_rnd;
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_sh8
+    chv_alu_shift #(
+        .WIDTH(8)
+    ) u_shift (
+        .i_value (opnd_a[lane*8+:8]),
+        .i_amount(opnd_b[lane*8+:3]),
+        .i_left  (ctl1.left),
+        .i_arith (ctl1.arith),
+        .i_vxrm  (p1_r.vxrm),
+        .o_result(sh8_res[lane*8+:8]),
+        .o_round (sh8_rnd[lane])
+    );
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_sh16
+    chv_alu_shift #(
+        .WIDTH(16)
+    ) u_shift (
+        .i_value (opnd_a[lane*16+:16]),
+        .i_amount(opnd_b[lane*16+:4]),
+        .i_left  (ctl1.left),
+        .i_arith (ctl1.arith),
+        .i_vxrm  (p1_r.vxrm),
+        .o_result(sh16_res[lane*16+:16]),
+        .o_round (sh16_rnd[lane])
+    );
+  end
+
+  chv_alu_shift #(
+      .WIDTH(32)
+  ) u_sh32 (
+      .i_value (opnd_a),
+      .i_amount(opnd_b[4:0]),
+      .i_left  (ctl1.left),
+      .i_arith (ctl1.arith),
+      .i_vxrm  (p1_r.vxrm),
+      .o_result(sh32_res),
+      .o_round (sh32_rnd)
+  );
+
+  always_comb begin
+    case (p1_r.ow)
+      2'd0: begin
+        sh_res = sh8_res;
+        sh_rnd = sh8_rnd;
+      end
+      2'd1: begin
+        sh_res = sh16_res;
+        sh_rnd = {2'b00, sh16_rnd};
+      end
+      default: begin
+        sh_res = sh32_res;
+        sh_rnd = {3'b000, sh32_rnd};
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Stage 2 registers
+  // ===========================================================================
+
+  // Stage 2 uses only part of the step control
+  /* verilator lint_off UNUSEDSIGNAL */
+  alu_step_t                p2_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     p2_valid_r;
+  logic      [    EG_W-1:0] p2_res_r;
+  logic      [EG_BYTES-1:0] p2_cout_r;
+  logic      [EG_BYTES-1:0] p2_eq_r;
+  logic      [    EG_W-1:0] p2_x_r;
+  logic      [    EG_W-1:0] p2_y_r;
+  logic      [    EG_W-1:0] p2_sh_r;
+  logic      [   LANES-1:0] p2_rnd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_valid_r <= 1'b0;
+      p2_r       <= '0;
+      p2_res_r   <= '0;
+      p2_cout_r  <= '0;
+      p2_eq_r    <= '0;
+      p2_x_r     <= '0;
+      p2_y_r     <= '0;
+      p2_sh_r    <= '0;
+      p2_rnd_r   <= '0;
+    end else begin
+      p2_valid_r <= p1_valid_r && last_beat && !i_flush_mask[p1_r.entry];
+      if (p1_valid_r && last_beat) begin
+        p2_r     <= p1_r;
+        p2_x_r   <= opnd_x;
+        p2_y_r   <= opnd_y;
+        p2_sh_r  <= sh_res;
+        p2_rnd_r <= sh_rnd;
+        if (p1_r.half) begin
+          p2_res_r  <= {sl_res[1], sl_res[0], lo_res_r};
+          p2_cout_r <= {sl_cout[1:0], lo_cout_r};
+          p2_eq_r   <= {sl_eq[1:0], lo_eq_r};
+        end else begin
+          p2_res_r  <= {sl_res[3], sl_res[2], sl_res[1], sl_res[0]};
+          p2_cout_r <= sl_cout;
+          p2_eq_r   <= sl_eq;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: lane results
+  // ===========================================================================
+
+  logic                inv_y2;
+  logic [   LANES-1:0] lane_cout;
+  logic [   LANES-1:0] lane_eq;
+  logic [   LANES-1:0] lane_ltu;
+  logic [   LANES-1:0] lane_lts;
+  logic [   LANES-1:0] lane_ovf;
+  logic [   LANES-1:0] lane_xmsb;
+  logic [   LANES-1:0] lane_flag;
+  logic [   LANES-1:0] lane_take_y;
+  logic [   LANES-1:0] lane_sat;
+  logic [   LANES-1:0] avg_top;
+  logic [   LANES-1:0] avg_rnd;
+  logic [EG_BYTES-1:0] byte_top;
+  logic [EG_BYTES-1:0] byte_start;
+  logic                is_signed_op;
+
+  assign inv_y2       = alu_ctl(p2_r.op).inv_y;
+  assign is_signed_op = p2_r.op inside {ALU_SADD, ALU_SSUB, ALU_AADD, ALU_ASUB};
+
+  always_comb begin
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
+      byte_start[p] = (p & ((1 << p2_r.ow) - 1)) == 0;
+      byte_top[p]   = (p & ((1 << p2_r.ow) - 1)) == ((1 << p2_r.ow) - 1);
+    end
+  end
+
+  // Per lane flags from the top byte of each element
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      int unsigned top;
+      int unsigned low;
+      logic x_msb;
+      logic y_msb;
+      logic s_msb;
+      top = ((lane + 1) << p2_r.ow) - 1;
+      low = lane << p2_r.ow;
+      if (top > EG_BYTES - 1) begin
+        top = EG_BYTES - 1;
+      end
+      if (low > EG_BYTES - 1) begin
+        low = EG_BYTES - 1;
+      end
+      x_msb = p2_x_r[top*8+7];
+      y_msb = p2_y_r[top*8+7] ^ inv_y2;
+      s_msb = p2_res_r[top*8+7];
+
+      lane_cout[lane] = p2_cout_r[top];
+      lane_eq[lane] = p2_eq_r[top];
+      lane_xmsb[lane] = x_msb;
+      lane_ovf[lane] = (x_msb == y_msb) && (s_msb != x_msb);
+      lane_ltu[lane] = !p2_cout_r[top];
+      lane_lts[lane] = s_msb ^ lane_ovf[lane];
+
+      // Averaging keeps the carry as bit SEW of the sum
+      avg_top[lane] = (is_signed_op & x_msb) ^ (is_signed_op ? y_msb : inv_y2) ^ p2_cout_r[top];
+      case (p2_r.vxrm)
+        VXRM_RNU: avg_rnd[lane] = p2_res_r[low*8];
+        VXRM_RNE: avg_rnd[lane] = p2_res_r[low*8] & p2_res_r[low*8+1];
+        VXRM_RDN: avg_rnd[lane] = 1'b0;
+        default:  avg_rnd[lane] = p2_res_r[low*8] & !p2_res_r[low*8+1];
+      endcase
+
+      case (p2_r.op)
+        ALU_MSEQ:  lane_flag[lane] = lane_eq[lane];
+        ALU_MSNE:  lane_flag[lane] = !lane_eq[lane];
+        ALU_MSLTU: lane_flag[lane] = lane_ltu[lane];
+        ALU_MSLT:  lane_flag[lane] = lane_lts[lane];
+        ALU_MSLEU: lane_flag[lane] = lane_ltu[lane] | lane_eq[lane];
+        ALU_MSLE:  lane_flag[lane] = lane_lts[lane] | lane_eq[lane];
+        ALU_MSGTU: lane_flag[lane] = !(lane_ltu[lane] | lane_eq[lane]);
+        ALU_MSGT:  lane_flag[lane] = !(lane_lts[lane] | lane_eq[lane]);
+        ALU_MSBC:  lane_flag[lane] = !lane_cout[lane];
+        default:   lane_flag[lane] = lane_cout[lane];
+      endcase
+
+      case (p2_r.op)
+        ALU_MINU: lane_take_y[lane] = !lane_ltu[lane];
+        ALU_MIN:  lane_take_y[lane] = !lane_lts[lane];
+        ALU_MAXU: lane_take_y[lane] = lane_ltu[lane];
+        ALU_MAX:  lane_take_y[lane] = lane_lts[lane];
+        default:  lane_take_y[lane] = 1'b0;
+      endcase
+
+      case (p2_r.op)
+        ALU_SADDU:          lane_sat[lane] = lane_cout[lane];
+        ALU_SSUBU:          lane_sat[lane] = !lane_cout[lane];
+        ALU_SADD, ALU_SSUB: lane_sat[lane] = lane_ovf[lane];
+        default:            lane_sat[lane] = 1'b0;
+      endcase
+    end
+  end
+
+  // Averaged sum, one bit right
+  logic [EG_W-1:0] avg_word;
+
+  always_comb begin
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
+      logic next_bit;
+      next_bit = byte_top[p] ? avg_top[p>>p2_r.ow] : p2_res_r[((p+1)%EG_BYTES)*8];
+      avg_word[p*8+:8] = {next_bit, p2_res_r[p*8+1+:7]};
+    end
+  end
+
+  // Rounding increment, chained per byte within an element
+  logic             inc_avg;
+  logic [ EG_W-1:0] inc_in;
+  logic [LANES-1:0] inc_rnd;
+  logic [ EG_W-1:0] inc_word;
+
+  assign inc_avg = p2_r.op inside {ALU_AADDU, ALU_AADD, ALU_ASUBU, ALU_ASUB};
+  assign inc_in  = inc_avg ? avg_word : p2_sh_r;
+  assign inc_rnd = inc_avg ? avg_rnd : p2_rnd_r;
+
+  always_comb begin
+    logic carry;
+    carry = 1'b0;
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
+      logic cin;
+      cin = byte_start[p] ? inc_rnd[p>>p2_r.ow] : carry;
+      {carry, inc_word[p*8+:8]} = {1'b0, inc_in[p*8+:8]} + {8'd0, cin};
+    end
+  end
+
+  // Element results
+  logic [EG_W-1:0] elem_word;
+
+  always_comb begin
+    for (int unsigned p = 0; p < EG_BYTES; p++) begin
+      logic [7:0] sat_byte;
+      logic [1:0] lane;
+      lane = 2'(p >> p2_r.ow);
+      if (p2_r.op inside {ALU_SADD, ALU_SSUB}) begin
+        sat_byte = byte_top[p] ? {lane_xmsb[lane], {7{!lane_xmsb[lane]}}} : {8{!lane_xmsb[lane]}};
+      end else if (p2_r.op == ALU_SSUBU) begin
+        sat_byte = 8'h00;
+      end else begin
+        sat_byte = 8'hFF;
+      end
+
+      case (p2_r.op)
+        ALU_MINU, ALU_MIN, ALU_MAXU, ALU_MAX:
+        elem_word[p*8+:8] = lane_take_y[lane] ? p2_y_r[p*8+:8] : p2_x_r[p*8+:8];
+        ALU_SADDU, ALU_SADD, ALU_SSUBU, ALU_SSUB:
+        elem_word[p*8+:8] = lane_sat[lane] ? sat_byte : p2_res_r[p*8+:8];
+        ALU_AADDU, ALU_AADD, ALU_ASUBU, ALU_ASUB, ALU_SSRL, ALU_SSRA:
+        elem_word[p*8+:8] = inc_word[p*8+:8];
+        ALU_SLL, ALU_SRL, ALU_SRA: elem_word[p*8+:8] = p2_sh_r[p*8+:8];
+        default: elem_word[p*8+:8] = p2_res_r[p*8+:8];
+      endcase
+    end
+  end
+
+  // Narrowing clip to SEW
+  logic             clip;
+  logic             clip_signed;
+  logic [ EG_W-1:0] wide_word;
+  logic [     15:0] narrow_word;
+  logic [LANES-1:0] narrow_sat;
+  logic [     15:0] clip_in;
+
+  assign clip        = p2_r.op inside {ALU_NCLIPU, ALU_NCLIP};
+  assign clip_signed = p2_r.op == ALU_NCLIP;
+  assign wide_word   = clip ? inc_word : p2_sh_r;
+
+  always_comb begin
+    narrow_sat  = '0;
+    narrow_word = '0;
+    clip_in     = '0;
+    if (p2_r.ow == 2'd1) begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        clip_in = wide_word[lane*16+:16];
+        if (clip_signed) begin
+          narrow_sat[lane] = (clip_in[15:7] != '0) && (clip_in[15:7] != '1);
+          narrow_word[lane*8+:8] = narrow_sat[lane] ? {clip_in[15], {7{!clip_in[15]}}} : clip_in[7:0];
+        end else begin
+          narrow_sat[lane] = clip && (clip_in[15:8] != '0);
+          narrow_word[lane*8+:8] = narrow_sat[lane] ? 8'hFF : clip_in[7:0];
+        end
+      end
+    end else begin
+      if (clip_signed) begin
+        narrow_sat[0] = (wide_word[31:15] != '0) && (wide_word[31:15] != '1);
+        narrow_word   = narrow_sat[0] ? {wide_word[31], {15{!wide_word[31]}}} : wide_word[15:0];
+      end else begin
+        narrow_sat[0] = clip && (wide_word[31:16] != '0);
+        narrow_word   = narrow_sat[0] ? 16'hFFFF : wide_word[15:0];
+      end
+    end
+  end
+
+  // Reductions
+  logic [EG_W-1:0] red_word;
+
+  chv_alu_red u_red (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (p2_valid_r && p2_r.kind == KIND_RED),
+      .i_first (p2_r.grp_first),
+      .i_phase (p2_r.red_phase),
+      .i_op    (p2_r.op),
+      .i_ow    (p2_r.ow),
+      .i_active(p2_r.active[LANES-1:0]),
+      .i_elem  (p2_x_r),
+      .i_scalar(p2_y_r),
+      .o_result(red_word)
+  );
+
+  // ===========================================================================
+  // Stage 2: write data and bit enables
+  // ===========================================================================
+
+  logic [EG_W-1:0] gather_data_r;
+  logic [EG_W-1:0] gather_en_r;
+  logic            gather_sat_r;
+  logic [EG_W-1:0] place_data;
+  logic [EG_W-1:0] place_en;
+  logic            place_sat;
+  logic            gather;
+  logic [EG_W-1:0] merge_data;
+  logic [EG_W-1:0] merge_en;
+  logic            merge_sat;
+
+  always_comb begin
+    logic [LANES-1:0] lanes_on;
+    logic [     15:0] half_en;
+    lanes_on   = p2_r.active[LANES-1:0];
+    half_en    = '0;
+    place_data = '0;
+    place_en   = '0;
+    place_sat  = 1'b0;
+    case (p2_r.kind)
+      KIND_NARROW: begin
+        half_en = (p2_r.ow == 2'd1) ? {{8{lanes_on[1]}}, {8{lanes_on[0]}}} : {16{lanes_on[0]}};
+        place_en = p2_r.part[0] ? {half_en, 16'h0000} : {16'h0000, half_en};
+        place_data = (p2_r.part[0] ? {narrow_word, 16'h0000} : {16'h0000, narrow_word}) & place_en;
+        place_sat = |(narrow_sat & lanes_on);
+      end
+      KIND_MASK: begin
+        place_en   = EG_W'(lanes_on) << p2_r.bitpos;
+        place_data = EG_W'(lane_flag & lanes_on) << p2_r.bitpos;
+      end
+      KIND_MLOGIC: begin
+        place_en   = p2_r.active;
+        place_data = p2_res_r;
+      end
+      KIND_RED: begin
+        place_en   = lane_mask(p2_r.ow);
+        place_data = red_word;
+      end
+      default: begin
+        place_en   = expand_lanes(lanes_on, p2_r.ow);
+        place_data = elem_word;
+        place_sat  = |(lane_sat & lanes_on);
+      end
+    endcase
+  end
+
+  assign gather     = (p2_r.kind inside {KIND_NARROW, KIND_MASK}) && !p2_r.grp_first;
+  assign merge_data = gather ? (gather_data_r | place_data) : place_data;
+  assign merge_en   = gather ? (gather_en_r | place_en) : place_en;
+  assign merge_sat  = gather ? (gather_sat_r | place_sat) : place_sat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gather_data_r <= '0;
+      gather_en_r   <= '0;
+      gather_sat_r  <= 1'b0;
+    end else if (p2_valid_r && p2_r.kind inside {KIND_NARROW, KIND_MASK}) begin
+      gather_data_r <= merge_data;
+      gather_en_r   <= merge_en;
+      gather_sat_r  <= merge_sat;
+    end
+  end
+
+  always_comb begin
+    o_result        = '0;
+    o_result.valid  = p2_valid_r && (p2_r.kind == KIND_NONE || p2_r.grp_last);
+    o_result.wr     = p2_r.kind != KIND_NONE;
+    o_result.done   = p2_r.done;
+    o_result.entry  = p2_r.entry;
+    o_result.addr   = p2_r.addr;
+    o_result.data   = merge_data;
+    o_result.bit_en = merge_en;
+    o_result.vxsat  = merge_sat;
+  end
+
+  assign o_beat_block = beat_block;
+  assign o_p1_valid   = p1_valid_r;
+  assign o_p2_valid   = p2_valid_r;
+
+endmodule
