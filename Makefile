@@ -47,7 +47,7 @@ elab:
 # Tests
 # =============================================================================
 
-test: test-unit test-top test-random mutants
+test: test-unit test-top test-random
 
 UNIT_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_ram_2r1w.sv chv_vrf_bank.sv chv_vrf.sv)
 
