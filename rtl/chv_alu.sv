@@ -23,6 +23,8 @@ module chv_alu
     input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
     input logic [WIN_DEPTH-1:0]                                 i_may_write,
     input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+    input logic                                                 i_halt,
+    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
 
     // Register file
     output vrf_rd_req_t                          o_rd_req,
@@ -140,7 +142,9 @@ module chv_alu
   logic       [          1:0] phase_r;
 
   logic                       p1_valid;
+  logic       [WIN_IDX_W-1:0] p1_entry;
   logic                       p2_valid;
+  logic       [WIN_IDX_W-1:0] p2_entry;
   alu_out_t   [OUT_DEPTH-1:0] out_r;
 
   logic       [ ELEM_IDX_W:0] elem_base;
@@ -154,7 +158,12 @@ module chv_alu
   logic       [  OUT_CNT_W:0] occupancy;
   logic                       credit_ok;
   logic                       beat_block;
+  logic                       step_ok;
   logic                       can_go;
+  logic                       close_go;
+  logic                       halting;
+  logic                       group_open;
+  logic                       halt_release;
   logic                       issue;
   logic                       last_step;
   logic                       final_issue;
@@ -198,7 +207,8 @@ module chv_alu
   end
 
   assign credit_ok = occupancy < (OUT_CNT_W + 1)'(OUT_DEPTH);
-  assign can_go    = cur_valid_r && credit_ok && !beat_block;
+  assign step_ok   = cur_valid_r && credit_ok && !beat_block;
+  assign can_go    = step_ok && !halting;
   assign issue     = can_go && (!read_step || (limits_ok && i_rd_gnt));
   assign last_step = step_r == cur_r.last;
 
@@ -210,7 +220,7 @@ module chv_alu
     endcase
   end
 
-  assign o_disp_ready = !cur_valid_r || final_issue;
+  assign o_disp_ready = !cur_valid_r || final_issue || halt_release;
 
   // Read bundle
   always_comb begin
@@ -244,7 +254,7 @@ module chv_alu
     step.ext      = cur_r.ext;
     step.addr     = dst_addr;
     step.bitpos   = elem_base[4:0];
-    step.half     = i_half && read_step;
+    step.read     = read_step;
 
     // Active elements and carries
     if (cur_r.kind == KIND_MLOGIC) begin
@@ -294,6 +304,13 @@ module chv_alu
     endcase
     step.red_phase = phase_r;
     step.done      = final_issue;
+
+    // Close step of a halt: no read and no element, only the gathered write
+    if (halting) begin
+      step.read     = 1'b0;
+      step.active   = '0;
+      step.grp_last = 1'b1;
+    end
   end
 
   function automatic logic [STEP_W-1:0] group_mask_wide(logic [2:0] shift);
@@ -316,7 +333,7 @@ module chv_alu
         end
       end
 
-      if (cur_valid_r && (final_issue || i_flush_mask[cur_r.entry])) begin
+      if (cur_valid_r && (final_issue || halt_release || i_flush_mask[cur_r.entry])) begin
         cur_valid_r <= 1'b0;
       end
 
@@ -338,13 +355,16 @@ module chv_alu
   chv_alu_exec u_exec (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_issue     (issue),
+      .i_half      (i_half),
+      .i_issue     (issue || close_go),
       .i_step      (step),
       .i_flush_mask(i_flush_mask),
       .i_rd_data   (i_rd_data[1:0]),
       .o_beat_block(beat_block),
       .o_p1_valid  (p1_valid),
+      .o_p1_entry  (p1_entry),
       .o_p2_valid  (p2_valid),
+      .o_p2_entry  (p2_entry),
       .o_result    (result)
   );
 
@@ -412,10 +432,95 @@ module chv_alu
     end
   end
 
+  // ===========================================================================
+  // Halt
+  // ===========================================================================
+
+  logic                 halting_r;
+  logic                 closed_r;
+  logic                 wrote_r;
+  logic                 entry_busy;
+  logic [ VSTART_W-1:0] resume_vstart;
+  logic                 halted_r;
+  logic [WIN_IDX_W-1:0] halted_entry_r;
+  logic                 halted_wrote_r;
+  logic [ VSTART_W-1:0] halted_vstart_r;
+
+  assign halting = cur_valid_r && (halting_r || (i_halt && (i_halt_entry == cur_r.entry)));
+
+  // A narrowing or mask destination EG that holds part of its steps is closed
+  // by one extra step without a read, so every issued step is written.
+  assign group_open = (cur_r.kind inside {KIND_NARROW, KIND_MASK}) && !step.grp_first;
+  assign close_go = step_ok && halting && group_open && !closed_r;
+
+  // Steps of the current instruction in the pipeline or the queue
   always_comb begin
-    o_evt            = '0;
-    o_evt.done       = done_r;
-    o_evt.done_entry = done_entry_r;
+    entry_busy = (p1_valid && (p1_entry == cur_r.entry)) || (p2_valid && (p2_entry == cur_r.entry));
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      if (out_r[i].valid && (out_r[i].entry == cur_r.entry)) begin
+        entry_busy = 1'b1;
+      end
+    end
+  end
+
+  assign halt_release = halting && !(group_open && !closed_r) && !entry_busy &&
+                        !i_flush_mask[cur_r.entry];
+
+  // First element of the next step, never below vstart
+  always_comb begin
+    if ((cur_r.kind inside {KIND_RED, KIND_NONE}) ||
+        (elem_base < (ELEM_IDX_W + 1)'(cur_r.vstart))) begin
+      resume_vstart = cur_r.vstart;
+    end else begin
+      resume_vstart = elem_base[VSTART_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      halting_r       <= 1'b0;
+      closed_r        <= 1'b0;
+      wrote_r         <= 1'b0;
+      halted_r        <= 1'b0;
+      halted_entry_r  <= '0;
+      halted_wrote_r  <= 1'b0;
+      halted_vstart_r <= '0;
+    end else begin
+      if (halting) begin
+        halting_r <= 1'b1;
+      end
+      if (close_go) begin
+        closed_r <= 1'b1;
+      end
+      if (o_wr_req.valid && i_wr_gnt && cur_valid_r && (o_wr_req.entry == cur_r.entry)) begin
+        wrote_r <= 1'b1;
+      end
+      if (i_disp_valid && o_disp_ready) begin
+        halting_r <= 1'b0;
+        closed_r  <= 1'b0;
+        wrote_r   <= 1'b0;
+      end
+
+      // Reductions start over from element 0, so their writes do not count
+      halted_r        <= halt_release;
+      halted_entry_r  <= cur_r.entry;
+      halted_wrote_r  <= wrote_r && (cur_r.kind != KIND_RED);
+      halted_vstart_r <= resume_vstart;
+    end
+  end
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  always_comb begin
+    o_evt               = '0;
+    o_evt.done          = done_r;
+    o_evt.done_entry    = done_entry_r;
+    o_evt.halted        = halted_r;
+    o_evt.halted_entry  = halted_entry_r;
+    o_evt.halted_wrote  = halted_wrote_r;
+    o_evt.halted_vstart = halted_vstart_r;
   end
 
   // ===========================================================================
@@ -500,6 +605,19 @@ module chv_alu
       !o_wr_req.valid || $stable(
       o_wr_req
   ));
+
+  chv_alu_halt_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req.valid |-> !halting);
+
+  chv_alu_halt_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_evt.halted |-> !(p1_valid && (p1_entry == o_evt.halted_entry)) &&
+                     !(p2_valid && (p2_entry == o_evt.halted_entry)) &&
+                     !(o_wr_req.valid && (o_wr_req.entry == o_evt.halted_entry)));
+
+  chv_alu_halt_not_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_evt.halted && o_evt.done |-> (o_evt.halted_entry != o_evt.done_entry));
 
   chv_alu_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

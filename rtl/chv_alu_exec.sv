@@ -8,13 +8,16 @@ module chv_alu_exec
 (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
+    input  logic                                i_half,
     input  logic                                i_issue,
     input  alu_step_t                           i_step,
     input  logic      [WIN_DEPTH-1:0]           i_flush_mask,
     input  logic      [          1:0][EG_W-1:0] i_rd_data,
     output logic                                o_beat_block,
     output logic                                o_p1_valid,
+    output logic      [WIN_IDX_W-1:0]           o_p1_entry,
     output logic                                o_p2_valid,
+    output logic      [WIN_IDX_W-1:0]           o_p2_entry,
     output alu_out_t                            o_result
 );
 
@@ -25,6 +28,7 @@ module chv_alu_exec
   logic                 p1_valid_r;
   logic                 p1_beat_r;
   alu_step_t            p1_r;
+  logic                 split;
   logic                 beat_block;
   logic      [EG_W-1:0] hold1_r;
   logic      [EG_W-1:0] hold2_r;
@@ -56,9 +60,13 @@ module chv_alu_exec
     end
   end
 
-  assign beat_block = p1_valid_r && p1_r.half && !p1_beat_r;
-  assign beat_hi    = p1_r.half && p1_beat_r;
-  assign last_beat  = !p1_r.half || p1_beat_r;
+  // Each step's first beat takes the width from i_half, so a switch applies
+  // from the next beat on. A step split at half width still finishes its
+  // second beat on slices 0 and 1, which is legal at either width.
+  assign split      = p1_r.read && (p1_beat_r || i_half);
+  assign beat_block = p1_valid_r && split && !p1_beat_r;
+  assign beat_hi    = p1_beat_r;
+  assign last_beat  = !split || p1_beat_r;
   assign raw1       = beat_hi ? hold1_r : i_rd_data[0];
   assign raw2       = beat_hi ? hold2_r : i_rd_data[1];
   assign ctl1       = alu_ctl(p1_r.op);
@@ -108,8 +116,9 @@ module chv_alu_exec
   assign opnd_x = ctl1.swap ? opnd_b : opnd_a;
   assign opnd_y = ctl1.swap ? opnd_a : opnd_b;
 
-  // Slices. At half width slices 0 and 1 take the low half on the first beat
-  // and the high half on the second, and slices 2 and 3 see constant inputs.
+  // Slices. A split step takes bits 15:0 through slices 0 and 1 on the first
+  // beat and bits 31:16 on the second. Slices 2 and 3 see constant inputs on a
+  // split beat and on every beat at half width, also for steps without data.
   logic                             carry_hold_r;
   logic                             eq_hold_r;
   logic [        15:0]              lo_res_r;
@@ -126,8 +135,8 @@ module chv_alu_exec
   always_comb begin
     for (int unsigned s = 0; s < EG_BYTES; s++) begin
       int unsigned pos;
-      pos = p1_r.half ? (p1_beat_r ? s + 2 : s) : s;
-      if (p1_r.half && s >= 2) begin
+      pos = split ? (p1_beat_r ? s + 2 : s) : s;
+      if ((split || i_half) && s >= 2) begin
         sl_x[s]         = '0;
         sl_y[s]         = '0;
         sl_start[s]     = 1'b1;
@@ -291,7 +300,7 @@ module chv_alu_exec
         p2_y_r   <= opnd_y;
         p2_sh_r  <= sh_res;
         p2_rnd_r <= sh_rnd;
-        if (p1_r.half) begin
+        if (p1_beat_r) begin
           p2_res_r  <= {sl_res[1], sl_res[0], lo_res_r};
           p2_cout_r <= {sl_cout[1:0], lo_cout_r};
           p2_eq_r   <= {sl_eq[1:0], lo_eq_r};
@@ -596,6 +605,8 @@ module chv_alu_exec
 
   assign o_beat_block = beat_block;
   assign o_p1_valid   = p1_valid_r;
+  assign o_p1_entry   = p1_r.entry;
   assign o_p2_valid   = p2_valid_r;
+  assign o_p2_entry   = p2_r.entry;
 
 endmodule
