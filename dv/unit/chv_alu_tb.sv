@@ -12,10 +12,13 @@ module chv_alu_tb;
 
   localparam int unsigned NUM_INSTR = 3000;
   localparam int unsigned MAX_CYCLES = 400000;
+  localparam int unsigned HALT_PCT = 2;
 
   logic i_clk;
   logic i_rst_n;
   logic half;
+  logic halt;
+  logic [WIN_IDX_W-1:0] halt_entry;
 
   initial i_clk = 1'b0;
   always #5 i_clk = !i_clk;
@@ -25,11 +28,8 @@ module chv_alu_tb;
   // ===========================================================================
 
   typedef struct {
-    uop_t   uop;
-    bit     kill;
-    int     writes;
-    bit     vxsat;
-    logic [VLEN-1:0] after [NUM_VREGS];
+    uop_t uop;
+    bit   kill;
   } instr_t;
 
   instr_t program_q [$];
@@ -544,6 +544,8 @@ module chv_alu_tb;
     .i_wr_limit   (wr_limit),
     .i_may_write  (may_write),
     .i_flush_mask (flush_mask),
+    .i_halt       (halt),
+    .i_halt_entry (halt_entry),
     .o_rd_req     (rd_req),
     .i_rd_gnt     (rd_gnt),
     .i_rd_data    (rd_data),
@@ -582,6 +584,11 @@ module chv_alu_tb;
   int    cycles;
   bit    verbose;
   bit    flushing;
+  bit    halt_active;
+  int    halt_slot;
+  int    halt_starts;
+  int    halt_partial;
+  int    halt_empty;
 
   assign v0 = vrf[0];
 
@@ -646,11 +653,66 @@ module chv_alu_tb;
   assign rd_gnt = rd_req.valid && rd_free;
   assign wr_gnt = wr_req.valid && wr_free;
 
+  // At half width every read step takes two beats, from the first beat after the switch
+  logic step_in_beat0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_in_beat0 <= 1'b0;
+    end else begin
+      if (rd_gnt && half && step_in_beat0) begin
+        $error("read granted during the first half-width beat of the previous step");
+        errors++;
+      end
+      step_in_beat0 <= rd_gnt && !flush_mask[rd_req.entry];
+    end
+  end
+
+  // Run the model for a finished instruction and compare its writes and registers
+  function automatic void check_retire(int slot, uop_t uop, bit no_effect);
+    bit exp_sat;
+    int exp_writes;
+    int index;
+    exp_sat    = 1'b0;
+    exp_writes = 0;
+    index      = window[slot].index;
+    if (!no_effect) model_exec(uop, exp_sat, exp_writes);
+    if (window[slot].writes != exp_writes) begin
+      $error("instr %0d op%0d: %0d writes, expected %0d", index, uop.op, window[slot].writes,
+             exp_writes);
+      errors++;
+    end
+    if (window[slot].vxsat != exp_sat) begin
+      $error("instr %0d op%0d: vxsat %0b, expected %0b", index, uop.op, window[slot].vxsat,
+             exp_sat);
+      errors++;
+    end
+    for (int r = int'(uop.dst.lo) / 4; r <= int'(uop.dst.hi) / 4; r++) begin
+      bit younger;
+      younger = 1'b0;
+      for (int o = 0; o < WIN_DEPTH; o++) begin
+        if (window[o].live && window[o].index > index &&
+            int'(program_q[window[o].index].uop.dst.lo) / 4 <= r &&
+            int'(program_q[window[o].index].uop.dst.hi) / 4 >= r) begin
+          younger = 1'b1;
+        end
+      end
+      if (!younger && vrf[r] !== model_vreg[r]) begin
+        $error("instr %0d op%0d sew %0d vl %0d vstart %0d vm %0b: v%0d is %h, expected %h",
+               index, uop.op, 8 << uop.vtype.vsew, uop.vl, uop.vstart, uop.vm, r, vrf[r],
+               model_vreg[r]);
+        errors++;
+      end
+    end
+  endfunction
+
   // Dispatch, resolve, completion and flush
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       disp_valid <= 1'b0;
       flush_mask <= '0;
+      halt       <= 1'b0;
+      halt_entry <= '0;
     end else begin
       flush_mask <= '0;
 
@@ -696,39 +758,87 @@ module chv_alu_tb;
 
       // Retire at the head
       if (live_count > 0 && window[head_slot].done && !program_q[window[head_slot].index].kill) begin
-        instr_t ins;
-        ins = program_q[window[head_slot].index];
-        if (window[head_slot].writes != ins.writes) begin
-          $error("instr %0d op%0d: %0d writes, expected %0d", window[head_slot].index,
-                 ins.uop.op, window[head_slot].writes, ins.writes);
-          errors++;
-        end
-        if (window[head_slot].vxsat != ins.vxsat) begin
-          $error("instr %0d op%0d: vxsat %0b, expected %0b", window[head_slot].index,
-                 ins.uop.op, window[head_slot].vxsat, ins.vxsat);
-          errors++;
-        end
-        for (int r = int'(ins.uop.dst.lo) / 4; r <= int'(ins.uop.dst.hi) / 4; r++) begin
-          bit younger;
-          younger = 1'b0;
-          for (int o = 0; o < WIN_DEPTH; o++) begin
-            if (window[o].live && window[o].index > window[head_slot].index &&
-                int'(program_q[window[o].index].uop.dst.lo) / 4 <= r &&
-                int'(program_q[window[o].index].uop.dst.hi) / 4 >= r) begin
-              younger = 1'b1;
-            end
-          end
-          if (!younger && vrf[r] !== ins.after[r]) begin
-            $error("instr %0d op%0d sew %0d vl %0d vstart %0d vm %0b: v%0d is %h, expected %h",
-                   window[head_slot].index, ins.uop.op, 8 << ins.uop.vtype.vsew,
-                   ins.uop.vl, ins.uop.vstart, ins.uop.vm, r, vrf[r], ins.after[r]);
-            errors++;
-          end
-        end
+        check_retire(head_slot, program_q[window[head_slot].index].uop, 1'b0);
         window[head_slot].live = 1'b0;
         head_slot  = (head_slot + 1) % WIN_DEPTH;
         live_count--;
         retired++;
+      end
+
+      // Halted event: the elements below halted_vstart are the instruction's only effect
+      if (evt.halted) begin
+        if (!halt_active || evt.halted_entry != WIN_IDX_W'(halt_slot) ||
+            !window[halt_slot].live) begin
+          $error("halted event for entry %0d without a halt", evt.halted_entry);
+          errors++;
+        end else begin
+          uop_t uop;
+          uop_t cut;
+          bit   red;
+          uop = program_q[window[halt_slot].index].uop;
+          red = alu_op_e'(uop.op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR,
+                                          ALU_REDMINU, ALU_REDMIN, ALU_REDMAXU, ALU_REDMAX,
+                                          ALU_WREDSUMU, ALU_WREDSUM};
+          if (verbose) $display("%0t halted e%0d i%0d vstart %0d wrote %0b", $time, halt_slot,
+                                window[halt_slot].index, evt.halted_vstart, evt.halted_wrote);
+          if (evt.halted_vstart < uop.vstart ||
+              (uop.vl > uop.vstart && VL_W'(evt.halted_vstart) >= uop.vl) ||
+              (uop.vl <= uop.vstart && evt.halted_vstart != uop.vstart) ||
+              (red && evt.halted_vstart != uop.vstart)) begin
+            $error("instr %0d op%0d vl %0d vstart %0d: halted_vstart %0d out of range",
+                   window[halt_slot].index, uop.op, uop.vl, uop.vstart, evt.halted_vstart);
+            errors++;
+          end
+          if (evt.halted_wrote != (!red && window[halt_slot].writes != 0)) begin
+            $error("instr %0d op%0d: halted_wrote %0b after %0d writes", window[halt_slot].index,
+                   uop.op, evt.halted_wrote, window[halt_slot].writes);
+            errors++;
+          end
+          cut = uop;
+          if (VL_W'(evt.halted_vstart) < cut.vl) cut.vl = VL_W'(evt.halted_vstart);
+          check_retire(halt_slot, cut, red);
+          if (window[halt_slot].writes != 0) halt_partial++;
+          else halt_empty++;
+          window[halt_slot].live = 1'b0;
+          head_slot  = (halt_slot + 1) % WIN_DEPTH;
+          tail_slot  = head_slot;
+          live_count--;
+          retired++;
+        end
+        halt_active = 1'b0;
+        halt <= 1'b0;
+      end else if (halt_active && !window[halt_slot].live) begin
+        // Completed before the halt took effect
+        halt_active = 1'b0;
+        halt <= 1'b0;
+      end
+
+      // Halt the oldest instruction and flush every younger one, as an
+      // interrupt stop does. The younger ones must not have written yet.
+      if (!halt_active && flush_pending < 0 && live_count > 0 &&
+          $urandom_range(0, 99) < HALT_PCT) begin
+        bit quiet;
+        quiet = window[head_slot].live && window[head_slot].dispatched && !window[head_slot].done &&
+                !program_q[window[head_slot].index].kill;
+        for (int k = 1; k < live_count; k++) begin
+          if (window[(head_slot+k)%WIN_DEPTH].writes != 0) quiet = 1'b0;
+        end
+        if (quiet) begin
+          if (verbose) $display("%0t halt e%0d i%0d", $time, head_slot, window[head_slot].index);
+          halt_active = 1'b1;
+          halt_slot   = head_slot;
+          halt_starts++;
+          halt       <= 1'b1;
+          halt_entry <= WIN_IDX_W'(head_slot);
+          for (int k = 1; k < live_count; k++) begin
+            flush_mask[(head_slot+k)%WIN_DEPTH] <= 1'b1;
+            window[(head_slot+k)%WIN_DEPTH].live = 1'b0;
+            retired++;
+          end
+          disp_valid <= 1'b0;
+          live_count = 1;
+          tail_slot  = (head_slot + 1) % WIN_DEPTH;
+        end
       end
 
       // Flush a killed instruction at the tail
@@ -748,7 +858,8 @@ module chv_alu_tb;
       end
 
       // Allocate and present the next instruction
-      if (flush_pending < 0 && !flushing && live_count < WIN_DEPTH && next_instr < NUM_INSTR &&
+      if (flush_pending < 0 && !flushing && !halt_active && live_count < WIN_DEPTH &&
+          next_instr < NUM_INSTR &&
           !(disp_valid && !disp_ready) && $urandom_range(0, 7) != 0) begin
         int e;
         e = tail_slot;
@@ -791,6 +902,11 @@ module chv_alu_tb;
     next_instr    = 0;
     flush_pending = -1;
     flush_delay   = 0;
+    halt_active   = 1'b0;
+    halt_slot     = 0;
+    halt_starts   = 0;
+    halt_partial  = 0;
+    halt_empty    = 0;
     busy_rate     = 20;
     for (int e = 0; e < WIN_DEPTH; e++) window[e] = '{default: 0};
 
@@ -802,24 +918,11 @@ module chv_alu_tb;
       vrf[r] = model_vreg[r];
     end
 
-    // Program and expected state after each instruction
+    // Program; the model runs each instruction as it retires or halts
     for (int n = 0; n < NUM_INSTR; n++) begin
       instr_t ins;
       ins.uop  = random_uop();
       ins.kill = ($urandom_range(0, 19) == 0);
-      if (ins.kill) begin
-        bit   dummy_sat;
-        int   dummy_writes;
-        logic [VLEN-1:0] keep [NUM_VREGS];
-        keep = model_vreg;
-        model_exec(ins.uop, dummy_sat, dummy_writes);
-        model_vreg   = keep;
-        ins.vxsat    = 1'b0;
-        ins.writes   = 0;
-      end else begin
-        model_exec(ins.uop, ins.vxsat, ins.writes);
-      end
-      ins.after = model_vreg;
       program_q.push_back(ins);
     end
 
@@ -846,7 +949,8 @@ module chv_alu_tb;
       errors++;
     end
     if (errors == 0) begin
-      $display("PASS: %0d instructions in %0d cycles", NUM_INSTR, cycles);
+      $display("PASS: %0d instructions in %0d cycles, %0d halts (%0d partly written, %0d empty)",
+               NUM_INSTR, cycles, halt_starts, halt_partial, halt_empty);
     end else begin
       $error("FAIL: %0d errors", errors);
     end
