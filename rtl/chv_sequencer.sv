@@ -22,6 +22,15 @@ module chv_sequencer
   input  logic                                              i_flush,
   input  logic [WIN_PTR_W-1:0]                              i_flush_ptr,
 
+  // Interrupt stop
+  input  logic                                              i_halt_req,
+  input  logic [WIN_IDX_W-1:0]                              i_halt_entry,
+  output logic                                              o_halt,
+  output logic [WIN_IDX_W-1:0]                              o_halt_entry,
+  output logic                                              o_halted,
+  output logic                                              o_halted_wrote,
+  output logic [VSTART_W-1:0]                               o_halted_vstart,
+
   // Entry status
   output logic [WIN_DEPTH-1:0]                              o_commit_ok,
   output logic [WIN_DEPTH-1:0]                              o_trapped,
@@ -120,6 +129,9 @@ module chv_sequencer
   logic [WIN_DEPTH-1:0]                               evt_wr;
   logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0]                evt_wr_addr;
   logic [WIN_DEPTH-1:0]                               disp_fire;
+  logic [WIN_DEPTH-1:0]                               evt_halted;
+  logic [WIN_DEPTH-1:0]                               evt_halted_wrote;
+  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 evt_halted_vstart;
 
   // Chaining and commit state
   logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_r;
@@ -254,6 +266,7 @@ module chv_sequencer
         logic [WIN_IDX_W-1:0] e;
         e = head_idx + WIN_IDX_W'(pos);
         if (!o_disp_valid[u] && live[e] && !dispatched_r[e] && !o_flush_mask[e]
+            && !(i_halt_req && (i_halt_entry == e))
             && (uop_r[e].unit == unit_e'(UNIT_W'(u)))) begin
           o_disp_valid[u] = 1'b1;
           o_disp_entry[u] = e;
@@ -289,6 +302,9 @@ module chv_sequencer
       evt_rd_addr[e]   = '0;
       evt_wr[e]        = 1'b0;
       evt_wr_addr[e]   = '0;
+      evt_halted[e]        = 1'b0;
+      evt_halted_wrote[e]  = 1'b0;
+      evt_halted_vstart[e] = '0;
 
       for (int unsigned u = 0; u < NUM_UNITS; u++) begin
         logic owner;
@@ -319,6 +335,12 @@ module chv_sequencer
         if (owner && i_wr_evt[u].valid && (i_wr_evt[u].entry == WIN_IDX_W'(e))) begin
           evt_wr[e]      = 1'b1;
           evt_wr_addr[e] = i_wr_evt[u].addr;
+        end
+
+        if (owner && i_unit_evt[u].halted && (i_unit_evt[u].halted_entry == WIN_IDX_W'(e))) begin
+          evt_halted[e]        = 1'b1;
+          evt_halted_wrote[e]  = i_unit_evt[u].halted_wrote;
+          evt_halted_vstart[e] = i_unit_evt[u].halted_vstart;
         end
       end
     end
@@ -652,6 +674,115 @@ module chv_sequencer
   end
 
   // ===========================================================================
+  // Halt
+  // ===========================================================================
+
+  // Instructions that must restart from element zero
+  function automatic logic restarts_from_zero(unit_e unit, logic [OP_W-1:0] op);
+    if (unit == UNIT_ALU) begin
+      return alu_op_e'(op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU,
+                                       ALU_REDMIN, ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU,
+                                       ALU_WREDSUM};
+    end else if (unit == UNIT_FPU) begin
+      return fpu_op_e'(op) inside {FPU_REDOSUM, FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX};
+    end else if (unit == UNIT_PERM) begin
+      return perm_op_e'(op) inside {PERM_COMPRESS, PERM_IOTA, PERM_MSBF, PERM_MSIF, PERM_MSOF,
+                                        PERM_CPOP, PERM_FIRST};
+    end
+    return 1'b0;
+  endfunction
+
+  // Restart point of a finished instruction: its element count, or its own
+  // vstart if that is higher. Whole-register accesses ignore vl. vstart holds
+  // at most VLEN-1, so an instruction that finished VLEN elements reports
+  // VLEN-1 and repeats its last element on restart.
+  function automatic logic [VSTART_W-1:0] finished_vstart(unit_e unit, logic [VL_W-1:0] vl,
+                                                          logic [VSTART_W-1:0] vstart,
+                                                          logic [3:0] nregs, logic [1:0] eew_log2);
+    logic [VL_W+3:0] length;
+    length = (VL_W + 4)'(vl);
+    if ((unit == UNIT_LSU) && (nregs != '0)) begin
+      length = ((VL_W + 4)'(nregs) * (VL_W + 4)'(VLENB)) >> eew_log2;
+    end
+    if (length < (VL_W + 4)'(vstart)) begin
+      length = (VL_W + 4)'(vstart);
+    end
+    return (length > (VL_W + 4)'(VLEN - 1)) ? VSTART_W'(VLEN - 1) : VSTART_W'(length);
+  endfunction
+
+  logic                   halt_ack_r;
+  logic                   halt_wrote_r;
+  logic [VSTART_W-1:0]    halt_vstart_r;
+  logic                   halt_answer;
+  logic                   halt_wrote_nxt;
+  logic [VSTART_W-1:0]    halt_vstart_nxt;
+  logic                   halt_in_unit;
+  unit_e                  halt_unit;
+  logic [OP_W-1:0]        halt_op;
+  logic [VL_W-1:0]        halt_vl;
+  logic [VSTART_W-1:0]    halt_issue_vstart;
+  logic [3:0]             halt_nregs;
+  logic [1:0]             halt_eew_log2;
+
+  assign halt_unit         = uop_r[i_halt_entry].unit;
+  assign halt_op           = uop_r[i_halt_entry].op;
+  assign halt_vl           = uop_r[i_halt_entry].vl;
+  assign halt_issue_vstart = uop_r[i_halt_entry].vstart;
+  assign halt_nregs        = uop_r[i_halt_entry].mem_nregs;
+  assign halt_eew_log2     = uop_r[i_halt_entry].eew[1:0];
+  assign halt_in_unit = live[i_halt_entry] && resolved_r[i_halt_entry]
+                     && dispatched_r[i_halt_entry] && !done_r[i_halt_entry]
+                     && !trapped_r[i_halt_entry];
+
+  // The sequencer answers for an entry that no unit can have written: not
+  // live, unresolved or not dispatched. A finished or trapped entry answers
+  // from its own state. Otherwise the owning unit reports.
+  always_comb begin
+    halt_answer     = 1'b0;
+    halt_wrote_nxt  = 1'b0;
+    halt_vstart_nxt = halt_issue_vstart;
+    if (i_halt_req && !halt_ack_r) begin
+      if (!live[i_halt_entry] || !resolved_r[i_halt_entry] || !dispatched_r[i_halt_entry]) begin
+        halt_answer = 1'b1;
+      end else if (evt_halted[i_halt_entry]) begin
+        halt_answer     = 1'b1;
+        halt_wrote_nxt  = evt_halted_wrote[i_halt_entry];
+        halt_vstart_nxt = evt_halted_vstart[i_halt_entry];
+      end else if (trapped_r[i_halt_entry]) begin
+        halt_answer     = 1'b1;
+        halt_wrote_nxt  = 1'b1;
+        halt_vstart_nxt = trap_vstart_r[i_halt_entry];
+      end else if (done_r[i_halt_entry]) begin
+        halt_answer = 1'b1;
+        if (!restarts_from_zero(halt_unit, halt_op)) begin
+          halt_wrote_nxt  = 1'b1;
+          halt_vstart_nxt = finished_vstart(halt_unit, halt_vl, halt_issue_vstart, halt_nregs,
+                                            halt_eew_log2);
+        end
+      end
+    end
+  end
+
+  // Level answer, held until the request drops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_halt_req) begin
+      halt_ack_r    <= 1'b0;
+      halt_wrote_r  <= 1'b0;
+      halt_vstart_r <= '0;
+    end else if (halt_answer) begin
+      halt_ack_r    <= 1'b1;
+      halt_wrote_r  <= halt_wrote_nxt;
+      halt_vstart_r <= halt_vstart_nxt;
+    end
+  end
+
+  assign o_halt          = i_halt_req && !halt_ack_r && halt_in_unit;
+  assign o_halt_entry    = i_halt_entry;
+  assign o_halted        = halt_ack_r;
+  assign o_halted_wrote  = halt_wrote_r;
+  assign o_halted_vstart = halt_vstart_r;
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
@@ -715,9 +846,45 @@ module chv_sequencer
     !$isunknown({o_alloc_ready, o_disp_valid, o_commit_ok, o_trapped, o_may_write,
                  o_flush_mask, o_ff_vl_valid, o_empty}));
 
+  // Entries whose unit has reported a halt
+  logic [WIN_DEPTH-1:0] halted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      halted_r <= '0;
+    end else begin
+      for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+        if (alloc_fire && (tail_idx == WIN_IDX_W'(e))) begin
+          halted_r[e] <= 1'b0;
+        end else if (evt_halted[e]) begin
+          halted_r[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  chv_seq_halt_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_halt |-> live[o_halt_entry] && resolved_r[o_halt_entry] && dispatched_r[o_halt_entry]);
+
+  chv_seq_halt_uncommitted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_halt_req |-> !committed_r[i_halt_entry] && !(i_commit && (i_commit_entry == i_halt_entry)));
+
+  chv_seq_halt_no_alloc : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_halt_req |-> !alloc_fire);
+
+  chv_seq_halted_vstart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_halt_req && evt_halted[i_halt_entry] && evt_halted_wrote[i_halt_entry])
+    |-> (evt_halted_vstart[i_halt_entry] >= halt_issue_vstart));
+
+  chv_seq_halted_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({o_halt, o_halted}));
+
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit_checks
     chv_seq_disp_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[u] |-> (live[o_disp_entry[u]] && !dispatched_r[o_disp_entry[u]]));
+
+    chv_seq_no_write_after_halt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_evt[u].valid |-> !halted_r[i_wr_evt[u].entry]);
 
     chv_seq_write_permitted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_evt[u].valid |-> o_may_write[i_wr_evt[u].entry]);

@@ -50,6 +50,13 @@ module chv_sequencer_tb;
   logic [W-1:0][EG_LIMIT_W-1:0]              wr_limit;
   logic [W-1:0]                              may_write;
   logic [W-1:0]                              flush_mask;
+  logic                                      halt_req;
+  logic [WIN_IDX_W-1:0]                      halt_req_entry;
+  logic                                      halt;
+  logic [WIN_IDX_W-1:0]                      halt_entry;
+  logic                                      halted;
+  logic                                      halted_wrote;
+  logic [VSTART_W-1:0]                       halted_vstart;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -67,6 +74,13 @@ module chv_sequencer_tb;
     .i_commit_entry   (commit_entry),
     .i_flush          (flush),
     .i_flush_ptr      (flush_ptr),
+    .i_halt_req       (halt_req),
+    .i_halt_entry     (halt_req_entry),
+    .o_halt           (halt),
+    .o_halt_entry     (halt_entry),
+    .o_halted         (halted),
+    .o_halted_wrote   (halted_wrote),
+    .o_halted_vstart  (halted_vstart),
     .o_commit_ok      (commit_ok),
     .o_trapped        (trapped),
     .o_trap_cause     (trap_cause),
@@ -120,6 +134,20 @@ module chv_sequencer_tb;
   bit   m_ff_valid;
   int   m_ff_entry;
   int   m_ff_value;
+
+  // Stop episode: 0 none, 1 halt requested, 2 answer seen, O removed
+  int   st_phase;
+  int   st_o;
+  int   st_o_ptr;
+  bit   st_start;
+  bit   m_ack;
+  bit   m_ack_wrote;
+  int   m_ack_vstart;
+  int   n_stop;
+  int   n_halt_unit;
+  int   n_halt_discard;
+  int   n_halt_done;
+  int   n_halt_trap;
 
   int   errors;
   int   checks;
@@ -248,6 +276,29 @@ module chv_sequencer_tb;
         && (m_bound[e] <= COMMIT_BOUND) && (!m_uop[e].scalar_dst || m_done[e]);
   endfunction
 
+  function automatic bit exp_halt();
+    int e = st_o;
+    return st_phase == 1 && !m_ack && m_live[e] && m_resolved[e] && m_dispatched[e] && !m_done[e]
+        && !m_trapped[e];
+  endfunction
+
+  // Reductions, scans and compress restart from element zero
+  function automatic bit from_zero(uop_t u);
+    return (u.unit == UNIT_ALU && u.op inside {[OP_W'(ALU_REDSUM) : OP_W'(ALU_WREDSUM)]})
+        || (u.unit == UNIT_FPU && u.op inside {[OP_W'(FPU_REDOSUM) : OP_W'(FPU_REDMAX)]})
+        || (u.unit == UNIT_PERM && u.op inside {OP_W'(PERM_COMPRESS), OP_W'(PERM_IOTA),
+                                                 OP_W'(PERM_MSBF), OP_W'(PERM_MSIF),
+                                                 OP_W'(PERM_MSOF), OP_W'(PERM_CPOP),
+                                                 OP_W'(PERM_FIRST)});
+  endfunction
+
+  function automatic int finished_length(uop_t u);
+    int n = int'(u.vl);
+    if (u.unit == UNIT_LSU && u.mem_nregs != 0) n = int'(u.mem_nregs) * VLENB / (1 << u.eew[1:0]);
+    if (n < int'(u.vstart)) n = int'(u.vstart);
+    return (n > VLEN - 1) ? VLEN - 1 : n;
+  endfunction
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -275,12 +326,21 @@ module chv_sequencer_tb;
     u.trap_free  = 1'b1;
     u.instr      = $urandom();
     u.tag        = TAG_W'($urandom());
+    u.vl         = VL_W'($urandom_range(1, VLEN));
+    u.vstart     = ($urandom_range(0, 3) == 0) ? VSTART_W'($urandom_range(0, VLEN - 1)) : '0;
     kind         = $urandom_range(0, 9);
+    if (u.unit == UNIT_ALU && kind == 2) u.op = OP_W'(ALU_REDSUM);
+    if (u.unit == UNIT_PERM && kind == 2) u.op = OP_W'(PERM_IOTA);
     if (u.unit == UNIT_MUL && kind == 0) u.op = OP_W'(MUL_DIV);
     if (u.unit == UNIT_FPU && kind == 1) u.op = OP_W'(FPU_REDOSUM);
     if (u.unit == UNIT_LSU) begin
       u.op        = (kind < 3) ? OP_W'(LSU_UNIT_FF) : (kind < 5) ? OP_W'(LSU_STRIDED)
                                                     : OP_W'(LSU_UNIT);
+      if (kind == 8) begin
+        u.op        = OP_W'(LSU_WHOLE);
+        u.mem_nregs = 4'(1 << $urandom_range(0, 3));
+        u.eew       = sew_e'(3'($urandom_range(0, 2)));
+      end
       u.trap_free = 1'b0;
       u.mem_store = ($urandom_range(0, 2) == 0);
       if (u.mem_store) begin
@@ -314,6 +374,7 @@ module chv_sequencer_tb;
   int f_rd_end    [NUM_UNITS][RD_SLOTS];
   int f_wr_next   [NUM_UNITS];
   int f_wr_end    [NUM_UNITS];
+  int f_halt_wait [NUM_UNITS];
 
   // Driven events, kept for the model update
   bit s_alloc;
@@ -349,9 +410,19 @@ module chv_sequencer_tb;
     s_commit      = 0;
     s_resolve     = 0;
     s_alloc       = 0;
+    halt_req      = 1'b0;
+    halt_req_entry = '0;
+    st_start      = 0;
+
+    // Stop episodes, as the trap control runs them: trim, halt, remove
+    if (st_phase == 0 && first_uncommitted() >= 0 && $urandom_range(0, 60) == 0) begin
+      st_start = 1;
+      st_o     = first_uncommitted();
+      st_o_ptr = (m_head + age_of(st_o)) & (2 * W - 1);
+    end
 
     // Issue side: resolve in order, commit in order, flush on a trap or a kill
-    for (int a = 0; a < count_of(); a++) begin
+    for (int a = 0; a < count_of() && st_phase == 0 && !st_start; a++) begin
       int e = (m_head + a) & (W - 1);
       if (!m_resolved[e]) begin
         if ($urandom_range(0, 2) == 0) begin
@@ -365,7 +436,16 @@ module chv_sequencer_tb;
 
     oldest     = first_uncommitted();
     want_flush = 0;
-    if (oldest >= 0 && m_trapped[oldest] && $urandom_range(0, 1) == 0) begin
+    if (st_start) begin
+      want_flush  = 1;
+      s_flush_ptr = (st_o_ptr + 1) & (2 * W - 1);
+    end else if (st_phase == 1) begin
+      halt_req       = 1'b1;
+      halt_req_entry = WIN_IDX_W'(st_o);
+    end else if (st_phase == 2) begin
+      want_flush  = 1;
+      s_flush_ptr = st_o_ptr;
+    end else if (oldest >= 0 && m_trapped[oldest] && $urandom_range(0, 1) == 0) begin
       want_flush  = 1;
       s_flush_ptr = (m_head + age_of(oldest)) & (2 * W - 1);
     end else if (oldest >= 0 && $urandom_range(0, 60) == 0) begin
@@ -382,6 +462,8 @@ module chv_sequencer_tb;
       flush     = 1'b1;
       flush_ptr = WIN_PTR_W'(s_flush_ptr);
       s_flush   = 1;
+    end else if (st_phase != 0) begin
+      alloc_valid = 1'b0;
     end else if (count_of() < W && $urandom_range(0, 1) == 0) begin
       alloc_valid = 1'b1;
       alloc_uop   = rand_uop();
@@ -400,6 +482,20 @@ module chv_sequencer_tb;
         int   e = f_entry[u];
         uop_t x = m_uop[e];
         bit   reads_left = 0;
+
+        // Halt after a few cycles of draining, reporting a made-up boundary
+        if (exp_halt() && e == st_o) begin
+          if (f_halt_wait[u] < 0) f_halt_wait[u] = $urandom_range(0, 5);
+          if (f_halt_wait[u] == 0) begin
+            int below = $urandom_range(0, 2);
+            unit_evt[u].halted        = 1'b1;
+            unit_evt[u].halted_entry  = WIN_IDX_W'(e);
+            unit_evt[u].halted_wrote  = (below != 0) && !from_zero(x);
+            unit_evt[u].halted_vstart = unit_evt[u].halted_wrote
+                ? VSTART_W'($urandom_range(int'(x.vstart), VLEN - 1)) : x.vstart;
+            continue;
+          end
+        end
 
         for (int k = 0; k < RD_SLOTS; k++) begin
           if (x.src[k].valid && f_rd_next[u][k] <= f_rd_end[u][k]) begin
@@ -508,6 +604,14 @@ module chv_sequencer_tb;
       expect_eq("access_pending", access_pending, ac);
     end
 
+    expect_eq("halt", halt, exp_halt());
+    if (exp_halt()) expect_eq("halt_entry", halt_entry, st_o);
+    expect_eq("halted", halted, m_ack);
+    if (m_ack) begin
+      expect_eq("halted_wrote", halted_wrote, m_ack_wrote);
+      expect_eq("halted_vstart", halted_vstart, m_ack_vstart);
+    end
+
     expect_eq("ff_vl_valid", ff_vl_valid, m_ff_valid);
     if (m_ff_valid) begin
       expect_eq("ff_vl_entry", ff_vl_entry, m_ff_entry);
@@ -520,7 +624,7 @@ module chv_sequencer_tb;
       for (int a = count_of() - 1; a >= 0; a--) begin
         int e = (m_head + a) & (W - 1);
         if (!m_dispatched[e] && m_uop[e].unit == unit_e'(UNIT_W'(u))
-            && !(s_flush && a >= fdepth))
+            && !(s_flush && a >= fdepth) && !(st_phase == 1 && e == st_o))
           want = e;
       end
       expect_eq($sformatf("disp_valid[%0d]", u), disp_valid[u], want >= 0);
@@ -545,8 +649,65 @@ module chv_sequencer_tb;
     int   fl_e;
     bit   free_now;
 
+    bit   answer;
+    bit   answer_wrote;
+    int   answer_vstart;
+    int   phase_nxt;
+
     fdepth   = (s_flush_ptr - m_head) & (2 * W - 1);
     free_now = count_of() > 0 && m_done[m_head & (W - 1)] && m_committed[m_head & (W - 1)];
+
+    // Halt answer: the sequencer's own for entries no unit can have written,
+    // else the unit's report, a trap or completion
+    answer        = 0;
+    answer_wrote  = 0;
+    answer_vstart = 0;
+    if (st_phase == 1 && !m_ack) begin
+      int   e = st_o;
+      uop_t x = m_uop[e];
+      bit   unit_halted = 0;
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        if (f_busy[u] && f_entry[u] == e && unit_evt[u].halted) begin
+          unit_halted   = 1;
+          answer_wrote  = unit_evt[u].halted_wrote;
+          answer_vstart = unit_evt[u].halted_vstart;
+        end
+      end
+      answer = 1;
+      if (!m_live[e] || !m_resolved[e] || !m_dispatched[e]) begin
+        answer_wrote  = 0;
+        answer_vstart = x.vstart;
+        n_halt_discard++;
+      end else if (unit_halted) begin
+        if (!answer_wrote) answer_vstart = x.vstart;
+        n_halt_unit++;
+      end else if (m_trapped[e]) begin
+        answer_wrote  = 1;
+        answer_vstart = m_tvstart[e];
+        n_halt_trap++;
+      end else if (m_done[e]) begin
+        answer_wrote  = !from_zero(x);
+        answer_vstart = from_zero(x) ? int'(x.vstart) : finished_length(x);
+        n_halt_done++;
+      end else begin
+        answer = 0;
+      end
+    end
+
+    phase_nxt = st_phase;
+    if (st_start) begin
+      phase_nxt = 1;
+      n_stop++;
+    end else if (st_phase == 1 && m_ack) begin
+      phase_nxt = 2;
+    end else if (st_phase == 2) begin
+      phase_nxt = 0;
+    end
+
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (f_busy[u] && exp_halt() && f_entry[u] == st_o && f_halt_wait[u] > 0) f_halt_wait[u]--;
+      if (f_busy[u] && unit_evt[u].halted) f_halted[u] = 1;
+    end
 
     // Registered values, from the state before the edge
     for (int e = 0; e < W; e++) begin
@@ -626,6 +787,7 @@ module chv_sequencer_tb;
         m_dispatched[e] = 1;
         f_busy[u]       = 1;
         f_halted[u]     = 0;
+        f_halt_wait[u]  = -1;
         f_tf_sent[u]    = 0;
         f_ff_sent[u]    = 0;
         f_entry[u]      = e;
@@ -674,6 +836,15 @@ module chv_sequencer_tb;
       m_tail = (m_tail + 1) & (2 * W - 1);
     end
 
+    if (!halt_req) begin
+      m_ack = 0;
+    end else if (answer) begin
+      m_ack        = 1;
+      m_ack_wrote  = answer_wrote;
+      m_ack_vstart = answer_vstart;
+    end
+    st_phase = phase_nxt;
+
     for (int e = 0; e < W; e++) begin
       m_own[e]      = nxt_own[e];
       m_bound[e]    = nxt_bound[e];
@@ -691,6 +862,9 @@ module chv_sequencer_tb;
     m_tail     = 0;
     m_ff_valid = 0;
     s_flush    = 0;
+    st_phase   = 0;
+    st_start   = 0;
+    m_ack      = 0;
     for (int e = 0; e < W; e++) begin
       m_live[e]     = 0;
       m_own[e]      = BMAX;
@@ -739,6 +913,8 @@ module chv_sequencer_tb;
              n_alloc, n_commit, n_flush, n_done, n_trap);
     $display("chv_sequencer_tb: %0d read and %0d write events, %0d limit waits",
              n_rd, n_wr, n_chain_wait);
+    $display("chv_sequencer_tb: %0d stops, halts %0d by unit, %0d discarded, %0d done, %0d trapped",
+             n_stop, n_halt_unit, n_halt_discard, n_halt_done, n_halt_trap);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $error("chv_sequencer_tb: FAIL");
     else $display("chv_sequencer_tb: PASS");
