@@ -62,6 +62,18 @@ module chv_issue
   input  logic [VL_W-1:0]                      i_ff_vl_value,
   input  logic                                 i_seq_empty,
 
+  // Interrupt stop
+  input  logic                                 i_stop_req,
+  output logic                                 o_stop_done,
+  output logic                                 o_stop_restart,
+  output logic [TAG_W-1:0]                     o_stop_tag,
+  output logic [VSTART_W-1:0]                  o_stop_vstart,
+  output logic                                 o_halt_req,
+  output logic [WIN_IDX_W-1:0]                 o_halt_entry,
+  input  logic                                 i_halted,
+  input  logic                                 i_halted_wrote,
+  input  logic [VSTART_W-1:0]                  i_halted_vstart,
+
   // Status
   output logic                                 o_empty,
   output logic                                 o_store_pending,
@@ -154,6 +166,13 @@ module chv_issue
   // Resolve of an instruction that was still in D when it was resolved
   logic                   late_resolve_r;
   logic [WIN_IDX_W-1:0]   late_entry_r;
+
+  // Interrupt stop
+  logic                   stop_hold;
+  logic                   stop_take;
+  logic                   stop_remove;
+  logic                   stop_done;
+  logic [VSTART_W-1:0]    stop_vstart;
 
   // ===========================================================================
   // Decode
@@ -362,6 +381,7 @@ module chv_issue
 
   slot_kind_e             head_kind;
   logic [WIN_IDX_W-1:0]   head_entry;
+  logic                   head_issued;
   logic                   head_ready;
   logic                   head_vec;
   logic                   head_illegal;
@@ -371,11 +391,12 @@ module chv_issue
   logic                   report_fire;
   logic                   serial_report;
 
-  // The head has left D unless it is the only slot and D is occupied.
+  // The head has left D unless it is the only slot and D is occupied. Reports
+  // are frozen while a stop is taken.
   assign head_kind    = slot_kind_r[head_slot];
   assign head_entry   = slot_seq_ptr_r[head_slot][WIN_IDX_W-1:0];
-  assign head_ready   = !rq_empty && head_r != resolve_r
-                     && !(d_valid_r && rq_count == rq_ptr_t'(1));
+  assign head_issued  = !(d_valid_r && rq_count == rq_ptr_t'(1));
+  assign head_ready   = !rq_empty && head_r != resolve_r && head_issued && !stop_hold;
   assign head_vec     = head_ready && head_kind == KIND_VEC;
   assign head_illegal = head_ready && head_kind == KIND_ILLEGAL;
 
@@ -427,10 +448,16 @@ module chv_issue
   logic                   kill_restore;
   logic                   direct_resolve;
   logic                   d_resolved;
+  logic                   stop_trim;
+  logic                   stop_trim_flush;
+  logic                   stop_remove_flush;
 
   // Every unresolved slot is younger than a trapping head, so a resolve in a
-  // trap-report cycle names a removed instruction and is dropped.
-  assign resolve_hit  = i_resolve_valid && resolve_r != tail_r && !trap_report
+  // trap-report cycle names a removed instruction and is dropped. During a
+  // stop only the oldest slot survives, and a resolve in the stop-done cycle
+  // names an instruction removed by it.
+  assign resolve_hit  = i_resolve_valid && resolve_r != tail_r && !trap_report && !stop_done
+                     && (!stop_hold || resolve_r == head_r)
                      && slot_tag_r[resolve_slot] == i_resolve_tag;
   assign resolve_pass = resolve_hit && !i_resolve_kill;
   assign kill_hit     = resolve_hit && i_resolve_kill;
@@ -443,12 +470,30 @@ module chv_issue
                        && slot_kind_r[resolve_slot] == KIND_VEC;
   assign d_resolved     = resolve_r == tail_r || (resolve_pass && resolve_in_d);
 
-  assign o_resolve_ok    = i_rst_n && (direct_resolve || (late_resolve_r && !trap_report));
+  // Stop: younger slots go when the stop is taken, the oldest at stop done.
+  // Its sequencer entry, if any, is flushed once the halt is answered.
+  assign stop_trim         = stop_take && !rq_empty && !kill_hit;
+  assign stop_trim_flush   = stop_trim && head_issued;
+  assign stop_remove_flush = stop_remove && !rq_empty && !kill_hit;
+
+  // No resolve reaches the sequencer during a stop, so the halt decision for
+  // the oldest entry cannot race a late resolve.
+  assign o_resolve_ok    = i_rst_n && !stop_hold
+                        && (direct_resolve || (late_resolve_r && !trap_report));
   assign o_resolve_entry = late_resolve_r ? late_entry_r
                                           : slot_seq_ptr_r[resolve_slot][WIN_IDX_W-1:0];
 
-  assign o_flush     = i_rst_n && (trap_report || kill_restore);
-  assign o_flush_ptr = trap_report ? slot_seq_ptr_r[head_slot] : slot_seq_ptr_r[resolve_slot];
+  assign o_flush = i_rst_n && (trap_report || kill_restore || stop_trim_flush || stop_remove_flush);
+
+  always_comb begin
+    if (trap_report || stop_remove_flush) begin
+      o_flush_ptr = slot_seq_ptr_r[head_slot];
+    end else if (kill_restore) begin
+      o_flush_ptr = slot_seq_ptr_r[resolve_slot];
+    end else begin
+      o_flush_ptr = slot_seq_ptr_r[head_slot] + WIN_PTR_W'(head_kind == KIND_VEC);
+    end
+  end
 
   // ===========================================================================
   // Issue handshake and leaving D
@@ -460,12 +505,14 @@ module chv_issue
   logic                   d_leave;
   logic                   accept;
 
-  assign d_hold      = ff_wait_r || serial_wait_r || illegal_wait_r || (d_serial && !i_seq_empty);
+  assign d_hold      = ff_wait_r || serial_wait_r || illegal_wait_r || (d_serial && !i_seq_empty)
+                    || stop_hold;
   assign d_can_leave = d_valid_r && !d_hold && (!d_vec || i_alloc_ready);
-  assign d_remove    = kill_hit || trap_report;
+  assign d_remove    = kill_hit || trap_report || stop_done || (stop_trim && d_valid_r && head_issued);
   assign d_leave     = i_rst_n && d_can_leave && !d_remove;
 
-  assign o_issue_ready = i_rst_n && !rq_full && (!d_valid_r || d_can_leave) && !trap_report;
+  assign o_issue_ready = i_rst_n && !rq_full && (!d_valid_r || d_can_leave) && !trap_report
+                      && !stop_hold;
   assign accept        = i_issue_valid && o_issue_ready;
 
   assign o_alloc_valid = i_rst_n && d_valid_r && d_vec && !d_hold && !d_remove;
@@ -514,16 +561,23 @@ module chv_issue
       head_r    <= head_r + rq_ptr_t'(1);
       tail_r    <= head_r + rq_ptr_t'(1);
       resolve_r <= head_r + rq_ptr_t'(1);
+    end else if (stop_done) begin
+      head_r    <= tail_r;
+      resolve_r <= tail_r;
     end else begin
       if (report_fire) begin
         head_r <= head_r + rq_ptr_t'(1);
       end
       if (kill_hit) begin
         tail_r <= resolve_r;
+      end else if (stop_trim) begin
+        tail_r <= head_r + rq_ptr_t'(1);
       end else if (accept) begin
         tail_r <= tail_r + rq_ptr_t'(1);
       end
-      if (resolve_pass) begin
+      if (stop_trim && (resolve_r != head_r || resolve_pass)) begin
+        resolve_r <= head_r + rq_ptr_t'(1);
+      end else if (resolve_pass) begin
         resolve_r <= resolve_r + rq_ptr_t'(1);
       end
     end
@@ -570,7 +624,7 @@ module chv_issue
   logic                   restore;
   logic                   ff_done;
 
-  assign restore = trap_report || kill_restore;
+  assign restore = trap_report || kill_restore || stop_done;
   assign ff_done = ff_wait_r && i_ff_vl_valid && i_ff_vl_entry == ff_entry_r && !restore;
 
   // Any restore removes the youngest slot that left D, which is the
@@ -641,8 +695,10 @@ module chv_issue
   logic                   vxsat_nxt;
   logic [4:0]             fflags_nxt;
   rq_idx_t                restore_slot;
+  logic                   csr_restore;
 
-  assign restore_slot = trap_report ? head_slot : resolve_slot;
+  assign restore_slot = (trap_report || stop_done) ? head_slot : resolve_slot;
+  assign csr_restore  = trap_report || kill_restore || (stop_done && !rq_empty && head_issued);
 
   always_comb begin
     vl_nxt     = vl_r;
@@ -653,8 +709,8 @@ module chv_issue
     vxsat_nxt  = vxsat_r;
     fflags_nxt = fflags_r;
 
-    // Restore on kill or trap
-    if (restore) begin
+    // Restore on kill, trap or stop
+    if (csr_restore) begin
       vl_nxt    = slot_vl_r[restore_slot];
       vtype_nxt = slot_vtype_r[restore_slot];
       vxrm_nxt  = slot_vxrm_r[restore_slot];
@@ -664,6 +720,9 @@ module chv_issue
       end else begin
         vstart_nxt = slot_vstart_r[restore_slot];
       end
+    end
+    if (stop_done) begin
+      vstart_nxt = stop_vstart;
     end
 
     // Final vl of a fault-only-first load
@@ -733,6 +792,46 @@ module chv_issue
   end
 
   assign o_frm = frm_r;
+
+  // ===========================================================================
+  // Interrupt stop
+  // ===========================================================================
+
+  logic                   stop_head_vec;
+  logic [VSTART_W-1:0]    stop_head_vstart;
+
+  // An instruction still in D has changed no CSR, so its issue vstart is the
+  // current one.
+  assign stop_head_vec    = !rq_empty && head_issued && head_kind == KIND_VEC;
+  assign stop_head_vstart = (!rq_empty && head_issued) ? slot_vstart_r[head_slot] : vstart_r;
+
+  chv_trap_ctrl u_trap_ctrl (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_stop_req      (i_stop_req),
+    .o_hold          (stop_hold),
+    .o_take          (stop_take),
+    .o_remove        (stop_remove),
+    .i_head_valid    (!rq_empty),
+    .i_head_vec      (stop_head_vec),
+    .i_head_entry    (head_entry),
+    .i_head_tag      (slot_tag_r[head_slot]),
+    .i_head_vstart   (stop_head_vstart),
+    .i_kill          (kill_hit),
+    .i_seq_empty     (i_seq_empty),
+    .o_halt_req      (o_halt_req),
+    .o_halt_entry    (o_halt_entry),
+    .i_halted        (i_halted),
+    .i_halted_wrote  (i_halted_wrote),
+    .i_halted_vstart (i_halted_vstart),
+    .o_stop_done     (stop_done),
+    .o_stop_restart  (o_stop_restart),
+    .o_stop_tag      (o_stop_tag),
+    .o_stop_vstart   (stop_vstart)
+  );
+
+  assign o_stop_done   = stop_done;
+  assign o_stop_vstart = stop_vstart;
 
   // ===========================================================================
   // Assertions
@@ -807,6 +906,16 @@ module chv_issue
 
   chv_issue_ff_vl_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ff_done |-> !d_leave);
+
+  chv_issue_stop_frozen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stop_hold |-> !o_issue_ready && !o_report_valid && !o_commit && !o_alloc_valid
+                  && !o_resolve_ok);
+
+  chv_issue_stop_done_clear : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stop_done |=> rq_empty && !d_valid_r);
+
+  chv_issue_stop_trim : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stop_hold && !stop_take |-> rq_count <= rq_ptr_t'(1));
 
   chv_issue_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({o_issue_ready, o_report_valid, o_alloc_valid, o_resolve_ok, o_commit,
