@@ -136,6 +136,7 @@ package chv_ref_pkg;
   } ref_decoded_t;
 
   `include "chv_mem_image.svh"
+  `include "chv_ref_fp16.svh"
   `include "chv_ref_model.svh"
   `include "chv_ref_decode.svh"
   `include "chv_ref_arith.svh"
