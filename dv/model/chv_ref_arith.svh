@@ -8,10 +8,12 @@
 
 function bit chv_ref_model::legal_arith();
   int  lmul       = lmul_log2;
-  bit  vector_one = (dec.src == SRC_VECTOR);
+  bit  vector_one = (dec.src == SRC_VECTOR) && !dec.unary;
   bit  narrow_ok  = (sew * 2 <= int'(REF_ELEN)) && (lmul <= 2);
 
+  if (dec.shape == SHAPE_PERM) return legal_perm();
   if (!vtype_ok()) return 1'b0;
+  if (dec.floating && !legal_float()) return 1'b0;
 
   case (dec.shape)
     SHAPE_SINGLE, SHAPE_CARRY: begin
@@ -20,10 +22,11 @@ function bit chv_ref_model::legal_arith();
       if (!vm && vd == 0) return 1'b0;
     end
 
-    // A mask destination may overlap any part of a source group, which is looser than RVV
+    // A mask destination may share only the first register of a source group
     SHAPE_MASK_OUT: begin
       if (!aligned(vs2, lmul)) return 1'b0;
-      if (vector_one && !aligned(vs1, lmul)) return 1'b0;
+      if (overlap_narrow(vd, 0, vs2, lmul)) return 1'b0;
+      if (vector_one && (!aligned(vs1, lmul) || overlap_narrow(vd, 0, vs1, lmul))) return 1'b0;
     end
 
     SHAPE_WIDE, SHAPE_WIDE_W: begin
@@ -73,6 +76,14 @@ endfunction
 
 function void chv_ref_model::run_arith();
   snapshot = vreg;
+  if (dec.shape == SHAPE_PERM) begin
+    run_perm();
+    return;
+  end
+  if (dec.group == GROUP_FPU) begin
+    run_float();
+    return;
+  end
   case (dec.shape)
     SHAPE_SINGLE, SHAPE_CARRY:         run_single();
     SHAPE_MASK_OUT:                    run_mask_out();
@@ -94,6 +105,7 @@ function bit [31:0] chv_ref_model::scalar_operand();
     SRC_SCALAR: return rs1_value;
     SRC_SIMM:   return {{27{instruction[19]}}, instruction[19:15]};
     SRC_UIMM:   return 32'(instruction[19:15]);
+    SRC_FLOAT:  return (frs1_value[31:16] == 16'hFFFF) ? 32'(frs1_value[15:0]) : 32'(chv_ref_fp16::CANONICAL_NAN);
     default:    return '0;
   endcase
 endfunction
@@ -250,7 +262,7 @@ function void chv_ref_model::run_single();
   bit saturated = 1'b0;
   bit all_lanes = (dec.shape == SHAPE_CARRY);
 
-  for (int i = int'(vstart); i < int'(vl); i++) begin
+  for (int i = int'(vstart); i < int'(body_end(vl)); i++) begin
     bit [31:0] a;
     bit [31:0] b;
     bit [31:0] d;
@@ -266,7 +278,7 @@ endfunction
 function void chv_ref_model::run_mask_out();
   bit carry_ops = (dec.op == OP_MADC || dec.op == OP_MSBC);
 
-  for (int i = int'(vstart); i < int'(vl); i++) begin
+  for (int i = int'(vstart); i < int'(body_end(vl)); i++) begin
     longint sa;
     longint sb;
     longint ua;
@@ -303,7 +315,7 @@ endfunction
 function void chv_ref_model::run_wide();
   int wide = 2 * sew;
 
-  for (int i = int'(vstart); i < int'(vl); i++) begin
+  for (int i = int'(vstart); i < int'(body_end(vl)); i++) begin
     bit [31:0] a;
     bit [31:0] b;
     longint    sa;
@@ -349,7 +361,7 @@ function void chv_ref_model::run_narrow();
   int wide      = 2 * sew;
   bit saturated = 1'b0;
 
-  for (int i = int'(vstart); i < int'(vl); i++) begin
+  for (int i = int'(vstart); i < int'(body_end(vl)); i++) begin
     bit [31:0] a;
     int        shift;
     longint    r;
@@ -373,7 +385,7 @@ endfunction
 function void chv_ref_model::run_extend();
   int narrow = sew / int'(dec.extend_factor);
 
-  for (int i = int'(vstart); i < int'(vl); i++) begin
+  for (int i = int'(vstart); i < int'(body_end(vl)); i++) begin
     bit [31:0] a;
     if (!source_active(i)) continue;
     a = source_element(vs2, i, narrow);
@@ -382,7 +394,7 @@ function void chv_ref_model::run_extend();
 endfunction
 
 function void chv_ref_model::run_mask_logic();
-  for (int i = int'(vstart); i < int'(vl); i++) begin
+  for (int i = int'(vstart); i < int'(body_end(vl)); i++) begin
     bit a = snapshot[vs2][i];
     bit b = snapshot[vs1][i];
     bit value;

@@ -24,6 +24,10 @@ function ref_decoded_t chv_ref_model::decode(bit [31:0] word);
   d.mode          = MODE_UNIT;
   d.eew           = 8;
   d.fields        = 1;
+  d.unary         = 1'b0;
+  d.floating      = 1'b0;
+  d.frm_free      = 1'b0;
+  d.float_sew     = 16;
 
   // ---------------------------------------------------------------------------
   // CSR instructions
@@ -103,12 +107,109 @@ function ref_decoded_t chv_ref_model::decode(bit [31:0] word);
   end
 
   // ---------------------------------------------------------------------------
-  // Floating point, one group until the unit is modelled
+  // OPFVV, OPFVF
   // ---------------------------------------------------------------------------
   if (funct3 == 3'b001 || funct3 == 3'b101) begin
-    d.known = 1'b1;
-    d.group = GROUP_FPU;
-    d.op    = OP_FP;
+    bit is_fvv = (funct3 == 3'b001);
+
+    d.floating = 1'b1;
+    d.group    = GROUP_FPU;
+    d.shape    = SHAPE_SINGLE;
+    d.src      = is_fvv ? SRC_VECTOR : SRC_FLOAT;
+
+    case (funct6)
+      6'b000000: begin d.op = OP_FADD;     d.known = 1'b1; end
+      6'b000001: begin d.op = OP_FREDUSUM; d.known = is_fvv; d.shape = SHAPE_REDUCE; end
+      6'b000010: begin d.op = OP_FSUB;     d.known = 1'b1; end
+      6'b000011: begin d.op = OP_FREDOSUM; d.known = is_fvv; d.shape = SHAPE_REDUCE; end
+      6'b000100: begin d.op = OP_FMIN;     d.known = 1'b1; end
+      6'b000101: begin d.op = OP_FREDMIN;  d.known = is_fvv; d.shape = SHAPE_REDUCE; end
+      6'b000110: begin d.op = OP_FMAX;     d.known = 1'b1; end
+      6'b000111: begin d.op = OP_FREDMAX;  d.known = is_fvv; d.shape = SHAPE_REDUCE; end
+      6'b001000: begin d.op = OP_FSGNJ;    d.known = 1'b1; end
+      6'b001001: begin d.op = OP_FSGNJN;   d.known = 1'b1; end
+      6'b001010: begin d.op = OP_FSGNJX;   d.known = 1'b1; end
+      6'b001110: begin
+        d.op    = OP_SLIDE1UP;
+        d.group = GROUP_PERM;
+        d.shape = SHAPE_PERM;
+        d.known = !is_fvv;
+      end
+      6'b001111: begin
+        d.op    = OP_SLIDE1DOWN;
+        d.group = GROUP_PERM;
+        d.shape = SHAPE_PERM;
+        d.known = !is_fvv;
+      end
+      6'b010000: begin
+        d.group    = GROUP_PERM;
+        d.shape    = SHAPE_PERM;
+        d.frm_free = 1'b1;
+        if (is_fvv) begin
+          d.op    = OP_MV_X_S;
+          d.known = !masked && (field1 == 5'b0);
+        end else begin
+          d.op    = OP_MV_S_X;
+          d.known = !masked && (word[24:20] == 5'b0);
+        end
+      end
+      6'b010010: begin
+        d.unary = 1'b1;
+        d.known = is_fvv;
+        case (field1)
+          5'b00000: d.op = OP_FCVT_XU_F;
+          5'b00001: d.op = OP_FCVT_X_F;
+          5'b00010: d.op = OP_FCVT_F_XU;
+          5'b00011: d.op = OP_FCVT_F_X;
+          5'b00110: d.op = OP_FCVT_RTZ_XU_F;
+          5'b00111: d.op = OP_FCVT_RTZ_X_F;
+          5'b01000: begin d.op = OP_FWCVT_XU_F;     d.shape = SHAPE_WIDE; end
+          5'b01001: begin d.op = OP_FWCVT_X_F;      d.shape = SHAPE_WIDE; end
+          5'b01010: begin d.op = OP_FWCVT_F_XU;     d.shape = SHAPE_WIDE; d.float_sew = 8; end
+          5'b01011: begin d.op = OP_FWCVT_F_X;      d.shape = SHAPE_WIDE; d.float_sew = 8; end
+          5'b01100: begin d.op = OP_FWCVT_F_F;      d.shape = SHAPE_WIDE; end
+          5'b01110: begin d.op = OP_FWCVT_RTZ_XU_F; d.shape = SHAPE_WIDE; end
+          5'b01111: begin d.op = OP_FWCVT_RTZ_X_F;  d.shape = SHAPE_WIDE; end
+          5'b10000: begin d.op = OP_FNCVT_XU_F;     d.shape = SHAPE_NARROW; d.float_sew = 8; end
+          5'b10001: begin d.op = OP_FNCVT_X_F;      d.shape = SHAPE_NARROW; d.float_sew = 8; end
+          5'b10010: begin d.op = OP_FNCVT_F_XU;     d.shape = SHAPE_NARROW; end
+          5'b10011: begin d.op = OP_FNCVT_F_X;      d.shape = SHAPE_NARROW; end
+          5'b10100: begin d.op = OP_FNCVT_F_F;      d.shape = SHAPE_NARROW; end
+          5'b10101: begin d.op = OP_FNCVT_ROD_F_F;  d.shape = SHAPE_NARROW; end
+          5'b10110: begin d.op = OP_FNCVT_RTZ_XU_F; d.shape = SHAPE_NARROW; d.float_sew = 8; end
+          5'b10111: begin d.op = OP_FNCVT_RTZ_X_F;  d.shape = SHAPE_NARROW; d.float_sew = 8; end
+          default:  d.known = 1'b0;
+        endcase
+      end
+      6'b010011: begin
+        d.op    = OP_FCLASS;
+        d.unary = 1'b1;
+        d.known = is_fvv && (field1 == 5'b10000);
+      end
+      6'b010111: begin
+        d.op    = masked ? OP_MERGE : OP_MV;
+        d.group = GROUP_PERM;
+        d.shape = masked ? SHAPE_CARRY : SHAPE_SINGLE;
+        d.known = !is_fvv && (masked || (word[24:20] == 5'b0));
+      end
+      6'b011000: begin d.op = OP_MFEQ; d.known = 1'b1;    d.shape = SHAPE_MASK_OUT; end
+      6'b011001: begin d.op = OP_MFLE; d.known = 1'b1;    d.shape = SHAPE_MASK_OUT; end
+      6'b011011: begin d.op = OP_MFLT; d.known = 1'b1;    d.shape = SHAPE_MASK_OUT; end
+      6'b011100: begin d.op = OP_MFNE; d.known = 1'b1;    d.shape = SHAPE_MASK_OUT; end
+      6'b011101: begin d.op = OP_MFGT; d.known = !is_fvv; d.shape = SHAPE_MASK_OUT; end
+      6'b011111: begin d.op = OP_MFGE; d.known = !is_fvv; d.shape = SHAPE_MASK_OUT; end
+      6'b100100: begin d.op = OP_FMUL;   d.known = 1'b1;    end
+      6'b100111: begin d.op = OP_FRSUB;  d.known = !is_fvv; end
+      6'b101000: begin d.op = OP_FMADD;  d.known = 1'b1;    end
+      6'b101001: begin d.op = OP_FNMADD; d.known = 1'b1;    end
+      6'b101010: begin d.op = OP_FMSUB;  d.known = 1'b1;    end
+      6'b101011: begin d.op = OP_FNMSUB; d.known = 1'b1;    end
+      6'b101100: begin d.op = OP_FMACC;  d.known = 1'b1;    end
+      6'b101101: begin d.op = OP_FNMACC; d.known = 1'b1;    end
+      6'b101110: begin d.op = OP_FMSAC;  d.known = 1'b1;    end
+      6'b101111: begin d.op = OP_FNMSAC; d.known = 1'b1;    end
+      default: ;
+    endcase
     return d;
   end
 

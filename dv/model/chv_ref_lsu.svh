@@ -20,27 +20,43 @@ function bit chv_ref_model::in_error(int unsigned address);
 endfunction
 
 // ===========================================================================
-// Legality and effective length
+// Legality
 // ===========================================================================
 
 function bit chv_ref_model::legal_memory();
-  int emul_log2;
+  int  emul_log2;
+  bit  is_load = (dec.op == OP_LOAD);
 
   case (dec.mode)
-    MODE_UNIT: begin
+    MODE_UNIT, MODE_UNIT_FF, MODE_STRIDED: begin
       if (!vtype_ok()) return 1'b0;
       emul_log2 = log2_of(int'(dec.eew)) - log2_of(sew) + lmul_log2;
       if (emul_log2 < -3 || emul_log2 > 3) return 1'b0;
-      if (emul_log2 < log2_of(int'(dec.eew)) - log2_of(REF_ELEN)) return 1'b0;
       if (!aligned(vd, emul_log2)) return 1'b0;
-      if (dec.op == OP_LOAD && !vm && vd == 0) return 1'b0;
+      if (is_load && !vm && vd == 0) return 1'b0;
     end
+
+    // Data takes SEW and LMUL, the index vector the width field
+    MODE_INDEXED: begin
+      if (!vtype_ok()) return 1'b0;
+      emul_log2 = log2_of(int'(dec.eew)) - log2_of(sew) + lmul_log2;
+      if (emul_log2 < -3 || emul_log2 > 3) return 1'b0;
+      if (!aligned(vd, lmul_log2) || !aligned(vs2, emul_log2)) return 1'b0;
+      if (is_load) begin
+        if (!vm && vd == 0) return 1'b0;
+        if (sew < int'(dec.eew) && overlap_narrow(vd, lmul_log2, vs2, emul_log2)) return 1'b0;
+        if (sew > int'(dec.eew) && overlap_widen(vd, lmul_log2, vs2, emul_log2)) return 1'b0;
+      end
+    end
+
     MODE_WHOLE: begin
       if (!aligned(vd, log2_of(int'(dec.fields)))) return 1'b0;
     end
+
     MODE_MASK: begin
       if (!vtype_ok()) return 1'b0;
     end
+
     default: return 1'b0;
   endcase
   return 1'b1;
@@ -50,9 +66,11 @@ endfunction
 // Element loop
 // ===========================================================================
 
+// A fault-only-first load that faults, or is misaligned, past element zero
+// completes with vl cut to that element instead of trapping.
 function chv_ref_outcome_t chv_ref_model::run_memory();
   bit               is_load = (dec.op == OP_LOAD);
-  bit               masked  = (dec.mode == MODE_UNIT) && !vm;
+  bit               masked  = !vm && (dec.mode inside {MODE_UNIT, MODE_UNIT_FF, MODE_STRIDED, MODE_INDEXED});
   int unsigned      width;
   int unsigned      evl;
 
@@ -67,6 +85,10 @@ function chv_ref_outcome_t chv_ref_model::run_memory();
       width = 1;
       evl   = (vl + 7) / 8;
     end
+    MODE_INDEXED: begin
+      width = sew / 8;
+      evl   = vl;
+    end
     default: begin
       width = dec.eew / 8;
       evl   = vl;
@@ -74,18 +96,28 @@ function chv_ref_outcome_t chv_ref_model::run_memory();
   endcase
 
   snapshot = vreg;
-  for (int unsigned i = vstart; i < evl; i++) begin
-    int unsigned address = rs1_value + i * width;
+  for (int unsigned i = vstart; i < body_end(evl); i++) begin
+    int unsigned address;
+    bit          misaligned;
+    bit          denied;
 
     if (masked && !snapshot[0][i]) continue;
 
-    if (address % width != 0) begin
-      vstart = i;
-      return trap(is_load ? CAUSE_LOAD_MISALIGN : CAUSE_STORE_MISALIGN, address);
-    end
+    case (dec.mode)
+      MODE_STRIDED: address = rs1_value + i * rs2_value;
+      MODE_INDEXED: address = rs1_value + source_element(vs2, int'(i), int'(dec.eew));
+      default:      address = rs1_value + i * width;
+    endcase
 
-    if (in_deny(address, width)) begin
+    misaligned = (address % width != 0);
+    denied     = in_deny(address, width);
+    if (misaligned || denied) begin
+      if (dec.mode == MODE_UNIT_FF && i > 0) begin
+        vl = i;
+        break;
+      end
       vstart = i;
+      if (misaligned) return trap(is_load ? CAUSE_LOAD_MISALIGN : CAUSE_STORE_MISALIGN, address);
       return trap(is_load ? CAUSE_LOAD_FAULT : CAUSE_STORE_FAULT, address);
     end
 

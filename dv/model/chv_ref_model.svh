@@ -47,6 +47,9 @@ class chv_ref_model;
   protected int           sew;
   protected int           lmul_log2;
   protected bit [127:0]   snapshot[32];
+  protected bit [31:0]    scalar_result;
+  protected bit           has_scalar;
+  protected int unsigned  element_stop = 32'hFFFF_FFFF;
 
   // Argument names follow the testbench contract and shadow the members on purpose
   /* verilator lint_off VARHIDDEN */
@@ -111,6 +114,15 @@ class chv_ref_model;
   extern protected function bit  in_deny(int unsigned address, int unsigned size);
   extern protected function bit  in_error(int unsigned address);
   extern protected function chv_ref_outcome_t run_memory();
+  extern protected function bit  legal_float();
+  extern protected function int  float_rounding();
+  extern protected function void run_float();
+  extern protected function bit [31:0] float_single(bit [31:0] a, bit [31:0] b, bit [31:0] d,
+                                                    inout bit [4:0] flags);
+  extern protected function bit  float_compare(bit [15:0] a, bit [15:0] b, inout bit [4:0] flags);
+  extern protected function void run_float_reduce(inout bit [4:0] flags);
+  extern protected function bit  legal_perm();
+  extern protected function void run_perm();
 
   // ===========================================================================
   // Top level
@@ -160,6 +172,9 @@ class chv_ref_model;
     sew         = 8 << vtype[5:3];
     lmul_log2   = lmul_field_log2(vtype[2:0]);
 
+    has_scalar    = 1'b0;
+    scalar_result = '0;
+
     if (!supported(instr)) return illegal();
 
     case (dec.group)
@@ -170,9 +185,46 @@ class chv_ref_model;
         if (!legal_arith()) return illegal();
         run_arith();
         vstart  = 0;
-        outcome = no_trap();
+        outcome = has_scalar ? with_result(scalar_result) : no_trap();
       end
     endcase
+    return outcome;
+  endfunction
+
+  // ===========================================================================
+  // Interrupt stop
+  // ===========================================================================
+
+  // Instructions that the block restarts from element zero
+  protected function bit restarts_whole(ref_decoded_t d);
+    if (d.shape == SHAPE_REDUCE || d.shape == SHAPE_REDUCE_WIDE) return 1'b1;
+    return d.op inside {OP_COMPRESS, OP_CPOP, OP_FIRST, OP_MSBF, OP_MSIF, OP_MSOF, OP_IOTA};
+  endfunction
+
+  // Upper element bound of a loop over count elements
+  protected function int unsigned body_end(int unsigned count);
+    return (count < element_stop) ? count : element_stop;
+  endfunction
+
+  // Elements from vstart up to stop_vstart - 1 take effect, and vstart is left at stop_vstart.
+  // An instruction that restarts from element zero takes effect only when it had finished.
+  function chv_ref_outcome_t execute_partial(bit [31:0] instr, bit [31:0] rs1, bit [31:0] rs2,
+                                             bit [31:0] frs1, bit half_active, int unsigned stop_vstart);
+    chv_ref_outcome_t outcome;
+    ref_decoded_t     d = decode(instr);
+
+    if (d.known && restarts_whole(d) && stop_vstart < vl) begin
+      last_vregs.delete();
+      last_mem_addr.delete();
+      last_mem_data.delete();
+      vstart = stop_vstart;
+      return no_trap();
+    end
+
+    element_stop = stop_vstart;
+    outcome      = execute(instr, rs1, rs2, frs1, half_active);
+    element_stop = 32'hFFFF_FFFF;
+    if (!outcome.trap) vstart = stop_vstart;
     return outcome;
   endfunction
 

@@ -3,7 +3,7 @@
 // =============================================================================
 
 // Element values are held in wide integers and truncated on write, and the
-// FP16 scalar operand is kept for the unit that will read it.
+// binary16 helpers take whole encodings of which they read only some fields.
 /* verilator lint_off UNUSEDSIGNAL */
 package chv_ref_pkg;
 
@@ -85,7 +85,19 @@ package chv_ref_pkg;
     OP_RGATHER, OP_RGATHEREI16, OP_COMPRESS,
     OP_MERGE, OP_MV, OP_MV_X_S, OP_MV_S_X, OP_MVNR,
     OP_CPOP, OP_FIRST, OP_MSBF, OP_MSIF, OP_MSOF, OP_IOTA, OP_ID,
-    OP_FP,
+    OP_FADD, OP_FSUB, OP_FRSUB, OP_FMUL,
+    OP_FMACC, OP_FNMACC, OP_FMSAC, OP_FNMSAC,
+    OP_FMADD, OP_FNMADD, OP_FMSUB, OP_FNMSUB,
+    OP_FMIN, OP_FMAX, OP_FSGNJ, OP_FSGNJN, OP_FSGNJX,
+    OP_MFEQ, OP_MFNE, OP_MFLT, OP_MFLE, OP_MFGT, OP_MFGE,
+    OP_FCLASS,
+    OP_FREDOSUM, OP_FREDUSUM, OP_FREDMIN, OP_FREDMAX,
+    OP_FCVT_XU_F, OP_FCVT_X_F, OP_FCVT_F_XU, OP_FCVT_F_X,
+    OP_FCVT_RTZ_XU_F, OP_FCVT_RTZ_X_F,
+    OP_FWCVT_F_F, OP_FWCVT_XU_F, OP_FWCVT_X_F, OP_FWCVT_F_XU, OP_FWCVT_F_X,
+    OP_FWCVT_RTZ_XU_F, OP_FWCVT_RTZ_X_F,
+    OP_FNCVT_F_F, OP_FNCVT_ROD_F_F, OP_FNCVT_XU_F, OP_FNCVT_X_F,
+    OP_FNCVT_F_XU, OP_FNCVT_F_X, OP_FNCVT_RTZ_XU_F, OP_FNCVT_RTZ_X_F,
     OP_SETVL,
     OP_CSR,
     OP_LOAD, OP_STORE
@@ -111,7 +123,8 @@ package chv_ref_pkg;
     SRC_VECTOR,
     SRC_SCALAR,
     SRC_SIMM,
-    SRC_UIMM
+    SRC_UIMM,
+    SRC_FLOAT
   } ref_src_e;
 
   typedef enum int {
@@ -133,6 +146,10 @@ package chv_ref_pkg;
     ref_mode_e   mode;
     int unsigned eew;
     int unsigned fields;
+    bit          unary;
+    bit          floating;
+    bit          frm_free;
+    int          float_sew;
   } ref_decoded_t;
 
   `include "chv_mem_image.svh"
@@ -141,6 +158,8 @@ package chv_ref_pkg;
   `include "chv_ref_decode.svh"
   `include "chv_ref_arith.svh"
   `include "chv_ref_lsu.svh"
+  `include "chv_ref_fpu.svh"
+  `include "chv_ref_perm.svh"
 
 endpackage
 /* verilator lint_on UNUSEDSIGNAL */
