@@ -12,6 +12,7 @@ chv_sequencer.sv
 chv_alu_slice.sv
 chv_alu_shift.sv
 chv_alu_red.sv
+chv_alu_exec.sv
 chv_alu.sv
 chv_lsu_addr.sv
 chv_lsu_data.sv

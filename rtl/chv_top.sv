@@ -138,6 +138,8 @@ module chv_top
   logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              wr_limit;
   logic [WIN_DEPTH-1:0]                              may_write;
   logic [WIN_DEPTH-1:0]                              flush_mask;
+  logic                                              halt;
+  logic [WIN_IDX_W-1:0]                              halt_entry;
 
   // The ports of units not yet built are left open
   /* verilator lint_off UNUSEDSIGNAL */
@@ -309,6 +311,8 @@ module chv_top
     .i_wr_limit           (wr_limit),
     .i_may_write          (may_write),
     .i_flush_mask         (flush_mask),
+    .i_halt               (halt),
+    .i_halt_entry         (halt_entry),
     .o_rd_req             (rd_req[UNIT_ALU]),
     .i_rd_gnt             (rd_gnt[UNIT_ALU]),
     .i_rd_data            (rd_data[UNIT_ALU]),
@@ -378,6 +382,8 @@ module chv_top
   // ===========================================================================
 
   // Interrupt stop is not built yet, see the known-issues list.
+  assign halt           = 1'b0;
+  assign halt_entry     = '0;
   assign o_stop_done    = 1'b0;
   assign o_stop_restart = 1'b0;
   assign o_stop_tag     = '0;
