@@ -7,6 +7,7 @@ chv_vrf_bank.sv
 chv_vrf.sv
 chv_decode_table.sv
 chv_decode.sv
+chv_trap_ctrl.sv
 chv_issue.sv
 chv_sequencer.sv
 chv_alu_slice.sv

@@ -37,10 +37,7 @@ module chv_top
   output logic [XLEN-1:0]      o_report_result,
 
   // Stop
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Not used until the interrupt stop is built
   input  logic                 i_stop_req,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic                 o_stop_done,
   output logic                 o_stop_restart,
   output logic [TAG_W-1:0]     o_stop_tag,
@@ -140,6 +137,11 @@ module chv_top
   logic [WIN_DEPTH-1:0]                              flush_mask;
   logic                                              halt;
   logic [WIN_IDX_W-1:0]                              halt_entry;
+  logic                                              halt_req;
+  logic [WIN_IDX_W-1:0]                              halt_req_entry;
+  logic                                              halted;
+  logic                                              halted_wrote;
+  logic [VSTART_W-1:0]                               halted_vstart;
 
   // The ports of units not yet built are left open
   /* verilator lint_off UNUSEDSIGNAL */
@@ -220,6 +222,16 @@ module chv_top
     .i_ff_vl_entry        (ff_vl_entry),
     .i_ff_vl_value        (ff_vl_value),
     .i_seq_empty          (seq_empty),
+    .i_stop_req           (i_stop_req),
+    .o_stop_done          (o_stop_done),
+    .o_stop_restart       (o_stop_restart),
+    .o_stop_tag           (o_stop_tag),
+    .o_stop_vstart        (o_stop_vstart),
+    .o_halt_req           (halt_req),
+    .o_halt_entry         (halt_req_entry),
+    .i_halted             (halted),
+    .i_halted_wrote       (halted_wrote),
+    .i_halted_vstart      (halted_vstart),
     .o_empty              (issue_empty),
     .o_store_pending      (issue_store_pending),
     .o_access_pending     (issue_access_pending)
@@ -242,6 +254,13 @@ module chv_top
     .i_commit_entry       (commit_entry),
     .i_flush              (flush),
     .i_flush_ptr          (flush_ptr),
+    .i_halt_req           (halt_req),
+    .i_halt_entry         (halt_req_entry),
+    .o_halt               (halt),
+    .o_halt_entry         (halt_entry),
+    .o_halted             (halted),
+    .o_halted_wrote       (halted_wrote),
+    .o_halted_vstart      (halted_vstart),
     .o_commit_ok          (commit_ok),
     .o_trapped            (trapped),
     .o_trap_cause         (trap_cause),
@@ -376,18 +395,6 @@ module chv_top
       assign unit_evt[unit]   = '0;
     end
   end
-
-  // ===========================================================================
-  // Stop
-  // ===========================================================================
-
-  // Interrupt stop is not built yet, see the known-issues list.
-  assign halt           = 1'b0;
-  assign halt_entry     = '0;
-  assign o_stop_done    = 1'b0;
-  assign o_stop_restart = 1'b0;
-  assign o_stop_tag     = '0;
-  assign o_stop_vstart  = '0;
 
   // ===========================================================================
   // Status
