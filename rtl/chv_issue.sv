@@ -73,6 +73,7 @@ module chv_issue
   input  logic                                 i_halted,
   input  logic                                 i_halted_wrote,
   input  logic [VSTART_W-1:0]                  i_halted_vstart,
+  input  logic                                 i_halted_done,
 
   // Status
   output logic                                 o_empty,
@@ -171,6 +172,7 @@ module chv_issue
   logic                   stop_hold;
   logic                   stop_take;
   logic                   stop_remove;
+  logic                   stop_ack;
   logic                   stop_done;
   logic [VSTART_W-1:0]    stop_vstart;
 
@@ -396,7 +398,7 @@ module chv_issue
   assign head_kind    = slot_kind_r[head_slot];
   assign head_entry   = slot_seq_ptr_r[head_slot][WIN_IDX_W-1:0];
   assign head_issued  = !(d_valid_r && rq_count == rq_ptr_t'(1));
-  assign head_ready   = !rq_empty && head_r != resolve_r && head_issued && !stop_hold;
+  assign head_ready   = !rq_empty && head_r != resolve_r && head_issued && (!stop_hold || stop_ack);
   assign head_vec     = head_ready && head_kind == KIND_VEC;
   assign head_illegal = head_ready && head_kind == KIND_ILLEGAL;
 
@@ -697,8 +699,27 @@ module chv_issue
   rq_idx_t                restore_slot;
   logic                   csr_restore;
 
-  assign restore_slot = (trap_report || stop_done) ? head_slot : resolve_slot;
-  assign csr_restore  = trap_report || kill_restore || (stop_done && !rq_empty && head_issued);
+  // Taking a stop removes the slots behind the oldest one, so their CSR
+  // effects are undone at once. The oldest is restored at stop done unless it
+  // is acknowledged during the stop.
+  rq_idx_t                next_slot;
+  logic                   stop_trim_restore;
+
+  assign next_slot         = head_slot + rq_idx_t'(1);
+  assign stop_trim_restore = stop_trim && rq_count > rq_ptr_t'(1) && !(d_valid_r && next_slot == d_slot);
+
+  always_comb begin
+    if (trap_report || stop_done) begin
+      restore_slot = head_slot;
+    end else if (stop_trim_restore) begin
+      restore_slot = next_slot;
+    end else begin
+      restore_slot = resolve_slot;
+    end
+  end
+
+  assign csr_restore = trap_report || kill_restore || stop_trim_restore
+                    || (stop_done && !rq_empty && head_issued);
 
   always_comb begin
     vl_nxt     = vl_r;
@@ -812,6 +833,8 @@ module chv_issue
     .o_hold          (stop_hold),
     .o_take          (stop_take),
     .o_remove        (stop_remove),
+    .o_ack           (stop_ack),
+    .i_acked         (commit_vec),
     .i_head_valid    (!rq_empty),
     .i_head_vec      (stop_head_vec),
     .i_head_entry    (head_entry),
@@ -824,6 +847,7 @@ module chv_issue
     .i_halted        (i_halted),
     .i_halted_wrote  (i_halted_wrote),
     .i_halted_vstart (i_halted_vstart),
+    .i_halted_done   (i_halted_done),
     .o_stop_done     (stop_done),
     .o_stop_restart  (o_stop_restart),
     .o_stop_tag      (o_stop_tag),
@@ -908,8 +932,8 @@ module chv_issue
     ff_done |-> !d_leave);
 
   chv_issue_stop_frozen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stop_hold |-> !o_issue_ready && !o_report_valid && !o_commit && !o_alloc_valid
-                  && !o_resolve_ok);
+    stop_hold |-> !o_issue_ready && !o_alloc_valid && !o_resolve_ok
+                  && (!o_report_valid || (stop_ack && o_commit)));
 
   chv_issue_stop_done_clear : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_done |=> rq_empty && !d_valid_r);

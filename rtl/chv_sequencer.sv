@@ -30,6 +30,7 @@ module chv_sequencer
   output logic                                              o_halted,
   output logic                                              o_halted_wrote,
   output logic [VSTART_W-1:0]                               o_halted_vstart,
+  output logic                                              o_halted_done,
 
   // Entry status
   output logic [WIN_DEPTH-1:0]                              o_commit_ok,
@@ -713,6 +714,8 @@ module chv_sequencer
   logic                   halt_ack_r;
   logic                   halt_wrote_r;
   logic [VSTART_W-1:0]    halt_vstart_r;
+  logic                   halt_done_r;
+  logic                   halt_done_nxt;
   logic                   halt_answer;
   logic                   halt_wrote_nxt;
   logic [VSTART_W-1:0]    halt_vstart_nxt;
@@ -740,6 +743,7 @@ module chv_sequencer
   always_comb begin
     halt_answer     = 1'b0;
     halt_wrote_nxt  = 1'b0;
+    halt_done_nxt   = 1'b0;
     halt_vstart_nxt = halt_issue_vstart;
     if (i_halt_req && !halt_ack_r) begin
       if (!live[i_halt_entry] || !resolved_r[i_halt_entry] || !dispatched_r[i_halt_entry]) begin
@@ -753,7 +757,8 @@ module chv_sequencer
         halt_wrote_nxt  = 1'b1;
         halt_vstart_nxt = trap_vstart_r[i_halt_entry];
       end else if (done_r[i_halt_entry]) begin
-        halt_answer = 1'b1;
+        halt_answer   = 1'b1;
+        halt_done_nxt = 1'b1;
         if (!restarts_from_zero(halt_unit, halt_op)) begin
           halt_wrote_nxt  = 1'b1;
           halt_vstart_nxt = finished_vstart(halt_unit, halt_vl, halt_issue_vstart, halt_nregs,
@@ -769,10 +774,12 @@ module chv_sequencer
       halt_ack_r    <= 1'b0;
       halt_wrote_r  <= 1'b0;
       halt_vstart_r <= '0;
+      halt_done_r   <= 1'b0;
     end else if (halt_answer) begin
       halt_ack_r    <= 1'b1;
       halt_wrote_r  <= halt_wrote_nxt;
       halt_vstart_r <= halt_vstart_nxt;
+      halt_done_r   <= halt_done_nxt;
     end
   end
 
@@ -781,6 +788,7 @@ module chv_sequencer
   assign o_halted        = halt_ack_r;
   assign o_halted_wrote  = halt_wrote_r;
   assign o_halted_vstart = halt_vstart_r;
+  assign o_halted_done   = halt_done_r;
 
   // ===========================================================================
   // Outputs

@@ -142,6 +142,7 @@ module chv_top
   logic                                              halted;
   logic                                              halted_wrote;
   logic [VSTART_W-1:0]                               halted_vstart;
+  logic                                              halted_done;
 
   // The ports of units not yet built are left open
   /* verilator lint_off UNUSEDSIGNAL */
@@ -232,6 +233,7 @@ module chv_top
     .i_halted             (halted),
     .i_halted_wrote       (halted_wrote),
     .i_halted_vstart      (halted_vstart),
+    .i_halted_done        (halted_done),
     .o_empty              (issue_empty),
     .o_store_pending      (issue_store_pending),
     .o_access_pending     (issue_access_pending)
@@ -261,6 +263,7 @@ module chv_top
     .o_halted             (halted),
     .o_halted_wrote       (halted_wrote),
     .o_halted_vstart      (halted_vstart),
+    .o_halted_done        (halted_done),
     .o_commit_ok          (commit_ok),
     .o_trapped            (trapped),
     .o_trap_cause         (trap_cause),

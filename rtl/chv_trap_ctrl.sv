@@ -15,6 +15,8 @@ module chv_trap_ctrl
   output logic                 o_hold,
   output logic                 o_take,
   output logic                 o_remove,
+  output logic                 o_ack,
+  input  logic                 i_acked,
 
   // Oldest unreported instruction (O)
   input  logic                 i_head_valid,
@@ -31,6 +33,7 @@ module chv_trap_ctrl
   input  logic                 i_halted,
   input  logic                 i_halted_wrote,
   input  logic [VSTART_W-1:0]  i_halted_vstart,
+  input  logic                 i_halted_done,
 
   // Stop done
   output logic                 o_stop_done,
@@ -44,7 +47,8 @@ module chv_trap_ctrl
     ST_HALT    = 3'd1,
     ST_REMOVE  = 3'd2,
     ST_DRAIN   = 3'd3,
-    ST_RELEASE = 3'd4
+    ST_RELEASE = 3'd4,
+    ST_ACK     = 3'd5
   } state_e;
 
   // ===========================================================================
@@ -82,8 +86,18 @@ module chv_trap_ctrl
       ST_HALT: begin
         if (i_kill) begin
           state_nxt = ST_DRAIN;
+        end else if (i_halted && i_halted_done) begin
+          state_nxt = ST_ACK;
         end else if (i_halted) begin
           state_nxt = ST_REMOVE;
+        end
+      end
+      // An oldest instruction that has already finished is acknowledged and
+      // nothing is restarted, because a restart vstart of vl cannot always be
+      // expressed (vl may be 128).
+      ST_ACK: begin
+        if (i_kill || i_acked) begin
+          state_nxt = ST_DRAIN;
         end
       end
       ST_REMOVE: state_nxt = ST_DRAIN;
@@ -124,8 +138,9 @@ module chv_trap_ctrl
   // Outputs
   // ===========================================================================
 
-  assign o_hold       = stop_req_r || state_r inside {ST_HALT, ST_REMOVE, ST_DRAIN};
+  assign o_hold       = stop_req_r || state_r inside {ST_HALT, ST_ACK, ST_REMOVE, ST_DRAIN};
   assign o_remove     = state_r == ST_REMOVE;
+  assign o_ack        = state_r == ST_ACK;
   assign o_halt_req   = state_r == ST_HALT;
   assign o_halt_entry = i_head_entry;
 
@@ -150,7 +165,7 @@ module chv_trap_ctrl
   end
 
   chv_stop_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r inside {ST_HALT, ST_REMOVE, ST_DRAIN} |-> stop_req_r);
+    state_r inside {ST_HALT, ST_ACK, ST_REMOVE, ST_DRAIN} |-> stop_req_r);
 
   chv_stop_done_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stop_done |-> !done_seen_r);
@@ -165,7 +180,7 @@ module chv_trap_ctrl
     o_stop_done && o_stop_restart |-> o_stop_vstart >= i_head_vstart);
 
   chv_stop_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_hold, o_take, o_remove, o_halt_req, o_stop_done}));
+    !$isunknown({o_hold, o_take, o_remove, o_ack, o_halt_req, o_stop_done}));
 `endif
 
 endmodule
