@@ -1,0 +1,906 @@
+// =============================================================================
+// chv_mul.sv : integer multiply, multiply-add and divide unit
+// =============================================================================
+
+module chv_mul
+  import chv_pkg::*;
+  import chv_mul_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_half,
+
+    // Dispatch
+    input  logic                 i_disp_valid,
+    input  logic [WIN_IDX_W-1:0] i_disp_entry,
+    // The uop carries fields of other units.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  uop_t                 i_disp_uop,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                 o_disp_ready,
+
+    // Sequencer state
+    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+    input logic [WIN_DEPTH-1:0]                                 i_may_write,
+    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+    input logic                                                 i_halt,
+    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+
+    // Register file
+    output vrf_rd_req_t                          o_rd_req,
+    input  logic                                 i_rd_gnt,
+    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+    output vrf_wr_req_t                          o_wr_req,
+    input  logic                                 i_wr_gnt,
+    input  logic        [    VLEN-1:0]           i_v0,
+
+    // Events
+    output unit_evt_t o_evt
+);
+
+  // Shared between sections
+  logic halt_release;
+  logic div_busy;
+
+  // ===========================================================================
+  // Dispatch decode
+  // ===========================================================================
+
+  mul_instr_t disp_instr;
+
+  always_comb begin
+    mul_op_e            op;
+    logic    [     1:0] sew_lg;
+    logic    [VL_W-1:0] vl_minus;
+    logic    [     1:0] elem_shift;
+
+    op       = mul_op_e'(i_disp_uop.op);
+    sew_lg   = i_disp_uop.vtype.vsew[1:0];
+    vl_minus = i_disp_uop.vl - VL_W'(1'b1);
+
+    disp_instr            = '0;
+    disp_instr.entry      = i_disp_entry;
+    disp_instr.sew_lg     = sew_lg;
+    disp_instr.three      = op inside {MUL_MACC, MUL_NMSAC, MUL_MADD, MUL_NMSUB,
+                                       MUL_WMACC, MUL_WMACCU, MUL_WMACCSU, MUL_WMACCUS};
+    disp_instr.vd_mult    = op inside {MUL_MADD, MUL_NMSUB};
+    disp_instr.sub        = op inside {MUL_NMSAC, MUL_NMSUB};
+    disp_instr.high       = op inside {MUL_MULH, MUL_MULHU, MUL_MULHSU};
+    disp_instr.smul       = op == MUL_SMUL;
+    disp_instr.a_signed   = !(op inside {MUL_MULHU, MUL_WMULU, MUL_WMACCU, MUL_WMACCSU});
+    disp_instr.b_signed   = !(op inside {MUL_MULHU, MUL_MULHSU, MUL_WMULU, MUL_WMULSU,
+                                         MUL_WMACCU, MUL_WMACCUS});
+    disp_instr.div_signed = op inside {MUL_DIV, MUL_REM};
+    disp_instr.rem        = op inside {MUL_REMU, MUL_REM};
+    disp_instr.src1_vec   = i_disp_uop.src1_kind == SRC_VEC;
+    disp_instr.vm         = i_disp_uop.vm;
+    disp_instr.vxrm       = i_disp_uop.vxrm;
+    disp_instr.sword      = replicate(i_disp_uop.scalar, sew_lg);
+    disp_instr.vstart     = i_disp_uop.vstart;
+    disp_instr.vl         = i_disp_uop.vl;
+    disp_instr.vs1_lo     = i_disp_uop.src[OPND_VS1].lo;
+    disp_instr.vs2_lo     = i_disp_uop.src[OPND_VS2].lo;
+    disp_instr.dst_lo     = i_disp_uop.dst.lo;
+
+    if (i_disp_uop.vl <= VL_W'(i_disp_uop.vstart)) begin
+      disp_instr.kind = MKIND_NONE;
+    end else if (op inside {MUL_DIVU, MUL_DIV, MUL_REMU, MUL_REM}) begin
+      disp_instr.kind = MKIND_DIV;
+    end else if (i_disp_uop.wide_dst) begin
+      disp_instr.kind = MKIND_WIDE;
+    end else begin
+      disp_instr.kind = MKIND_MUL;
+    end
+
+    // Destination EG range
+    elem_shift       = i_disp_uop.wide_dst ? 2'd1 - sew_lg : 2'd2 - sew_lg;
+    disp_instr.first = STEP_W'(i_disp_uop.vstart >> elem_shift);
+    disp_instr.last  = STEP_W'(vl_minus >> elem_shift);
+  end
+
+  // ===========================================================================
+  // Read walk
+  // ===========================================================================
+
+  mul_instr_t                 cur_r;
+  logic                       cur_valid_r;
+  logic                       pro_r;
+  logic       [   STEP_W-1:0] walk_r;
+
+  logic       [   STEP_W-1:0] src_step;
+  logic                       walk_even;
+  logic                       walk_first;
+  logic                       walk_last;
+  logic       [RD_SLOTS-1:0] slots;
+  logic [RD_SLOTS-1:0][EG_ADDR_W-1:0] slot_addr;
+  logic                       step_start;
+  logic       [     ELEM_W-1:0] elem_base;
+  logic                       use_v0;
+  logic                       limits_ok;
+  logic                       credit_ok;
+  logic                       pipe_ok;
+  logic                       halting;
+  logic                       can_go;
+  logic                       issue;
+  logic                       final_issue;
+  logic                       none_go;
+  logic                       div_final;
+  logic                       unit_empty;
+  logic                       mul_pipe_empty;
+  logic                       div_free;
+  logic                       beat_block;
+  logic       [  OUT_CNT_W:0] occupancy;
+  logic       [  OUT_CNT_W:0] step_cost;
+  mul_step_t                  step;
+
+  assign src_step   = (cur_r.kind == MKIND_WIDE) ? (walk_r >> 1) : walk_r;
+  assign walk_even  = !walk_r[0];
+  assign walk_first = walk_r == cur_r.first;
+  assign walk_last  = walk_r == cur_r.last;
+  assign use_v0     = !cur_r.vm;
+
+  // Bundle of the walk position. The accumulator is read one EG ahead of
+  // vs1 and vs2, and widening multiply-adds split vs1 and vs2 over the even
+  // and odd destination EGs, so that no bundle needs three reads of a bank.
+  always_comb begin
+    slots        = '0;
+    slot_addr[0] = cur_r.vs1_lo + EG_ADDR_W'(src_step);
+    slot_addr[1] = cur_r.vs2_lo + EG_ADDR_W'(src_step);
+    slot_addr[2] = cur_r.dst_lo + EG_ADDR_W'(walk_r) + (pro_r ? '0 : EG_ADDR_W'(1));
+    step_start   = 1'b0;
+    if (pro_r) begin
+      slots[2] = 1'b1;
+      slots[0] = (cur_r.kind == MKIND_WIDE) && cur_r.src1_vec && walk_r[0];
+    end else if (cur_r.kind == MKIND_WIDE) begin
+      slots[0]   = cur_r.src1_vec && (walk_even || (!cur_r.three && walk_first));
+      slots[1]   = !walk_even || walk_last;
+      slots[2]   = cur_r.three && !walk_last;
+      step_start = !walk_even || walk_last;
+    end else if (cur_r.kind != MKIND_NONE) begin
+      slots[0]   = cur_r.src1_vec;
+      slots[1]   = 1'b1;
+      slots[2]   = cur_r.three && !walk_last;
+      step_start = 1'b1;
+    end
+  end
+
+  // First element of the source EG
+  assign elem_base = (cur_r.kind == MKIND_WIDE) ?
+                     (ELEM_W'(src_step) << (2'd2 - cur_r.sew_lg)) :
+                     (ELEM_W'(walk_r) << (2'd2 - cur_r.sew_lg));
+
+  // Hazard limits
+  always_comb begin
+    limits_ok = 1'b1;
+    if (slots[0] && ({1'b0, slot_addr[0]} >= i_rd_limit[cur_r.entry][OPND_VS1])) begin
+      limits_ok = 1'b0;
+    end
+    if (slots[1] && ({1'b0, slot_addr[1]} >= i_rd_limit[cur_r.entry][OPND_VS2])) begin
+      limits_ok = 1'b0;
+    end
+    if (slots[2] && ({1'b0, slot_addr[2]} >= i_rd_limit[cur_r.entry][OPND_VS3])) begin
+      limits_ok = 1'b0;
+    end
+    if (step_start && use_v0 &&
+        (EG_LIMIT_W'(elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
+      limits_ok = 1'b0;
+    end
+  end
+
+  // Room for the step's writes and a free multiplier or divider
+  assign step_cost = (cur_r.kind == MKIND_WIDE) ? (OUT_CNT_W + 1)'(2) : (OUT_CNT_W + 1)'(1);
+  assign credit_ok = (occupancy + step_cost) <= (OUT_CNT_W + 1)'(OUT_DEPTH);
+  assign pipe_ok   = (cur_r.kind == MKIND_DIV) ? div_free : !beat_block;
+
+  assign halting = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
+  assign can_go  = cur_valid_r && !halting && !i_flush_mask[cur_r.entry] &&
+                   (cur_r.kind != MKIND_NONE) && limits_ok &&
+                   (!step_start || (credit_ok && pipe_ok));
+  assign issue   = can_go && ((slots == '0) || i_rd_gnt);
+
+  assign final_issue = issue && !pro_r && walk_last && (cur_r.kind != MKIND_DIV);
+  assign none_go     = cur_valid_r && (cur_r.kind == MKIND_NONE) && unit_empty &&
+                       !i_flush_mask[cur_r.entry];
+
+  assign o_disp_ready = !cur_valid_r || final_issue || none_go || div_final;
+
+  always_comb begin
+    o_rd_req            = '0;
+    o_rd_req.valid      = can_go && (slots != '0);
+    o_rd_req.entry      = cur_r.entry;
+    o_rd_req.slot_valid = slots;
+    o_rd_req.addr       = slot_addr;
+  end
+
+  // Step record
+  always_comb begin
+    logic [ELEM_W-1:0] elem;
+    step           = '0;
+    step.entry     = cur_r.entry;
+    step.sew_lg    = cur_r.sew_lg;
+    step.wide      = cur_r.kind == MKIND_WIDE;
+    step.high      = cur_r.high;
+    step.smul      = cur_r.smul;
+    step.sub       = cur_r.sub;
+    step.a_signed  = cur_r.a_signed;
+    step.b_signed  = cur_r.b_signed;
+    step.vxrm      = cur_r.vxrm;
+    step.elem_base = elem_base;
+    step.vl        = cur_r.vl;
+    step.last      = walk_last;
+    for (int unsigned i = 0; i < 4; i++) begin
+      elem = elem_base + ELEM_W'(i);
+      step.active[i] = (i < (4 >> cur_r.sew_lg)) &&
+                       (elem >= ELEM_W'(cur_r.vstart)) &&
+                       (elem < ELEM_W'(cur_r.vl)) &&
+                       (cur_r.vm || i_v0[elem[ELEM_IDX_W-1:0]]);
+    end
+    if (cur_r.kind == MKIND_WIDE) begin
+      step.addr  = cur_r.dst_lo + EG_ADDR_W'({src_step, 1'b0});
+      step.wr_lo = walk_even || !walk_first;
+      step.wr_hi = !walk_even;
+    end else begin
+      step.addr  = cur_r.dst_lo + EG_ADDR_W'(walk_r);
+      step.wr_lo = 1'b1;
+      step.wr_hi = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r <= 1'b0;
+      cur_r       <= '0;
+      pro_r       <= 1'b0;
+      walk_r      <= '0;
+    end else begin
+      if (issue) begin
+        if (pro_r) begin
+          pro_r <= 1'b0;
+        end else if (!walk_last) begin
+          walk_r <= walk_r + STEP_W'(1'b1);
+        end
+      end
+
+      if (cur_valid_r && (final_issue || none_go || div_final || halt_release ||
+                          i_flush_mask[cur_r.entry])) begin
+        cur_valid_r <= 1'b0;
+      end
+
+      if (i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry]) begin
+        cur_valid_r <= 1'b1;
+        cur_r       <= disp_instr;
+        pro_r       <= disp_instr.three && (disp_instr.kind != MKIND_NONE);
+        walk_r      <= disp_instr.first;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Operand arrival
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                valid;
+    logic                start;
+    logic [RD_SLOTS-1:0] slots;
+    logic                div;
+    logic                vd_mult;
+    logic                three;
+    logic                src1_vec;
+    logic                div_signed;
+    logic                rem;
+    logic [EG_W-1:0]     sword;
+    mul_step_t           step;
+  } mul_arrival_t;
+
+  mul_arrival_t                           arr_r;
+  logic                                   arr_ok;
+  logic                                   arr_mul;
+  logic                                   arr_div;
+  logic         [          EG_W-1:0]      vs1_hold_r;
+  logic         [VDQ_DEPTH-1:0][EG_W-1:0] vdq_r;
+  logic         [               1:0]      vdq_cnt_r;
+  logic         [               1:0]      vdq_pop;
+  logic                                   vdq_clear;
+  logic         [          EG_W-1:0]      word_a;
+  logic         [          EG_W-1:0]      word_b;
+  logic         [         ACC_W-1:0]      addend;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_r <= '0;
+    end else begin
+      arr_r            <= '0;
+      arr_r.valid      <= issue && (slots != '0) && !i_flush_mask[cur_r.entry];
+      arr_r.start      <= step_start;
+      arr_r.slots      <= slots;
+      arr_r.div        <= cur_r.kind == MKIND_DIV;
+      arr_r.vd_mult    <= cur_r.vd_mult;
+      arr_r.three      <= cur_r.three;
+      arr_r.src1_vec   <= cur_r.src1_vec;
+      arr_r.div_signed <= cur_r.div_signed;
+      arr_r.rem        <= cur_r.rem;
+      arr_r.sword      <= cur_r.sword;
+      arr_r.step       <= step;
+    end
+  end
+
+  assign arr_ok  = arr_r.valid && !i_flush_mask[arr_r.step.entry];
+  assign arr_mul = arr_ok && arr_r.start && !arr_r.div;
+  assign arr_div = arr_ok && arr_r.start && arr_r.div;
+
+  // Multiplier operands of a step
+  always_comb begin
+    word_b = arr_r.sword;
+    if (arr_r.src1_vec) begin
+      word_b = arr_r.slots[0] ? i_rd_data[0] : vs1_hold_r;
+    end
+    word_a = arr_r.vd_mult ? vdq_r[0] : i_rd_data[1];
+
+    addend  = '0;
+    vdq_pop = '0;
+    if (arr_r.three) begin
+      if (arr_r.step.wide) begin
+        unique case ({arr_r.step.wr_hi, arr_r.step.wr_lo})
+          2'b11:   addend = {vdq_r[1], vdq_r[0]};
+          2'b10:   addend = {vdq_r[0], {EG_W{1'b0}}};
+          default: addend = {{EG_W{1'b0}}, vdq_r[0]};
+        endcase
+        vdq_pop = 2'(arr_r.step.wr_hi) + 2'(arr_r.step.wr_lo);
+      end else begin
+        addend = place_addend(arr_r.vd_mult ? i_rd_data[1] : vdq_r[0], arr_r.step.sew_lg);
+        vdq_pop = 2'd1;
+      end
+    end
+  end
+
+  // Addend element e goes to the low bits of product lane e
+  function automatic logic [ACC_W-1:0] place_addend(logic [EG_W-1:0] word, logic [1:0] sew_lg);
+    logic [ACC_W-1:0] lanes;
+    lanes = '0;
+    unique case (sew_lg)
+      2'd0: begin
+        for (int unsigned e = 0; e < 4; e++) begin
+          lanes[e*16+:8] = word[e*8+:8];
+        end
+      end
+      2'd1: begin
+        lanes[15:0]  = word[15:0];
+        lanes[47:32] = word[31:16];
+      end
+      default: lanes[31:0] = word;
+    endcase
+    return lanes;
+  endfunction
+
+  // A flushed arrival can leave accumulator words of an instruction that has
+  // already issued its last read, so the queue is cleared on it as well.
+  assign vdq_clear = (arr_r.valid && i_flush_mask[arr_r.step.entry]) ||
+                     (cur_valid_r && (i_flush_mask[cur_r.entry] || halt_release));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vs1_hold_r <= '0;
+      vdq_r      <= '0;
+      vdq_cnt_r  <= '0;
+    end else begin
+      logic [VDQ_DEPTH-1:0][EG_W-1:0] queue;
+      logic [1:0]                     count;
+      if (arr_ok && arr_r.slots[0] && !arr_r.start) begin
+        vs1_hold_r <= i_rd_data[0];
+      end
+      queue = vdq_r;
+      count = vdq_cnt_r;
+      if (arr_mul) begin
+        for (int unsigned n = 0; n < 2; n++) begin
+          if (n < vdq_pop) begin
+            queue = {{EG_W{1'b0}}, queue[VDQ_DEPTH-1:1]};
+            count = count - 2'd1;
+          end
+        end
+      end
+      if (arr_ok && arr_r.slots[2]) begin
+        queue[count] = i_rd_data[2];
+        count        = count + 2'd1;
+      end
+      if (vdq_clear) begin
+        count = '0;
+      end
+      vdq_r     <= queue;
+      vdq_cnt_r <= count;
+    end
+  end
+
+  // ===========================================================================
+  // Beats and slices
+  // ===========================================================================
+
+  mul_step_t                    pstep_r;
+  logic                         pbusy_r;
+  logic      [             3:0] t_r;
+  logic      [        EG_W-1:0] hold_a_r;
+  logic      [        EG_W-1:0] hold_b_r;
+  logic                         beat_valid;
+  logic      [             3:0] beat_t;
+  logic                         beat_half;
+  logic      [             4:0] beat_end;
+  logic      [             4:0] beat_total;
+  logic                         beat_last;
+  mul_step_t                    beat_step;
+  logic      [        EG_W-1:0] beat_a;
+  logic      [        EG_W-1:0] beat_b;
+  mul_beat_t                    pbeat_r;
+  logic      [NUM_SLICES-1:0]   slice_en;
+  logic      [NUM_SLICES-1:0][SLICE_W-1:0] slice_a;
+  logic      [NUM_SLICES-1:0][SLICE_W-1:0] slice_b;
+  logic      [NUM_SLICES-1:0]   slice_a_signed;
+  logic      [NUM_SLICES-1:0]   slice_b_signed;
+  logic      [NUM_SLICES-1:0][PROD_W-1:0] product;
+
+  assign beat_valid = (pbusy_r && !i_flush_mask[pstep_r.entry]) || arr_mul;
+  assign beat_t     = pbusy_r ? t_r : 4'd0;
+  assign beat_step  = pbusy_r ? pstep_r : arr_r.step;
+  assign beat_a     = pbusy_r ? hold_a_r : word_a;
+  assign beat_b     = pbusy_r ? hold_b_r : word_b;
+
+  // A full-width beat starts only on a pass boundary, so a switch to full
+  // width in mid-pass finishes the pass at half width.
+  assign beat_half  = i_half || beat_t[1];
+  assign beat_end   = {1'b0, beat_t} + (beat_half ? 5'd2 : 5'd4);
+  assign beat_total = 5'd4 << beat_step.sew_lg;
+  assign beat_last  = (beat_end == beat_total);
+  assign beat_block = beat_valid && !beat_last;
+
+  // Slot q of pass p to slice operands
+  always_comb begin
+    logic [1:0] pass;
+    pass           = beat_t[3:2];
+    slice_en       = '0;
+    slice_a        = '0;
+    slice_b        = '0;
+    slice_a_signed = '0;
+    slice_b_signed = '0;
+    for (int unsigned k = 0; k < NUM_SLICES; k++) begin
+      logic [1:0] slot;
+      logic [1:0] a_byte;
+      logic [1:0] b_byte;
+      logic       a_top;
+      logic       b_top;
+      slot = beat_t[1:0] + 2'(k);
+      unique case (beat_step.sew_lg)
+        2'd0: begin
+          a_byte = slot;
+          b_byte = slot;
+          a_top  = 1'b1;
+          b_top  = 1'b1;
+        end
+        2'd1: begin
+          a_byte = {pass[0], slot[0]};
+          b_byte = {pass[0], slot[1]};
+          a_top  = slot[0];
+          b_top  = slot[1];
+        end
+        default: begin
+          a_byte = {pass[0], slot[0]};
+          b_byte = {pass[1], slot[1]};
+          a_top  = pass[0] & slot[0];
+          b_top  = pass[1] & slot[1];
+        end
+      endcase
+      if (beat_valid && (!beat_half || k < 2)) begin
+        slice_en[k]       = 1'b1;
+        slice_a[k]        = beat_a[a_byte*8+:8];
+        slice_b[k]        = beat_b[b_byte*8+:8];
+        slice_a_signed[k] = beat_step.a_signed & a_top;
+        slice_b_signed[k] = beat_step.b_signed & b_top;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
+    chv_mul_slice u_slice (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_enable  (slice_en[k]),
+        .i_a       (slice_a[k]),
+        .i_a_signed(slice_a_signed[k]),
+        .i_b       (slice_b[k]),
+        .i_b_signed(slice_b_signed[k]),
+        .o_product (product[k])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pbusy_r  <= 1'b0;
+      pstep_r  <= '0;
+      t_r      <= '0;
+      hold_a_r <= '0;
+      hold_b_r <= '0;
+      pbeat_r  <= '0;
+    end else begin
+      pbusy_r <= beat_valid && !beat_last;
+      t_r     <= beat_end[3:0];
+      if (!pbusy_r && arr_mul) begin
+        pstep_r  <= arr_r.step;
+        hold_a_r <= word_a;
+        hold_b_r <= word_b;
+      end
+
+      pbeat_r        <= '0;
+      pbeat_r.valid  <= beat_valid;
+      pbeat_r.first  <= beat_t == 4'd0;
+      pbeat_r.last   <= beat_last;
+      pbeat_r.pass   <= beat_t[3:2];
+      pbeat_r.slots  <= beat_half ? (4'b0011 << beat_t[1:0]) : 4'b1111;
+      pbeat_r.addend <= addend;
+      pbeat_r.step   <= beat_step;
+    end
+  end
+
+  // ===========================================================================
+  // Combine, accumulate and round
+  // ===========================================================================
+
+  // The control uses only part of the beat records of the last stages
+  /* verilator lint_off UNUSEDSIGNAL */
+  mul_beat_t             cbeat_r;
+  mul_beat_t             abeat_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [ACC_W-1:0] acc_r;
+  mul_out_t              r_lo;
+  mul_out_t              r_hi;
+
+  chv_mul_acc u_acc (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush_mask  (i_flush_mask),
+      .i_beat        (pbeat_r),
+      .i_product     (product),
+      .o_combine_beat(cbeat_r),
+      .o_beat        (abeat_r),
+      .o_acc         (acc_r)
+  );
+
+  chv_mul_round u_round (
+      .i_flush_mask(i_flush_mask),
+      .i_beat      (abeat_r),
+      .i_acc       (acc_r),
+      .o_lo        (r_lo),
+      .o_hi        (r_hi)
+  );
+
+
+  // ===========================================================================
+  // Divider
+  // ===========================================================================
+
+  // The divider uses only part of the step record
+  /* verilator lint_off UNUSEDSIGNAL */
+  mul_step_t            dstep_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 div_done;
+  logic      [EG_W-1:0] div_result;
+  logic      [     3:0] div_finished;
+  logic                 div_abort;
+  logic                 div_stop;
+  logic                 div_push;
+  logic                 div_complete;
+  mul_out_t             r_div;
+
+  assign div_abort = div_busy && i_flush_mask[dstep_r.entry];
+  assign div_stop  = div_busy && i_halt && (i_halt_entry == dstep_r.entry);
+  assign div_free  = !div_busy && !(arr_r.valid && arr_r.div);
+
+  chv_div u_div (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (arr_div),
+      .i_sew_lg  (arr_r.step.sew_lg),
+      .i_signed  (arr_r.div_signed),
+      .i_rem     (arr_r.rem),
+      .i_active  (arr_r.step.active),
+      .i_dividend(i_rd_data[1]),
+      .i_divisor (word_b),
+      .i_abort   (div_abort),
+      .i_stop    (div_stop),
+      .i_ack     (div_push),
+      .o_busy    (div_busy),
+      .o_done    (div_done),
+      .o_result  (div_result),
+      .o_finished(div_finished)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dstep_r <= '0;
+    end else if (arr_div) begin
+      dstep_r <= arr_r.step;
+    end
+  end
+
+  // A halted group writes its finished elements and reports the first
+  // abandoned one as its end.
+  always_comb begin
+    logic [3:0]        written;
+    logic [ELEM_W-1:0] stop_elem;
+    logic              found;
+    written      = div_finished & dstep_r.active;
+    div_complete = (dstep_r.active & ~div_finished) == '0;
+    stop_elem    = clip_vl((ELEM_W + 1)'(dstep_r.elem_base) + (ELEM_W + 1)'(3'd4 >> dstep_r.sew_lg),
+                           dstep_r.vl);
+    found        = 1'b0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (!found && dstep_r.active[i] && !div_finished[i]) begin
+        stop_elem = dstep_r.elem_base + ELEM_W'(i);
+        found     = 1'b1;
+      end
+    end
+    r_div          = '0;
+    // A group is written once some element at or above vstart lies below the end
+    r_div.valid    = div_complete || ((stop_elem > dstep_r.elem_base) &&
+                                      (stop_elem > ELEM_W'(cur_r.vstart)));
+    r_div.wr       = 1'b1;
+    r_div.done     = dstep_r.last && div_complete;
+    r_div.entry    = dstep_r.entry;
+    r_div.addr     = dstep_r.addr;
+    r_div.data     = div_result;
+    r_div.bit_en   = EG_W'(expand(written, dstep_r.sew_lg));
+    r_div.end_elem = stop_elem;
+  end
+
+  // Divider results wait for the multiplier pipeline to drain, to keep the
+  // writes of the unit in program order.
+  assign mul_pipe_empty = !(arr_r.valid && !arr_r.div) && !pbusy_r && !pbeat_r.valid &&
+                          !cbeat_r.valid && !abeat_r.valid;
+  assign div_push  = div_done && mul_pipe_empty && !i_flush_mask[dstep_r.entry];
+  assign div_final = div_push && div_complete && dstep_r.last && cur_valid_r &&
+                     (cur_r.entry == dstep_r.entry);
+
+  // ===========================================================================
+  // Write-back queue
+  // ===========================================================================
+
+  mul_out_t [OUT_DEPTH-1:0] out_r;
+  mul_out_t                 head;
+  logic                     pop;
+  logic     [  OUT_CNT_W:0] queued;
+  logic     [  OUT_CNT_W:0] in_flight;
+
+  assign head = out_r[0];
+
+  function automatic logic [OUT_CNT_W:0] cost(logic present, logic wide);
+    return present ? (wide ? (OUT_CNT_W + 1)'(2) : (OUT_CNT_W + 1)'(1)) : '0;
+  endfunction
+
+  always_comb begin
+    queued = '0;
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      queued = queued + (OUT_CNT_W + 1)'(out_r[i].valid);
+    end
+    // Widening steps hold two places
+    in_flight = cost(arr_r.valid && arr_r.start, arr_r.step.wide) + cost(pbusy_r, pstep_r.wide) +
+                cost(pbeat_r.valid && pbeat_r.last, pbeat_r.step.wide) +
+                cost(cbeat_r.valid && cbeat_r.last, cbeat_r.step.wide) +
+                cost(abeat_r.valid && abeat_r.last, abeat_r.step.wide) + cost(div_busy, 1'b0);
+    occupancy = queued + in_flight;
+  end
+
+  always_comb begin
+    o_wr_req        = '0;
+    o_wr_req.valid  = head.valid && head.wr && i_may_write[head.entry] &&
+                      ({1'b0, head.addr} < i_wr_limit[head.entry]);
+    o_wr_req.entry  = head.entry;
+    o_wr_req.addr   = head.addr;
+    o_wr_req.data   = head.data;
+    o_wr_req.bit_en = head.bit_en;
+    o_wr_req.vxsat  = head.vxsat;
+  end
+
+  assign pop = head.valid && (!head.wr || (o_wr_req.valid && i_wr_gnt));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r <= '0;
+    end else begin
+      mul_out_t [OUT_DEPTH-1:0] queue;
+      mul_out_t [          2:0] incoming;
+      queue = out_r;
+      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+        if (i_flush_mask[queue[i].entry]) begin
+          queue[i].valid = 1'b0;
+        end
+      end
+      if (pop) begin
+        for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
+          queue[i] = queue[i+1];
+        end
+        queue[OUT_DEPTH-1] = '0;
+      end
+      incoming    = {r_hi, r_lo, div_push ? r_div : mul_out_t'('0)};
+      for (int unsigned n = 0; n < 3; n++) begin
+        logic placed;
+        placed = !incoming[n].valid;
+        for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+          if (!placed && !queue[i].valid) begin
+            queue[i] = incoming[n];
+            placed   = 1'b1;
+          end
+        end
+      end
+      out_r <= queue;
+    end
+  end
+
+  // ===========================================================================
+  // Completion and halt
+  // ===========================================================================
+
+  logic                                  done_r;
+  logic [WIN_IDX_W-1:0]                  done_entry_r;
+  logic [WIN_DEPTH-1:0]                  wrote_r;
+  logic [WIN_DEPTH-1:0][ELEM_W-1:0]      written_end_r;
+  logic                                  entry_busy;
+  logic                                  halted_r;
+  logic [WIN_IDX_W-1:0]                  halted_entry_r;
+  logic                                  halted_wrote_r;
+  logic [VSTART_W-1:0]                   halted_vstart_r;
+
+  assign unit_empty = mul_pipe_empty && !div_busy && !(arr_r.valid && arr_r.div) &&
+                      (queued == '0) && !done_r;
+
+  always_comb begin
+    entry_busy = (arr_r.valid && arr_r.step.entry == cur_r.entry) ||
+                 (pbusy_r && pstep_r.entry == cur_r.entry) ||
+                 (pbeat_r.valid && pbeat_r.step.entry == cur_r.entry) ||
+                 (cbeat_r.valid && cbeat_r.step.entry == cur_r.entry) ||
+                 (abeat_r.valid && abeat_r.step.entry == cur_r.entry) ||
+                 (div_busy && dstep_r.entry == cur_r.entry);
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      if (out_r[i].valid && out_r[i].entry == cur_r.entry) begin
+        entry_busy = 1'b1;
+      end
+    end
+  end
+
+  // An instruction without elements completes instead of halting
+  assign halt_release = halting && (cur_r.kind != MKIND_NONE) && !entry_busy &&
+                        !i_flush_mask[cur_r.entry];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r          <= 1'b0;
+      done_entry_r    <= '0;
+      wrote_r         <= '0;
+      written_end_r   <= '0;
+      halted_r        <= 1'b0;
+      halted_entry_r  <= '0;
+      halted_wrote_r  <= 1'b0;
+      halted_vstart_r <= '0;
+    end else begin
+      done_r       <= (pop && head.done && !i_flush_mask[head.entry]) || none_go;
+      done_entry_r <= none_go ? cur_r.entry : head.entry;
+
+      if (o_wr_req.valid && i_wr_gnt) begin
+        wrote_r[head.entry]       <= 1'b1;
+        written_end_r[head.entry] <= head.end_elem;
+      end
+      if (i_disp_valid && o_disp_ready) begin
+        wrote_r[i_disp_entry] <= 1'b0;
+      end
+
+      halted_r        <= halt_release;
+      halted_entry_r  <= cur_r.entry;
+      halted_wrote_r  <= wrote_r[cur_r.entry];
+      halted_vstart_r <= wrote_r[cur_r.entry] ? VSTART_W'(written_end_r[cur_r.entry]) :
+                                                cur_r.vstart;
+    end
+  end
+
+  always_comb begin
+    o_evt               = '0;
+    o_evt.done          = done_r;
+    o_evt.done_entry    = done_entry_r;
+    o_evt.halted        = halted_r;
+    o_evt.halted_entry  = halted_entry_r;
+    o_evt.halted_wrote  = halted_wrote_r;
+    o_evt.halted_vstart = halted_vstart_r;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_lo;
+  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_hi;
+  logic [WIN_DEPTH-1:0][     EG_W-1:0] chk_written;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_lo      <= '0;
+      chk_hi      <= '0;
+      chk_written <= '0;
+    end else begin
+      if (o_wr_req.valid && i_wr_gnt) begin
+        chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])] <= 1'b1;
+      end
+      if (i_disp_valid && o_disp_ready) begin
+        chk_lo[i_disp_entry]      <= i_disp_uop.dst.lo;
+        chk_hi[i_disp_entry]      <= i_disp_uop.dst.hi;
+        chk_written[i_disp_entry] <= '0;
+      end
+    end
+  end
+
+  chv_mul_wr_may_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
+
+  chv_mul_wr_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
+
+  chv_mul_wr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> (o_wr_req.addr >= chk_lo[o_wr_req.entry]) &&
+                       (o_wr_req.addr <= chk_hi[o_wr_req.entry]));
+
+  chv_mul_wr_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> !chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])]);
+
+  chv_mul_rd_vs1_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && o_rd_req.slot_valid[0] |->
+      ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
+
+  chv_mul_rd_vs2_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && o_rd_req.slot_valid[1] |->
+      ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
+
+  chv_mul_rd_vs3_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && o_rd_req.slot_valid[2] |->
+      ({1'b0, o_rd_req.addr[2]} < i_rd_limit[o_rd_req.entry][OPND_VS3]));
+
+  // No bundle reads one bank three times
+  chv_mul_rd_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && (o_rd_req.slot_valid == 3'b111) |->
+      !((o_rd_req.addr[0][1:0] == o_rd_req.addr[1][1:0]) &&
+        (o_rd_req.addr[1][1:0] == o_rd_req.addr[2][1:0])));
+
+  chv_mul_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queued <= (OUT_CNT_W + 1)'(OUT_DEPTH));
+
+  chv_mul_vdq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vdq_cnt_r != 2'd3);
+
+  chv_mul_vdq_addend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    arr_mul && arr_r.three |-> vdq_cnt_r >= vdq_pop);
+
+  chv_mul_beat_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pbusy_r |-> !t_r[0]);
+
+  chv_mul_halt_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(halted_r && done_r && halted_entry_r == done_entry_r));
+
+  chv_mul_ready_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      o_disp_ready
+  ) && !$isunknown(
+      o_rd_req.valid
+  ) && !$isunknown(
+      o_wr_req.valid
+  ));
+`endif
+
+endmodule
