@@ -1,0 +1,787 @@
+// =============================================================================
+// chv_permute.sv : permutation, move and mask-scan unit
+// =============================================================================
+
+module chv_permute
+  import chv_pkg::*;
+  import chv_permute_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Dispatch
+    input  logic                 i_disp_valid,
+    input  logic [WIN_IDX_W-1:0] i_disp_entry,
+    // The uop carries fields of other units, and slot 2 is not used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  uop_t                 i_disp_uop,
+    output logic                 o_disp_ready,
+
+    // Sequencer state
+    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+    input logic [WIN_DEPTH-1:0]                                 i_may_write,
+    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+    input logic                                                 i_halt,
+    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+
+    // Register file
+    output vrf_rd_req_t                          o_rd_req,
+    input  logic                                 i_rd_gnt,
+    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output vrf_wr_req_t                          o_wr_req,
+    input  logic                                 i_wr_gnt,
+    input  logic        [    VLEN-1:0]           i_v0,
+
+    // Events
+    output unit_evt_t o_evt
+);
+
+  // ===========================================================================
+  // Dispatch decode
+  // ===========================================================================
+
+  perm_instr_t       disp_instr;
+  perm_phase_e       disp_first_phase;
+  logic [STEP_W-1:0] disp_first;
+
+  always_comb begin
+    perm_op_e                   op;
+    logic     [            1:0] sew_lg;
+    logic     [            2:0] sh;
+    logic     [       VL_W-1:0] vl;
+    logic     [       VL_W-1:0] vmax;
+    logic     [   EG_ADDR_W:0]  dst_egs;
+    logic     [      XLEN-1:0] offset_raw;
+    logic     [ OFFSET_W-1:0]   offset;
+    logic signed [OFFSET_W-1:0] delta;
+    logic     [            1:0] rem;
+    logic                       up;
+    logic                       none;
+    logic signed [OFFSET_W-1:0] lo_eg;
+
+    op         = perm_op_e'(i_disp_uop.op);
+    sew_lg     = i_disp_uop.eew[1:0];
+    sh         = elems_log2(sew_lg);
+    vmax       = vlmax(i_disp_uop.vtype);
+    dst_egs    = (EG_ADDR_W + 1)'(i_disp_uop.dst.hi) - (EG_ADDR_W + 1)'(i_disp_uop.dst.lo) +
+                 (EG_ADDR_W + 1)'(1);
+
+    // Element count
+    unique case (op)
+      PERM_MVNR:   vl = VL_W'(dst_egs << sh);
+      PERM_MV_S_X: vl = (i_disp_uop.vl != '0) ? VL_W'(1) : '0;
+      default:     vl = i_disp_uop.vl;
+    endcase
+    none = vl <= VL_W'(i_disp_uop.vstart);
+
+    disp_instr          = '0;
+    disp_instr.entry    = i_disp_entry;
+    disp_instr.op       = op;
+    disp_instr.sew_lg   = sew_lg;
+    disp_instr.vm       = i_disp_uop.vm;
+    disp_instr.src_vec  = i_disp_uop.src1_kind == SRC_VEC;
+    disp_instr.read_vs2 = op inside {PERM_MERGE, PERM_MVNR};
+    disp_instr.merge    = op == PERM_MERGE;
+    disp_instr.fp_box   = i_disp_uop.instr[14:12] == 3'b001;
+    disp_instr.ei16     = op == PERM_RGATHEREI16;
+    disp_instr.restart  = op inside {PERM_COMPRESS, PERM_IOTA, PERM_MSBF, PERM_MSIF, PERM_MSOF,
+                                     PERM_CPOP, PERM_FIRST};
+    disp_instr.sword    = replicate(i_disp_uop.scalar, sew_lg);
+    disp_instr.vstart   = i_disp_uop.vstart;
+    disp_instr.vl       = vl;
+    disp_instr.vlmax    = vmax;
+    disp_instr.vs1_lo   = i_disp_uop.src[OPND_VS1].lo;
+    disp_instr.vs2_lo   = i_disp_uop.src[OPND_VS2].lo;
+    disp_instr.dst_lo   = i_disp_uop.dst.lo;
+    disp_first    = STEP_W'(i_disp_uop.vstart >> sh);
+    disp_instr.last     = STEP_W'((vl - VL_W'(1)) >> sh);
+    disp_instr.src_last = STEP_W'((vmax - VL_W'(1)) >> sh);
+
+    // Kind
+    unique case (op)
+      PERM_SLIDEUP, PERM_SLIDEDOWN, PERM_SLIDE1UP, PERM_SLIDE1DOWN: disp_instr.kind = PK_SLIDE;
+      PERM_RGATHER, PERM_RGATHEREI16: begin
+        disp_instr.kind = (i_disp_uop.src1_kind == SRC_VEC) ? PK_GATHER_V : PK_GATHER_X;
+      end
+      PERM_COMPRESS:                             disp_instr.kind = PK_COMPRESS;
+      PERM_MERGE, PERM_MV, PERM_MV_S_X, PERM_MVNR: disp_instr.kind = PK_MOVE;
+      PERM_MV_X_S:                               disp_instr.kind = PK_SCALAR;
+      PERM_CPOP, PERM_FIRST, PERM_MSBF, PERM_MSIF, PERM_MSOF: disp_instr.kind = PK_SCAN;
+      PERM_IOTA:                                 disp_instr.kind = PK_IOTA;
+      default:                                   disp_instr.kind = PK_ID;
+    endcase
+    if (none && (op != PERM_MV_X_S)) begin
+      disp_instr.kind = PK_NONE;
+    end
+    disp_instr.none_result = (op == PERM_FIRST) ? '1 : '0;
+
+    // Mask scans step over mask words
+    if (disp_instr.kind == PK_SCAN) begin
+      disp_first = '0;
+      disp_instr.last  = STEP_W'((vl - VL_W'(1)) >> 5);
+    end
+    if (disp_instr.kind inside {PK_NONE, PK_SCALAR}) begin
+      disp_first = '0;
+      disp_instr.last  = '0;
+    end
+
+    // Slide offset, clamped above every VLMAX
+    up         = op inside {PERM_SLIDEUP, PERM_SLIDE1UP};
+    offset_raw = (op inside {PERM_SLIDE1UP, PERM_SLIDE1DOWN}) ? XLEN'(1) : i_disp_uop.scalar;
+    offset     = (offset_raw > XLEN'(255)) ? OFFSET_W'(255) : OFFSET_W'(offset_raw);
+    delta      = up ? -$signed(offset) : $signed(offset);
+    rem        = 2'(delta) & 2'((3'd1 << sh) - 3'd1);
+    disp_instr.offset   = offset;
+    disp_instr.base     = delta >>> sh;
+    disp_instr.rem_zero = rem == 2'd0;
+    disp_instr.shift    = (rem == 2'd0) ? 3'd4 : 3'({1'b0, rem} << sew_lg);
+    disp_instr.no_read  = up ? ({{(OFFSET_W - VL_W) {1'b0}}, vl} <= offset) :
+                               ({{(OFFSET_W - VL_W) {1'b0}}, vmax} <= offset);
+
+    // vrgather.vx and .vi read one element for the whole group
+    disp_instr.gather_ok = i_disp_uop.scalar < XLEN'(vmax);
+    disp_instr.gather_eg = i_disp_uop.src[OPND_VS2].lo +
+                           EG_ADDR_W'(i_disp_uop.scalar[ELEM_IDX_W-1:0] >> sh);
+    if (disp_instr.kind == PK_GATHER_X) begin
+      disp_instr.shift = {1'b0, i_disp_uop.scalar[1:0] & 2'((3'd1 << sh) - 3'd1)} << sew_lg;
+    end
+
+    // First phase
+    lo_eg = $signed(OFFSET_W'(disp_first)) + disp_instr.base;
+    disp_first_phase = PH_MAIN;
+    unique case (disp_instr.kind)
+      PK_SLIDE: begin
+        if (!disp_instr.rem_zero && !disp_instr.no_read && (lo_eg >= 0) &&
+            (lo_eg <= $signed(OFFSET_W'(disp_instr.src_last)))) begin
+          disp_first_phase = PH_PRIME;
+        end
+      end
+      PK_GATHER_X: begin
+        if (disp_instr.gather_ok) disp_first_phase = PH_PRIME;
+      end
+      PK_GATHER_V: disp_first_phase = PH_INDEX0;
+      default:     disp_first_phase = PH_MAIN;
+    endcase
+  end
+
+  // ===========================================================================
+  // Read sequencer
+  // ===========================================================================
+
+  perm_instr_t                      cur_r;
+  logic                             cur_valid_r;
+  logic                             first_r;
+  logic        [      STEP_W-1:0]   step_r;
+  perm_phase_e                      phase_r;
+  logic        [             1:0]   lane_r;
+  logic        [            63:0]   index_r;
+
+  logic        [             2:0]   sh;
+  logic        [      ELEM_W-1:0]   elem_base;
+  logic        [             1:0]   lane_count;
+  logic                             rd0;
+  logic                             rd1;
+  logic        [   EG_ADDR_W-1:0]   addr0;
+  logic        [   EG_ADDR_W-1:0]   addr1;
+  logic                             use_v0;
+  logic        [             1:0]   v0_word;
+  logic                             limits_ok;
+  logic                             boundary;
+  logic                             final_step;
+  logic                             pass;
+  logic                             credit_ok;
+  logic                             exec_block;
+  logic                             halting;
+  logic                             halt_release;
+  logic                             can_go;
+  logic                             issue;
+  logic                             final_issue;
+  logic        [   OUT_CNT_W:0]     occupancy;
+  perm_step_t                       step;
+  perm_out_t   [   OUT_DEPTH-1:0]   out_r;
+  logic                             p1_valid;
+  logic        [   WIN_DEPTH-1:0]   drop_mask;
+
+  assign sh         = elems_log2(cur_r.sew_lg);
+  assign elem_base  = ELEM_W'(step_r) << sh;
+  assign lane_count = 2'((3'd1 << sh) - 3'd1);
+  assign use_v0     = !cur_r.vm;
+  assign v0_word    = (cur_r.kind == PK_SCAN) ? step_r[1:0] : elem_base[6:5];
+
+  // Step contents
+  always_comb begin
+    logic signed [OFFSET_W-1:0] hi_eg;
+    logic signed [OFFSET_W-1:0] lo_eg;
+    logic                       hi_ok;
+    logic                       lo_ok;
+    logic        [LANES-1:0]    body;
+    logic        [LANES-1:0]    mask;
+    logic        [EG_W-1:0]     index;
+    logic        [ELEM_W-1:0]   elem;
+
+    rd0        = 1'b0;
+    rd1        = 1'b0;
+    addr0      = cur_r.vs1_lo + EG_ADDR_W'(step_r);
+    addr1      = cur_r.vs2_lo + EG_ADDR_W'(step_r);
+    boundary   = 1'b1;
+    final_step = step_r == cur_r.last;
+    pass       = 1'b1;
+
+    step             = '0;
+    step.entry       = cur_r.entry;
+    step.op          = cur_r.op;
+    step.kind        = cur_r.kind;
+    step.sew_lg      = cur_r.sew_lg;
+    step.first       = first_r;
+    step.fp_box      = cur_r.fp_box;
+    step.addr        = cur_r.dst_lo + EG_ADDR_W'(step_r);
+    step.shift       = cur_r.shift;
+    step.elem_base   = elem_base;
+    step.dst_last    = cur_r.last;
+    step.sword       = (cur_r.kind == PK_NONE) ? cur_r.none_result : cur_r.sword;
+    step.wr          = 1'b1;
+
+    // Element lanes of the step
+    for (int unsigned j = 0; j < LANES; j++) begin
+      elem    = elem_base + ELEM_W'(j);
+      body[j] = (j <= 32'(lane_count)) && (elem >= ELEM_W'(cur_r.vstart)) &&
+                (elem < ELEM_W'(cur_r.vl));
+      mask[j] = cur_r.vm || i_v0[elem[ELEM_IDX_W-1:0]];
+    end
+
+    // Source groups of a slide step
+    hi_eg = $signed(OFFSET_W'(step_r)) + cur_r.base + OFFSET_W'(!cur_r.rem_zero);
+    lo_eg = $signed(OFFSET_W'(step_r)) + cur_r.base;
+    hi_ok = !cur_r.no_read && (hi_eg >= 0) && (hi_eg <= $signed(OFFSET_W'(cur_r.src_last)));
+    lo_ok = !cur_r.no_read && (lo_eg >= 0) && (lo_eg <= $signed(OFFSET_W'(cur_r.src_last)));
+
+    // Gather index of the current lane
+    if (!cur_r.ei16) begin
+      index = lane_value(index_r[31:0], lane_r, cur_r.sew_lg);
+    end else if (cur_r.sew_lg == 2'd2) begin
+      index = EG_W'(index_r[16*step_r[0]+:16]);
+    end else begin
+      index = EG_W'(index_r[16*lane_r+:16]);
+    end
+
+    unique case (cur_r.kind)
+      PK_NONE: begin
+        step.wr   = 1'b0;
+        final_step = 1'b1;
+      end
+
+      PK_SCALAR: begin
+        rd1        = 1'b1;
+        addr1      = cur_r.vs2_lo;
+        step.wr    = 1'b0;
+        final_step = 1'b1;
+      end
+
+      PK_MOVE: begin
+        rd0        = cur_r.src_vec;
+        rd1        = cur_r.read_vs2;
+        step.lanes = body;
+        step.pick  = cur_r.merge ? mask : (cur_r.read_vs2 ? '0 : '1);
+      end
+
+      PK_ID: step.lanes = body & mask;
+
+      PK_IOTA: begin
+        rd1        = 1'b1;
+        addr1      = cur_r.vs2_lo + EG_ADDR_W'(elem_base[6:5]);
+        step.lanes = body & mask;
+      end
+
+      PK_SCAN: begin
+        rd1            = 1'b1;
+        step.elem_base = {1'b0, step_r[1:0], 5'd0};
+        for (int unsigned b = 0; b < EG_W; b++) begin
+          logic [ELEM_W-1:0] bit_elem;
+          bit_elem       = {1'b0, step_r[1:0], 5'(b)};
+          step.bit_en[b] = (bit_elem < ELEM_W'(cur_r.vl)) &&
+                           (cur_r.vm || i_v0[bit_elem[ELEM_IDX_W-1:0]]);
+        end
+        step.wr = cur_r.op inside {PERM_MSBF, PERM_MSIF, PERM_MSOF};
+      end
+
+      PK_SLIDE: begin
+        if (phase_r == PH_PRIME) begin
+          rd1        = lo_ok;
+          addr1      = cur_r.vs2_lo + EG_ADDR_W'(lo_eg);
+          step.wr    = 1'b0;
+          final_step = 1'b0;
+        end else begin
+          rd1   = hi_ok;
+          addr1 = cur_r.vs2_lo + EG_ADDR_W'(hi_eg);
+          for (int unsigned j = 0; j < LANES; j++) begin
+            logic [OFFSET_W-1:0] elem_wide;
+            elem_wide = OFFSET_W'(elem_base) + OFFSET_W'(j);
+            unique case (cur_r.op)
+              PERM_SLIDEUP: step.lanes[j] = body[j] && mask[j] && (elem_wide >= cur_r.offset);
+              PERM_SLIDEDOWN: begin
+                step.lanes[j] = body[j] && mask[j];
+                step.zero[j]  = (elem_wide + cur_r.offset) >= OFFSET_W'(cur_r.vlmax);
+              end
+              PERM_SLIDE1UP: begin
+                step.lanes[j]       = body[j] && mask[j];
+                step.scalar_lane[j] = elem_wide == '0;
+              end
+              default: begin
+                step.lanes[j]       = body[j] && mask[j];
+                step.scalar_lane[j] = elem_wide == OFFSET_W'(cur_r.vl - VL_W'(1));
+              end
+            endcase
+          end
+        end
+      end
+
+      PK_GATHER_X: begin
+        if (phase_r == PH_PRIME) begin
+          rd1        = 1'b1;
+          addr1      = cur_r.gather_eg;
+          step.wr    = 1'b0;
+          final_step = 1'b0;
+        end else begin
+          step.lanes = body & mask;
+          step.zero  = cur_r.gather_ok ? '0 : '1;
+        end
+      end
+
+      PK_GATHER_V: begin
+        unique case (phase_r)
+          PH_INDEX0, PH_INDEX1: begin
+            rd0             = 1'b1;
+            step.index      = 1'b1;
+            step.index_half = phase_r == PH_INDEX1;
+            step.wr         = 1'b0;
+            boundary        = phase_r == PH_INDEX0;
+            final_step      = 1'b0;
+            if (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) begin
+              addr0 = cur_r.vs1_lo + EG_ADDR_W'({step_r, phase_r == PH_INDEX1});
+            end else if (cur_r.ei16 && (cur_r.sew_lg == 2'd2)) begin
+              addr0 = cur_r.vs1_lo + EG_ADDR_W'(step_r >> 1);
+            end
+          end
+          PH_WAIT: begin
+            pass       = 1'b0;
+            boundary   = 1'b0;
+            final_step = 1'b0;
+          end
+          default: begin
+            logic in_range;
+            boundary             = 1'b0;
+            in_range             = index < EG_W'(cur_r.vlmax);
+            step.lanes[lane_r]   = body[lane_r] && mask[lane_r];
+            step.zero[lane_r]    = !in_range;
+            step.lane            = lane_r;
+            step.shift           = {1'b0, index[1:0] & lane_count} << cur_r.sew_lg;
+            step.wr              = lane_r == lane_count;
+            rd1                  = body[lane_r] && mask[lane_r] && in_range;
+            addr1                = cur_r.vs2_lo + EG_ADDR_W'(index[ELEM_IDX_W-1:0] >> sh);
+            final_step           = final_step && (lane_r == lane_count);
+          end
+        endcase
+      end
+
+      PK_COMPRESS: begin
+        rd0        = 1'b1;
+        rd1        = 1'b1;
+        addr0      = cur_r.vs1_lo + EG_ADDR_W'(elem_base[6:5]);
+        step.addr  = cur_r.dst_lo;
+        step.lanes = body;
+        step.wr    = 1'b0;
+      end
+
+      default: ;
+    endcase
+
+    if (cur_r.kind != PK_SCAN) begin
+      step.bit_en = lane_bits(step.lanes, cur_r.sew_lg);
+    end
+    step.rd0  = rd0;
+    step.rd1  = rd1;
+    step.last = final_step;
+  end
+
+  // Hazard limits
+  always_comb begin
+    limits_ok = 1'b1;
+    if (rd0 && ({1'b0, addr0} >= i_rd_limit[cur_r.entry][OPND_VS1])) begin
+      limits_ok = 1'b0;
+    end
+    if (rd1 && ({1'b0, addr1} >= i_rd_limit[cur_r.entry][OPND_VS2])) begin
+      limits_ok = 1'b0;
+    end
+    if (use_v0 && pass && (EG_LIMIT_W'(v0_word) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
+      limits_ok = 1'b0;
+    end
+  end
+
+  // Halting stops at a destination group boundary, or at once for the
+  // instructions that restart from element zero.
+  assign halting = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
+  assign halt_release = halting && (cur_r.restart || boundary);
+
+  always_comb begin
+    occupancy = (OUT_CNT_W + 1)'(p1_valid);
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      occupancy = occupancy + (OUT_CNT_W + 1)'(out_r[i].valid);
+    end
+  end
+
+  assign credit_ok   = occupancy < (OUT_CNT_W + 1)'(OUT_DEPTH);
+  assign can_go      = cur_valid_r && credit_ok && !exec_block && !halt_release && limits_ok;
+  assign issue       = can_go && (!(rd0 || rd1) || i_rd_gnt);
+  assign final_issue = issue && final_step;
+
+  always_comb begin
+    o_rd_req               = '0;
+    o_rd_req.valid         = can_go && (rd0 || rd1);
+    o_rd_req.entry         = cur_r.entry;
+    o_rd_req.slot_valid[0] = rd0;
+    o_rd_req.slot_valid[1] = rd1;
+    o_rd_req.addr[0]       = addr0;
+    o_rd_req.addr[1]       = addr1;
+  end
+
+  // Instruction and step registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r <= 1'b0;
+      cur_r       <= '0;
+      first_r     <= 1'b0;
+      step_r      <= '0;
+      phase_r     <= PH_MAIN;
+      lane_r      <= '0;
+    end else begin
+      if (issue && pass) begin
+        first_r <= 1'b0;
+      end
+
+      if (issue && !final_issue) begin
+        unique case (phase_r)
+          PH_PRIME: phase_r <= PH_MAIN;
+          PH_INDEX0: begin
+            phase_r <= (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) ? PH_INDEX1 : PH_WAIT;
+          end
+          PH_INDEX1: phase_r <= PH_WAIT;
+          PH_WAIT: begin
+            phase_r <= PH_ELEM;
+            lane_r  <= '0;
+          end
+          PH_ELEM: begin
+            lane_r <= lane_r + 2'd1;
+            if (lane_r == lane_count) begin
+              phase_r <= PH_INDEX0;
+              step_r  <= step_r + STEP_W'(1);
+            end
+          end
+          default: step_r <= step_r + STEP_W'(1);
+        endcase
+      end
+
+      if (cur_valid_r && (final_issue || halt_release || i_flush_mask[cur_r.entry])) begin
+        cur_valid_r <= 1'b0;
+      end
+
+      if (i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry]) begin
+        cur_valid_r <= 1'b1;
+        cur_r       <= disp_instr;
+        first_r     <= 1'b1;
+        step_r      <= disp_first;
+        phase_r     <= disp_first_phase;
+        lane_r      <= '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Result stage
+  // ===========================================================================
+
+  perm_out_t                 result;
+  logic                      drain_room;
+  logic                      index_valid;
+  logic                      index_half;
+  logic       [   EG_W-1:0]  index_data;
+  logic       [WIN_IDX_W-1:0] p1_entry;
+  logic                      drain_busy;
+  logic       [WIN_IDX_W-1:0] drain_entry;
+
+  chv_permute_exec u_exec (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_issue      (issue && pass),
+      .i_step       (step),
+      .i_drop_mask  (drop_mask),
+      .i_rd_data    (i_rd_data[1:0]),
+      .i_drain_room (drain_room),
+      .o_block      (exec_block),
+      .o_p1_valid   (p1_valid),
+      .o_p1_entry   (p1_entry),
+      .o_drain_busy (drain_busy),
+      .o_drain_entry(drain_entry),
+      .o_index_valid(index_valid),
+      .o_index_half (index_half),
+      .o_index_data (index_data),
+      .o_result     (result)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_r <= '0;
+    end else if (index_valid) begin
+      if (index_half) index_r[63:32] <= index_data;
+      else index_r[31:0] <= index_data;
+    end
+  end
+
+  // ===========================================================================
+  // Write-back queue
+  // ===========================================================================
+
+  perm_out_t                 head;
+  logic                      pop;
+  logic      [OUT_CNT_W:0]   queued;
+
+  assign head = out_r[0];
+
+  always_comb begin
+    queued = '0;
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      queued = queued + (OUT_CNT_W + 1)'(out_r[i].valid);
+    end
+  end
+
+  assign drain_room = queued < (OUT_CNT_W + 1)'(OUT_DEPTH);
+
+  always_comb begin
+    o_wr_req        = '0;
+    o_wr_req.valid  = head.valid && head.wr && i_may_write[head.entry] &&
+                      ({1'b0, head.addr} < i_wr_limit[head.entry]);
+    o_wr_req.entry  = head.entry;
+    o_wr_req.addr   = head.addr;
+    o_wr_req.data   = head.data;
+    o_wr_req.bit_en = head.bit_en;
+  end
+
+  assign pop = head.valid && (!head.wr || (o_wr_req.valid && i_wr_gnt));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r <= '0;
+    end else begin
+      perm_out_t [OUT_DEPTH-1:0] queue;
+      logic                      placed;
+      queue = out_r;
+      if (pop) begin
+        for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
+          queue[i] = queue[i+1];
+        end
+        queue[OUT_DEPTH-1] = '0;
+      end
+      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+        if (drop_mask[queue[i].entry]) begin
+          queue[i].valid = 1'b0;
+        end
+      end
+      placed = !result.valid || drop_mask[result.entry];
+      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+        if (!placed && !queue[i].valid) begin
+          queue[i] = result;
+          placed   = 1'b1;
+        end
+      end
+      out_r <= queue;
+    end
+  end
+
+  // ===========================================================================
+  // Completion and halt
+  // ===========================================================================
+
+  logic                       done_r;
+  logic       [WIN_IDX_W-1:0] done_entry_r;
+  logic       [     XLEN-1:0] done_result_r;
+  logic       [WIN_DEPTH-1:0] wrote_r;
+  logic                       halt_wait_r;
+  logic       [WIN_IDX_W-1:0] halt_entry_r;
+  logic                       halt_wrote_r;
+  logic       [ VSTART_W-1:0] halt_vstart_r;
+  logic                       halt_busy;
+  logic                       halted_r;
+  logic       [ VSTART_W-1:0] resume_vstart;
+
+  // Elements of a restarted instruction are dropped with it
+  always_comb begin
+    drop_mask = i_flush_mask;
+    if (halt_release && cur_r.restart) begin
+      drop_mask[cur_r.entry] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    logic [ELEM_W-1:0] next_elem;
+    next_elem     = (cur_r.kind inside {PK_NONE, PK_SCALAR, PK_SCAN}) ? '0 : elem_base;
+    resume_vstart = cur_r.restart ? '0 :
+                    ((next_elem > ELEM_W'(cur_r.vstart)) ? VSTART_W'(next_elem) : cur_r.vstart);
+  end
+
+  always_comb begin
+    halt_busy = p1_valid && (p1_entry == halt_entry_r);
+    if (drain_busy && (drain_entry == halt_entry_r)) halt_busy = 1'b1;
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      if (out_r[i].valid && (out_r[i].entry == halt_entry_r)) halt_busy = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r        <= 1'b0;
+      done_entry_r  <= '0;
+      done_result_r <= '0;
+      wrote_r       <= '0;
+      halt_wait_r   <= 1'b0;
+      halt_entry_r  <= '0;
+      halt_wrote_r  <= 1'b0;
+      halt_vstart_r <= '0;
+      halted_r      <= 1'b0;
+    end else begin
+      done_r        <= pop && head.done && !drop_mask[head.entry];
+      done_entry_r  <= head.entry;
+      done_result_r <= head.data;
+
+      if (o_wr_req.valid && i_wr_gnt) begin
+        wrote_r[o_wr_req.entry] <= 1'b1;
+      end
+      if (i_disp_valid && o_disp_ready) begin
+        wrote_r[i_disp_entry] <= 1'b0;
+      end
+
+      halted_r <= 1'b0;
+      if (halt_release) begin
+        halt_wait_r   <= 1'b1;
+        halt_entry_r  <= cur_r.entry;
+        halt_wrote_r  <= !cur_r.restart && (wrote_r[cur_r.entry] ||
+                                            (o_wr_req.valid && i_wr_gnt &&
+                                             (o_wr_req.entry == cur_r.entry)));
+        halt_vstart_r <= resume_vstart;
+      end else if (halt_wait_r) begin
+        if (o_wr_req.valid && i_wr_gnt && (o_wr_req.entry == halt_entry_r)) begin
+          halt_wrote_r <= 1'b1;
+        end
+        if (i_flush_mask[halt_entry_r]) begin
+          halt_wait_r <= 1'b0;
+        end else if (!halt_busy) begin
+          halt_wait_r <= 1'b0;
+          halted_r    <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_disp_ready = (!cur_valid_r || final_issue) && !halt_wait_r;
+
+  always_comb begin
+    o_evt               = '0;
+    o_evt.done          = done_r;
+    o_evt.done_entry    = done_entry_r;
+    o_evt.done_result   = done_result_r;
+    o_evt.halted        = halted_r;
+    o_evt.halted_entry  = halt_entry_r;
+    o_evt.halted_wrote  = halt_wrote_r;
+    o_evt.halted_vstart = halt_vstart_r;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_lo;
+  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_hi;
+  logic [WIN_DEPTH-1:0][     EG_W-1:0] chk_written;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_lo      <= '0;
+      chk_hi      <= '0;
+      chk_written <= '0;
+    end else begin
+      if (o_wr_req.valid && i_wr_gnt) begin
+        chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])] <= 1'b1;
+      end
+      if (i_disp_valid && o_disp_ready) begin
+        chk_lo[i_disp_entry]      <= i_disp_uop.dst.lo;
+        chk_hi[i_disp_entry]      <= i_disp_uop.dst.hi;
+        chk_written[i_disp_entry] <= '0;
+      end
+    end
+  end
+
+  chv_permute_wr_may_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
+
+  chv_permute_wr_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
+
+  chv_permute_wr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> (o_wr_req.addr >= chk_lo[o_wr_req.entry]) &&
+                       (o_wr_req.addr <= chk_hi[o_wr_req.entry]));
+
+  chv_permute_wr_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> !chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])]);
+
+  chv_permute_rd_vs1_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && o_rd_req.slot_valid[0] |->
+      ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
+
+  chv_permute_rd_vs2_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && o_rd_req.slot_valid[1] |->
+      ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
+
+  chv_permute_rd_slot2_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid |-> !o_rd_req.slot_valid[2]);
+
+  chv_permute_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && !i_rd_gnt && !i_flush_mask[o_rd_req.entry] |=>
+      !o_rd_req.valid || $stable(o_rd_req));
+
+  chv_permute_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid && !i_wr_gnt && !drop_mask[o_wr_req.entry] |=>
+      !o_wr_req.valid || $stable(o_wr_req));
+
+  chv_permute_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    occupancy <= (OUT_CNT_W + 1)'(OUT_DEPTH));
+
+  chv_permute_halt_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid |-> !halt_release);
+
+  chv_permute_halt_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_evt.halted |-> !(o_wr_req.valid && (o_wr_req.entry == o_evt.halted_entry)));
+
+  chv_permute_done_not_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_evt.done && o_evt.halted && (o_evt.done_entry == o_evt.halted_entry)));
+
+  chv_permute_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_disp_ready) && !$isunknown(o_rd_req.valid) && !$isunknown(o_wr_req.valid) &&
+    !$isunknown(o_evt.done) && !$isunknown(o_evt.halted));
+`endif
+
+endmodule
