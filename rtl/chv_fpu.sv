@@ -1,0 +1,933 @@
+// =============================================================================
+// chv_fpu.sv : FP16 unit with two FMA pipes
+// =============================================================================
+
+module chv_fpu
+  import chv_pkg::*;
+  import chv_fpu_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_half,
+
+    // Dispatch
+    input  logic                 i_disp_valid,
+    input  logic [WIN_IDX_W-1:0] i_disp_entry,
+    // The uop carries fields of other units.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  uop_t                 i_disp_uop,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                 o_disp_ready,
+
+    // Sequencer state
+    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+    input logic [WIN_DEPTH-1:0]                                 i_may_write,
+    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+    input logic                                                 i_halt,
+    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+
+    // Register file
+    output vrf_rd_req_t                          o_rd_req,
+    input  logic                                 i_rd_gnt,
+    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+    output vrf_wr_req_t                          o_wr_req,
+    input  logic                                 i_wr_gnt,
+    input  logic        [    VLEN-1:0]           i_v0,
+
+    // Events
+    output unit_evt_t o_evt
+);
+
+  // ===========================================================================
+  // Dispatch decode
+  // ===========================================================================
+
+  fpu_instr_t disp_instr;
+
+  always_comb begin
+    fpu_op_e           op;
+    logic              none;
+    logic [VL_W-1:0]   vl_minus;
+
+    op       = fpu_op_e'(i_disp_uop.op);
+    none     = i_disp_uop.vl <= VL_W'(i_disp_uop.vstart);
+    vl_minus = i_disp_uop.vl - VL_W'(1'b1);
+
+    disp_instr          = '0;
+    disp_instr.entry    = i_disp_entry;
+    disp_instr.op       = op;
+    disp_instr.rm       = i_disp_uop.frm;
+    disp_instr.vm       = i_disp_uop.vm;
+    disp_instr.src1_vec = i_disp_uop.src1_kind == SRC_VEC;
+    disp_instr.scalar   = i_disp_uop.scalar[15:0];
+    disp_instr.vstart   = i_disp_uop.vstart;
+    disp_instr.vl       = i_disp_uop.vl;
+    disp_instr.vs1_lo   = i_disp_uop.src[OPND_VS1].lo;
+    disp_instr.vs2_lo   = i_disp_uop.src[OPND_VS2].lo;
+    disp_instr.dst_lo   = i_disp_uop.dst.lo;
+    disp_instr.elem_lg  = 1'b1;
+    disp_instr.src_size = SIZE_16;
+    disp_instr.dst_size = SIZE_16;
+
+    // Kind and path
+    if (op inside {FPU_REDOSUM, FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX}) begin
+      disp_instr.kind = KIND_RED;
+    end else if (op inside {FPU_MACC, FPU_NMACC, FPU_MSAC, FPU_NMSAC,
+                            FPU_MADD, FPU_NMADD, FPU_MSUB, FPU_NMSUB}) begin
+      disp_instr.kind = KIND_MACC;
+    end else if (i_disp_uop.mask_dst) begin
+      disp_instr.kind     = KIND_MASK;
+      disp_instr.dst_size = SIZE_BIT;
+      disp_instr.dst_shift = 3'd4;
+    end else if (op inside {FPU_WCVT_F_F, FPU_WCVT_XU_F, FPU_WCVT_X_F, FPU_WCVT_RTZ_XU_F,
+                            FPU_WCVT_RTZ_X_F}) begin
+      disp_instr.kind      = KIND_WIDEN;
+      disp_instr.elem_lg   = 1'b0;
+      disp_instr.vs2_shift = 1'b1;
+      disp_instr.dst_size  = SIZE_32;
+    end else if (op inside {FPU_WCVT_F_XU, FPU_WCVT_F_X}) begin
+      disp_instr.kind      = KIND_WIDEN;
+      disp_instr.vs2_shift = 1'b1;
+      disp_instr.src_size  = SIZE_8;
+    end else if (op inside {FPU_NCVT_F_F, FPU_NCVT_ROD_F_F, FPU_NCVT_F_XU, FPU_NCVT_F_X}) begin
+      disp_instr.kind      = KIND_NARROW;
+      disp_instr.elem_lg   = 1'b0;
+      disp_instr.dst_shift = 3'd1;
+      disp_instr.src_size  = SIZE_32;
+    end else if (op inside {FPU_NCVT_XU_F, FPU_NCVT_X_F, FPU_NCVT_RTZ_XU_F,
+                            FPU_NCVT_RTZ_X_F}) begin
+      disp_instr.kind      = KIND_NARROW;
+      disp_instr.dst_shift = 3'd1;
+      disp_instr.dst_size  = SIZE_8;
+    end else begin
+      disp_instr.kind = KIND_ELEM;
+    end
+    if (none) begin
+      disp_instr.kind = KIND_NONE;
+    end
+
+    if (op inside {FPU_ADD, FPU_SUB, FPU_RSUB, FPU_MUL, FPU_MACC, FPU_NMACC, FPU_MSAC, FPU_NMSAC,
+                   FPU_MADD, FPU_NMADD, FPU_MSUB, FPU_NMSUB}) begin
+      disp_instr.path = PATH_FMA;
+    end else if (op inside {FPU_MIN, FPU_MAX, FPU_SGNJ, FPU_SGNJN, FPU_SGNJX, FPU_MFEQ, FPU_MFNE,
+                            FPU_MFLT, FPU_MFLE, FPU_MFGT, FPU_MFGE, FPU_CLASS}) begin
+      disp_instr.path = PATH_CMP;
+    end else begin
+      disp_instr.path = PATH_CVT;
+    end
+
+    // Step range
+    disp_instr.first = (disp_instr.kind == KIND_RED) ? '0 :
+                       STEP_W'(i_disp_uop.vstart >> disp_instr.elem_lg);
+    disp_instr.last  = STEP_W'(vl_minus >> disp_instr.elem_lg);
+  end
+
+  // ===========================================================================
+  // Read sequencer
+  // ===========================================================================
+
+  fpu_instr_t                 cur_r;
+  logic                       cur_valid_r;
+  logic       [   STEP_W-1:0] step_r;
+  logic                       steps_done_r;
+  logic                       preload_done_r;
+  logic                       group_open_r;
+  logic                       wrote_r;
+
+  logic                       d_valid_r;
+  fpu_step_t                  d_r;
+  logic                       d_live_r;
+  logic                       d_beat_r;
+  logic                       d_finish;
+
+  fpu_slot_t  [    SLOTS-1:0] slots_r;
+  logic       [     SLOT_W:0] head_r;
+  logic       [     SLOT_W:0] tail_r;
+  logic       [     SLOT_W:0] count;
+
+  logic                       pipe1_busy;
+  logic                       halting;
+  logic                       halt_now;
+  logic                       red_result_valid;
+  logic                       red_push;
+
+  logic       [ ELEM_IDX_W:0] elem_base;
+  logic                       preload;
+  logic                       last_step;
+  logic                       read_step;
+  logic                       rd_vs1;
+  logic                       rd_vd_next;
+  logic       [EG_ADDR_W-1:0] vs1_addr;
+  logic       [EG_ADDR_W-1:0] vs2_addr;
+  logic       [EG_ADDR_W-1:0] vd_addr;
+  logic       [EG_ADDR_W-1:0] dst_addr;
+  logic                       use_v0;
+  logic                       limits_ok;
+  logic                       grp_first;
+  logic                       grp_last;
+  logic                       slot_free;
+  logic                       half_ok;
+  logic                       can_go;
+  logic                       issue;
+  logic                       final_issue;
+  logic                       none_push;
+  logic       [  LANES-1:0]   active;
+  logic       [     PEND_W-1:0] active_count;
+  fpu_step_t                  step;
+
+  assign count     = tail_r - head_r;
+  assign slot_free = count < (SLOT_W + 1)'(SLOTS);
+  assign halting   = i_halt && cur_valid_r && (cur_r.entry == i_halt_entry);
+
+  assign elem_base  = (ELEM_IDX_W + 1)'(step_r) << cur_r.elem_lg;
+  assign preload    = (cur_r.kind == KIND_MACC) && !preload_done_r;
+  assign last_step  = step_r == cur_r.last;
+  assign read_step  = cur_valid_r && !steps_done_r && (cur_r.kind != KIND_NONE);
+  assign rd_vs1     = !preload && ((cur_r.kind == KIND_RED) ? (step_r == cur_r.first) :
+                                   cur_r.src1_vec);
+  assign rd_vd_next = (cur_r.kind == KIND_MACC) && (preload || !last_step);
+  assign use_v0     = !cur_r.vm;
+
+  assign vs2_addr = cur_r.vs2_lo + EG_ADDR_W'(step_r >> cur_r.vs2_shift);
+  assign vs1_addr = (cur_r.kind == KIND_RED) ? cur_r.vs1_lo : cur_r.vs1_lo + EG_ADDR_W'(step_r);
+  assign vd_addr  = cur_r.dst_lo + EG_ADDR_W'(step_r) + EG_ADDR_W'(!preload);
+  assign dst_addr = (cur_r.kind == KIND_RED) ? cur_r.dst_lo :
+                    cur_r.dst_lo + EG_ADDR_W'(step_r >> cur_r.dst_shift);
+
+  // Hazard limits
+  always_comb begin
+    limits_ok = 1'b1;
+    if (!preload && ({1'b0, vs2_addr} >= i_rd_limit[cur_r.entry][OPND_VS2])) begin
+      limits_ok = 1'b0;
+    end
+    if (rd_vs1 && ({1'b0, vs1_addr} >= i_rd_limit[cur_r.entry][OPND_VS1])) begin
+      limits_ok = 1'b0;
+    end
+    if (rd_vd_next && ({1'b0, vd_addr} >= i_rd_limit[cur_r.entry][OPND_VS3])) begin
+      limits_ok = 1'b0;
+    end
+    if (!preload && use_v0 &&
+        (EG_LIMIT_W'(elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
+      limits_ok = 1'b0;
+    end
+  end
+
+  // Active lanes of the step
+  always_comb begin
+    active       = '0;
+    active_count = '0;
+    for (int unsigned j = 0; j < LANES; j++) begin
+      logic [ELEM_IDX_W:0] elem;
+      elem = elem_base + (ELEM_IDX_W + 1)'(j);
+      active[j] = ((j == 0) || cur_r.elem_lg) &&
+                  (elem >= (ELEM_IDX_W + 1)'(cur_r.vstart)) &&
+                  (elem < (ELEM_IDX_W + 1)'(cur_r.vl)) &&
+                  (cur_r.vm || i_v0[elem[ELEM_IDX_W-1:0]]);
+      active_count = active_count + PEND_W'(active[j]);
+    end
+  end
+
+  // Destination groups
+  always_comb begin
+    unique case (cur_r.kind)
+      KIND_NARROW: begin
+        grp_first = !step_r[0] || (step_r == cur_r.first);
+        grp_last  = step_r[0] || last_step;
+      end
+      KIND_MASK: begin
+        grp_first = (step_r[3:0] == 4'd0) || (step_r == cur_r.first);
+        grp_last  = (step_r[3:0] == 4'd15) || last_step;
+      end
+      default: begin
+        grp_first = 1'b1;
+        grp_last  = 1'b1;
+      end
+    endcase
+  end
+
+  // At half width nothing new starts while pipe 1 still drains full-width work
+  assign half_ok = !i_half || !pipe1_busy;
+
+  assign can_go = read_step && !halting && (!d_valid_r || d_finish) && half_ok &&
+                  (preload || (cur_r.kind == KIND_RED) || !grp_first || slot_free);
+  assign issue  = can_go && limits_ok && i_rd_gnt;
+
+  assign none_push   = cur_valid_r && (cur_r.kind == KIND_NONE) && slot_free && !halting;
+  assign final_issue = (issue && !preload && last_step && (cur_r.kind != KIND_RED)) || none_push ||
+                       red_push;
+
+  assign o_disp_ready = !cur_valid_r || final_issue;
+
+  // Read bundle
+  always_comb begin
+    o_rd_req               = '0;
+    o_rd_req.valid         = can_go && limits_ok;
+    o_rd_req.entry         = cur_r.entry;
+    o_rd_req.slot_valid[0] = rd_vs1;
+    o_rd_req.slot_valid[1] = !preload;
+    o_rd_req.slot_valid[2] = rd_vd_next;
+    o_rd_req.addr[0]       = vs1_addr;
+    o_rd_req.addr[1]       = vs2_addr;
+    o_rd_req.addr[2]       = vd_addr;
+  end
+
+  // Step record for the operand stage
+  always_comb begin
+    step           = '0;
+    step.entry     = cur_r.entry;
+    step.op        = cur_r.op;
+    step.kind      = cur_r.kind;
+    step.path      = cur_r.path;
+    step.rm        = cur_r.rm;
+    step.src1_vec  = cur_r.src1_vec;
+    step.scalar    = cur_r.scalar;
+    step.half      = i_half || (cur_r.kind == KIND_RED);
+    step.preload   = preload;
+    step.vd_next   = rd_vd_next;
+    step.red_first = (cur_r.kind == KIND_RED) && (step_r == cur_r.first);
+    step.red_last  = (cur_r.kind == KIND_RED) && last_step;
+    step.active    = preload ? '0 : active;
+    step.src_size  = cur_r.src_size;
+    step.dst_size  = cur_r.dst_size;
+    step.slot      = grp_first ? tail_r[SLOT_W-1:0] : tail_r[SLOT_W-1:0] - SLOT_W'(1);
+    for (int unsigned j = 0; j < LANES; j++) begin
+      logic [2:0] sub;
+      step.elem[j] = ELEM_IDX_W'(elem_base + (ELEM_IDX_W + 1)'(j));
+      sub = {1'b0, (step_r[0] & cur_r.vs2_shift), 1'b0} >> !cur_r.elem_lg;
+      sub = sub | 3'(j);
+      step.src_pos[j] = 5'(sub << (3 + cur_r.src_size));
+      if (cur_r.kind == KIND_MASK) begin
+        step.dst_pos[j] = step.elem[j][4:0];
+      end else if (cur_r.kind == KIND_NARROW) begin
+        sub = ({1'b0, step_r[0], 1'b0} >> !cur_r.elem_lg) | 3'(j);
+        step.dst_pos[j] = 5'(sub << (3 + cur_r.dst_size));
+      end else begin
+        step.dst_pos[j] = 5'(j << (3 + cur_r.dst_size));
+      end
+    end
+  end
+
+  // Instruction and step registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r    <= 1'b0;
+      cur_r          <= '0;
+      step_r         <= '0;
+      steps_done_r   <= 1'b0;
+      preload_done_r <= 1'b0;
+      group_open_r   <= 1'b0;
+      wrote_r        <= 1'b0;
+    end else begin
+      if (issue) begin
+        if (preload) begin
+          preload_done_r <= 1'b1;
+        end else begin
+          wrote_r      <= 1'b1;
+          group_open_r <= !grp_last;
+          if (last_step) begin
+            steps_done_r <= 1'b1;
+          end else begin
+            step_r <= step_r + STEP_W'(1'b1);
+          end
+        end
+      end
+
+      if (halt_now) begin
+        group_open_r <= 1'b0;
+      end
+
+      if (cur_valid_r && (final_issue || halt_now || i_flush_mask[cur_r.entry])) begin
+        cur_valid_r <= 1'b0;
+      end
+
+      if (i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry]) begin
+        cur_valid_r    <= 1'b1;
+        cur_r          <= disp_instr;
+        step_r         <= disp_instr.first;
+        steps_done_r   <= 1'b0;
+        preload_done_r <= 1'b0;
+        group_open_r   <= 1'b0;
+        wrote_r        <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Operand stage
+  // ===========================================================================
+
+  logic [EG_W-1:0] hold1_r;
+  logic [EG_W-1:0] hold2_r;
+  logic [EG_W-1:0] hold3_r;
+  logic [EG_W-1:0] vd_next_r;
+  logic [EG_W-1:0] vs1_data;
+  logic [EG_W-1:0] vs2_data;
+  logic [EG_W-1:0] vd_data;
+  logic            two_beats;
+  logic            beat_lane;
+  logic            beat_wants;
+  logic            beat_go;
+  logic            red_elem_ready;
+  logic [1:0]      adv;
+  logic            phase_r;
+  logic            pair_enter;
+
+  assign vs1_data  = d_live_r ? i_rd_data[0] : hold1_r;
+  assign vs2_data  = d_live_r ? i_rd_data[1] : hold2_r;
+  assign vd_data   = d_live_r ? vd_next_r : hold3_r;
+  assign two_beats = d_r.half && (d_r.src_size != SIZE_32) && (d_r.dst_size != SIZE_32);
+  assign beat_lane = two_beats && d_beat_r;
+
+  // A full-width step enters both pipes in one cycle
+  assign pair_enter = d_valid_r && !d_r.preload && !two_beats;
+  assign beat_wants = d_valid_r && !d_r.preload && two_beats;
+
+  always_comb begin
+    if (!d_valid_r || d_r.preload) begin
+      beat_go = 1'b1;
+    end else if (d_r.kind == KIND_RED) begin
+      beat_go = red_elem_ready;
+    end else begin
+      beat_go = adv[0];
+    end
+  end
+
+  assign d_finish = d_valid_r && beat_go && (!two_beats || d_beat_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r <= 1'b0;
+      d_r       <= '0;
+      d_live_r  <= 1'b0;
+      d_beat_r  <= 1'b0;
+    end else begin
+      if (d_finish || (d_valid_r && i_flush_mask[d_r.entry])) begin
+        d_valid_r <= 1'b0;
+      end else if (d_valid_r && two_beats && beat_go) begin
+        d_beat_r <= 1'b1;
+      end
+      d_live_r <= 1'b0;
+      if (issue && !i_flush_mask[cur_r.entry]) begin
+        d_valid_r <= 1'b1;
+        d_r       <= step;
+        d_live_r  <= 1'b1;
+        d_beat_r  <= 1'b0;
+      end
+    end
+  end
+
+  // Copies for later beats, because read data is valid for one cycle only
+  always_ff @(posedge i_clk) begin
+    if (d_live_r) begin
+      hold1_r <= i_rd_data[0];
+      hold2_r <= i_rd_data[1];
+      hold3_r <= vd_next_r;
+      if (d_r.vd_next) begin
+        vd_next_r <= i_rd_data[2];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lane operands
+  // ===========================================================================
+
+  logic     [LANES-1:0][15:0] opnd_a;
+  logic     [LANES-1:0][15:0] opnd_b;
+  logic     [LANES-1:0][15:0] opnd_c;
+  logic     [LANES-1:0][31:0] opnd_src;
+  fpu_tag_t [LANES-1:0]       lane_tag;
+
+  always_comb begin
+    for (int unsigned j = 0; j < LANES; j++) begin
+      opnd_src[j] = (vs2_data >> d_r.src_pos[j]) & size_mask(d_r.src_size);
+      opnd_a[j]   = opnd_src[j][15:0];
+      opnd_b[j]   = d_r.src1_vec ? vs1_data[j*16+:16] : d_r.scalar;
+      opnd_c[j]   = vd_data[j*16+:16];
+      lane_tag[j]       = '0;
+      lane_tag[j].slot  = d_r.slot;
+      lane_tag[j].pos   = d_r.dst_pos[j];
+      lane_tag[j].size  = d_r.dst_size;
+    end
+  end
+
+  // FMA operands: x * y + z with sign controls
+  typedef struct packed {
+    logic [15:0] x;
+    logic [15:0] y;
+    logic [15:0] z;
+    logic        neg_prod;
+    logic        neg_add;
+    logic        mul_only;
+  } fma_in_t;
+
+  function automatic fma_in_t fma_operands(fpu_op_e op, logic [15:0] a, logic [15:0] b,
+                                           logic [15:0] c);
+    fma_in_t f;
+    f = '0;
+    unique case (op)
+      FPU_ADD:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_SUB:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_RSUB: f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_MUL:  f = '{x: a, y: b, z: 16'h0000, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b1};
+      FPU_MACC: f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_NMACC: f = '{x: b, y: a, z: c, neg_prod: 1'b1, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_MSAC: f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_NMSAC: f = '{x: b, y: a, z: c, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_MADD: f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_NMADD: f = '{x: b, y: c, z: a, neg_prod: 1'b1, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_MSUB: f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_NMSUB: f = '{x: b, y: c, z: a, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
+      default:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+    endcase
+    return f;
+  endfunction
+
+  // ===========================================================================
+  // Pipes
+  // ===========================================================================
+
+  logic                       red_fma_req;
+  logic [               15:0] red_fma_a;
+  logic [               15:0] red_fma_b;
+  logic [      RED_IDX_W-1:0] red_fma_dst;
+  logic [          LANES-1:0] lane_enter;
+  logic [          LANES-1:0] lane_src;
+  logic [          LANES-1:0] fma_valid_in;
+  fma_in_t [LANES-1:0]        fma_in;
+  fpu_tag_t [LANES-1:0]       fma_tag_in;
+  logic [LANES-1:0][WIN_IDX_W-1:0] in_entry;
+
+  // Alternate the pipes after a switch to half width while pipe 1 drains,
+  // giving pipe 0 the cycle when new work waits for it.
+  always_comb begin
+    if (!i_half || !pipe1_busy || pair_enter) begin
+      adv = 2'b11;
+    end else if (beat_wants || red_fma_req) begin
+      adv = 2'b01;
+    end else begin
+      adv = {!phase_r, phase_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= 1'b0;
+    end else begin
+      phase_r <= !phase_r;
+    end
+  end
+
+  // Lane p of the pipes takes lane p of a full-width step, or the current beat
+  always_comb begin
+    lane_enter = '0;
+    lane_src   = '0;
+    if (d_valid_r && !d_r.preload && (d_r.kind != KIND_RED)) begin
+      if (two_beats) begin
+        lane_enter[0] = beat_go && d_r.active[beat_lane];
+        lane_src[0]   = beat_lane;
+      end else begin
+        lane_enter = d_r.active;
+        lane_src   = 2'b10;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < LANES; p++) begin
+      fma_in[p]       = fma_operands(d_r.op, opnd_a[lane_src[p]], opnd_b[lane_src[p]],
+                                     opnd_c[lane_src[p]]);
+      fma_tag_in[p]   = lane_tag[lane_src[p]];
+      fma_valid_in[p] = lane_enter[p] && (d_r.path == PATH_FMA);
+      in_entry[p]     = d_r.entry;
+    end
+    if (red_fma_req) begin
+      fma_in[0]              = fma_operands(FPU_ADD, red_fma_a, red_fma_b, 16'h0000);
+      fma_tag_in[0]          = '0;
+      fma_tag_in[0].to_red   = 1'b1;
+      fma_tag_in[0].red_dst  = red_fma_dst;
+      fma_valid_in[0]        = 1'b1;
+      in_entry[0]            = cur_r.entry;
+    end
+  end
+
+  logic [LANES-1:0]                 fma_out_valid;
+  fpu_tag_t [LANES-1:0]             fma_out_tag;
+  logic [LANES-1:0][15:0]           fma_out_result;
+  logic [LANES-1:0][4:0]            fma_out_fflags;
+  logic [LANES-1:0]                 fma_busy;
+  logic [LANES-1:0]                 fma_held;
+  logic [LANES-1:0]                 cmp_out_valid;
+  fpu_tag_t [LANES-1:0]             cmp_out_tag;
+  logic [LANES-1:0][15:0]           cmp_out_result;
+  logic [LANES-1:0][4:0]            cmp_out_fflags;
+  logic [LANES-1:0]                 cmp_busy;
+  logic [LANES-1:0]                 cvt_out_valid;
+  fpu_tag_t [LANES-1:0]             cvt_out_tag;
+  logic [LANES-1:0][31:0]           cvt_out_result;
+  logic [LANES-1:0][4:0]            cvt_out_fflags;
+  logic [LANES-1:0]                 cvt_busy;
+
+  for (genvar p = 0; p < LANES; p++) begin : g_pipe
+    chv_fma16 u_fma (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_adv       (adv[p]),
+        .i_flush_mask(i_flush_mask),
+        .i_valid     (fma_valid_in[p]),
+        .i_entry     (in_entry[p]),
+        .i_tag       (fma_tag_in[p]),
+        .i_x         (fma_in[p].x),
+        .i_y         (fma_in[p].y),
+        .i_z         (fma_in[p].z),
+        .i_neg_prod  (fma_in[p].neg_prod),
+        .i_neg_add   (fma_in[p].neg_add),
+        .i_mul_only  (fma_in[p].mul_only),
+        .i_rm        (d_r.rm),
+        .o_valid     (fma_out_valid[p]),
+        .o_tag       (fma_out_tag[p]),
+        .o_result    (fma_out_result[p]),
+        .o_fflags    (fma_out_fflags[p]),
+        .o_held      (fma_held[p]),
+        .o_busy      (fma_busy[p])
+    );
+
+    chv_fpu_cmp u_cmp (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_adv       (adv[p]),
+        .i_flush_mask(i_flush_mask),
+        .i_valid     (lane_enter[p] && (d_r.path == PATH_CMP)),
+        .i_entry     (d_r.entry),
+        .i_tag       (lane_tag[lane_src[p]]),
+        .i_op        (d_r.op),
+        .i_a         (opnd_a[lane_src[p]]),
+        .i_b         (opnd_b[lane_src[p]]),
+        .o_valid     (cmp_out_valid[p]),
+        .o_tag       (cmp_out_tag[p]),
+        .o_result    (cmp_out_result[p]),
+        .o_fflags    (cmp_out_fflags[p]),
+        .o_busy      (cmp_busy[p])
+    );
+
+    chv_fpu_cvt u_cvt (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_adv       (adv[p]),
+        .i_flush_mask(i_flush_mask),
+        .i_valid     (lane_enter[p] && (d_r.path == PATH_CVT)),
+        .i_entry     (d_r.entry),
+        .i_tag       (lane_tag[lane_src[p]]),
+        .i_op        (d_r.op),
+        .i_rm        (d_r.rm),
+        .i_src       (opnd_src[lane_src[p]]),
+        .o_valid     (cvt_out_valid[p]),
+        .o_tag       (cvt_out_tag[p]),
+        .o_result    (cvt_out_result[p]),
+        .o_fflags    (cvt_out_fflags[p]),
+        .o_busy      (cvt_busy[p])
+    );
+  end
+
+  assign pipe1_busy = fma_busy[1] | cmp_busy[1] | cvt_busy[1];
+
+  // ===========================================================================
+  // Reductions
+  // ===========================================================================
+
+  logic        red_elem_valid;
+  logic        red_elem_active;
+  logic [15:0] red_result;
+  logic [ 4:0] red_fflags;
+  logic        red_busy;
+  logic        red_res_valid;
+
+  assign red_elem_valid  = d_valid_r && (d_r.kind == KIND_RED);
+  assign red_elem_active = d_r.active[beat_lane];
+  assign red_res_valid   = fma_out_valid[0] && fma_out_tag[0].to_red;
+  assign red_push        = cur_valid_r && (cur_r.kind == KIND_RED) && red_result_valid &&
+                           slot_free && !halting;
+
+  chv_fpu_red u_red (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (i_disp_valid && o_disp_ready && (disp_instr.kind == KIND_RED)),
+      .i_clear       (cur_valid_r && (cur_r.kind == KIND_RED) &&
+                      (i_flush_mask[cur_r.entry] || halt_now)),
+      .i_op          (cur_r.op),
+      .i_scalar_valid(red_elem_valid && d_live_r && d_r.red_first),
+      .i_scalar      (vs1_data[15:0]),
+      .i_elem_valid  (red_elem_valid),
+      .i_elem_active (red_elem_active),
+      .i_elem_index  (d_r.elem[beat_lane][2:0]),
+      .i_elem        (opnd_a[beat_lane]),
+      .o_elem_ready  (red_elem_ready),
+      .i_finish      (red_elem_valid && d_finish && d_r.red_last),
+      .o_fma_req     (red_fma_req),
+      .i_adv         (adv[0]),
+      .o_fma_a       (red_fma_a),
+      .o_fma_b       (red_fma_b),
+      .o_fma_dst     (red_fma_dst),
+      .i_res_held    (fma_held[0] && fma_out_tag[0].to_red),
+      .i_res_valid   (red_res_valid),
+      .i_res_dst     (fma_out_tag[0].red_dst),
+      .i_res_value   (fma_out_result[0]),
+      .i_res_fflags  (fma_out_fflags[0]),
+      .o_result_valid(red_result_valid),
+      .o_result      (red_result),
+      .o_fflags      (red_fflags),
+      .i_result_taken(red_push),
+      .o_busy        (red_busy)
+  );
+
+  // ===========================================================================
+  // Halt
+  // ===========================================================================
+
+  // Started elements finish and are written. Reductions restart from zero,
+  // so they only wait for their own additions to leave the pipe.
+  logic cur_in_flight;
+
+  always_comb begin
+    cur_in_flight = d_valid_r && (d_r.entry == cur_r.entry);
+    if (cur_r.kind == KIND_RED) begin
+      cur_in_flight = cur_in_flight || red_busy || red_fma_req;
+    end else begin
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (slots_r[i].valid && (slots_r[i].entry == cur_r.entry)) begin
+          cur_in_flight = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign halt_now = halting && !cur_in_flight && !i_flush_mask[cur_r.entry];
+
+  logic                 halted_r;
+  logic [WIN_IDX_W-1:0] halted_entry_r;
+  logic                 halted_wrote_r;
+  logic [VSTART_W-1:0]  halted_vstart_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      halted_r        <= 1'b0;
+      halted_entry_r  <= '0;
+      halted_wrote_r  <= 1'b0;
+      halted_vstart_r <= '0;
+    end else begin
+      halted_r       <= halt_now;
+      halted_entry_r <= cur_r.entry;
+      halted_wrote_r <= wrote_r && (cur_r.kind != KIND_RED);
+      if (wrote_r && (cur_r.kind != KIND_RED) &&
+          (VSTART_W'(elem_base) > cur_r.vstart)) begin
+        halted_vstart_r <= VSTART_W'(elem_base);
+      end else begin
+        halted_vstart_r <= cur_r.vstart;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Write-back slots
+  // ===========================================================================
+
+  fpu_slot_t head;
+  logic      head_complete;
+  logic      pop;
+  logic      done_r;
+  logic [WIN_IDX_W-1:0] done_entry_r;
+
+  assign head          = slots_r[head_r[SLOT_W-1:0]];
+  assign head_complete = head.valid && head.closed && (head.pending == '0);
+
+  always_comb begin
+    o_wr_req        = '0;
+    o_wr_req.valid  = (count != '0) && head_complete && head.wr && i_may_write[head.entry] &&
+                      ({1'b0, head.addr} < i_wr_limit[head.entry]);
+    o_wr_req.entry  = head.entry;
+    o_wr_req.addr   = head.addr;
+    o_wr_req.data   = head.data;
+    o_wr_req.bit_en = head.bit_en;
+    o_wr_req.fflags = head.fflags;
+  end
+
+  assign pop = (count != '0) &&
+               (!head.valid || (head_complete && (!head.wr || (o_wr_req.valid && i_wr_gnt))));
+
+  // Results of the lanes, four ports
+  localparam int unsigned PORTS = 2 * LANES;
+
+  logic [PORTS-1:0]        port_valid;
+  fpu_tag_t [PORTS-1:0]    port_tag;
+  logic [PORTS-1:0][31:0]  port_value;
+  logic [PORTS-1:0][4:0]   port_fflags;
+
+  always_comb begin
+    for (int unsigned p = 0; p < LANES; p++) begin
+      port_valid[p]  = fma_out_valid[p] && !fma_out_tag[p].to_red;
+      port_tag[p]    = fma_out_tag[p];
+      port_value[p]  = {16'd0, fma_out_result[p]};
+      port_fflags[p] = fma_out_fflags[p];
+      port_valid[LANES+p]  = cmp_out_valid[p] || cvt_out_valid[p];
+      port_tag[LANES+p]    = cmp_out_valid[p] ? cmp_out_tag[p] : cvt_out_tag[p];
+      port_value[LANES+p]  = cmp_out_valid[p] ? {16'd0, cmp_out_result[p]} : cvt_out_result[p];
+      port_fflags[LANES+p] = cmp_out_valid[p] ? cmp_out_fflags[p] : cvt_out_fflags[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slots_r <= '0;
+      head_r  <= '0;
+      tail_r  <= '0;
+    end else begin
+      fpu_slot_t [SLOTS-1:0] next;
+      logic      [SLOT_W-1:0] open;
+      next = slots_r;
+      open = tail_r[SLOT_W-1:0] - SLOT_W'(1);
+
+      // Lane results
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (port_valid[p]) begin
+          next[port_tag[p].slot].data    = next[port_tag[p].slot].data |
+              ((port_value[p] & size_mask(port_tag[p].size)) << port_tag[p].pos);
+          next[port_tag[p].slot].bit_en  = next[port_tag[p].slot].bit_en |
+              (size_mask(port_tag[p].size) << port_tag[p].pos);
+          next[port_tag[p].slot].fflags  = next[port_tag[p].slot].fflags | port_fflags[p];
+          next[port_tag[p].slot].pending = next[port_tag[p].slot].pending - PEND_W'(1);
+        end
+      end
+
+      // Steps joining an open group
+      if (issue && !preload && (cur_r.kind != KIND_RED) && !grp_first) begin
+        next[open].pending = next[open].pending + active_count;
+        next[open].closed  = grp_last;
+        next[open].done    = last_step;
+      end
+
+      // A halt closes the open group so that its started elements are written
+      if (halting && group_open_r) begin
+        next[open].closed = 1'b1;
+      end
+
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (i_flush_mask[next[i].entry]) begin
+          next[i].valid = 1'b0;
+        end
+      end
+
+      if (pop) begin
+        next[head_r[SLOT_W-1:0]].valid = 1'b0;
+        head_r <= head_r + (SLOT_W + 1)'(1);
+      end
+
+      // New slots
+      if ((issue && !preload && (cur_r.kind != KIND_RED) && grp_first) || none_push || red_push) begin
+        fpu_slot_t fresh;
+        fresh         = '0;
+        fresh.valid   = !i_flush_mask[cur_r.entry];
+        fresh.wr      = !none_push;
+        fresh.done    = none_push || red_push || last_step;
+        fresh.closed  = none_push || red_push || grp_last;
+        fresh.pending = (none_push || red_push) ? '0 : active_count;
+        fresh.entry   = cur_r.entry;
+        fresh.addr    = dst_addr;
+        if (red_push) begin
+          fresh.data   = {16'd0, red_result};
+          fresh.bit_en = 32'h0000_FFFF;
+          fresh.fflags = red_fflags;
+        end
+        next[tail_r[SLOT_W-1:0]] = fresh;
+        tail_r <= tail_r + (SLOT_W + 1)'(1);
+      end
+
+      slots_r <= next;
+    end
+  end
+
+  // Completion
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r       <= 1'b0;
+      done_entry_r <= '0;
+    end else begin
+      done_r       <= pop && head.valid && head.done && !i_flush_mask[head.entry];
+      done_entry_r <= head.entry;
+    end
+  end
+
+  always_comb begin
+    o_evt               = '0;
+    o_evt.done          = done_r;
+    o_evt.done_entry    = done_entry_r;
+    o_evt.halted        = halted_r;
+    o_evt.halted_entry  = halted_entry_r;
+    o_evt.halted_wrote  = halted_wrote_r;
+    o_evt.halted_vstart = halted_vstart_r;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  chv_fpu_wr_may_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
+
+  chv_fpu_wr_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid |-> ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
+
+  chv_fpu_rd_vs1_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && o_rd_req.slot_valid[0] |->
+      ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
+
+  chv_fpu_rd_vs2_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && o_rd_req.slot_valid[1] |->
+      ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
+
+  chv_fpu_rd_vs3_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && o_rd_req.slot_valid[2] |->
+      ({1'b0, o_rd_req.addr[2]} < i_rd_limit[o_rd_req.entry][OPND_VS3]));
+
+  // vs1 and vs2 share a bank, the accumulator one EG ahead uses the next bank
+  chv_fpu_rd_two_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && (o_rd_req.slot_valid == 3'b111) |->
+      (o_rd_req.addr[2][1:0] != o_rd_req.addr[1][1:0]) &&
+      (o_rd_req.addr[2][1:0] != o_rd_req.addr[0][1:0]));
+
+  chv_fpu_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count <= (SLOT_W + 1)'(SLOTS));
+
+  chv_fpu_half_one_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_half && !pair_enter && pipe1_busy |-> !(adv[0] && adv[1]));
+
+  chv_fpu_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req.valid && !i_wr_gnt && !i_flush_mask[o_wr_req.entry] |=>
+      !o_wr_req.valid || $stable(o_wr_req));
+
+  // Reductions use pipe 0 only
+  chv_fpu_pipe1_no_red :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fma_held[1] |-> !fma_out_tag[1].to_red);
+
+  // Every lane element belongs to a slot or to the current reduction
+  chv_fpu_pipe0_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fma_busy[0] || cmp_busy[0] || cvt_busy[0]) |-> (count != '0) || cur_valid_r);
+
+  chv_fpu_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_disp_ready) && !$isunknown(o_rd_req.valid) && !$isunknown(o_wr_req.valid));
+`endif
+
+endmodule

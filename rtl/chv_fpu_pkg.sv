@@ -1,0 +1,169 @@
+// =============================================================================
+// chv_fpu_pkg.sv : FP16 unit step types and helpers
+// =============================================================================
+
+package chv_fpu_pkg;
+
+  import chv_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned LANES     = 2;
+  localparam int unsigned STEP_W    = 7;
+  localparam int unsigned SLOTS     = 8;
+  localparam int unsigned SLOT_W    = $clog2(SLOTS);
+  localparam int unsigned PEND_W    = 4;
+  localparam int unsigned RED_REGS  = 16;
+  localparam int unsigned RED_IDX_W = $clog2(RED_REGS);
+
+  localparam logic [15:0] F16_ONE = 16'h3C00;
+  localparam logic [15:0] F16_QNAN = 16'h7E00;
+
+  // ===========================================================================
+  // Instruction kinds and paths
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    KIND_ELEM   = 3'd0,
+    KIND_MACC   = 3'd1,
+    KIND_MASK   = 3'd2,
+    KIND_WIDEN  = 3'd3,
+    KIND_NARROW = 3'd4,
+    KIND_RED    = 3'd5,
+    KIND_NONE   = 3'd6
+  } fpu_kind_e;
+
+  typedef enum logic [1:0] {
+    PATH_FMA = 2'd0,
+    PATH_CMP = 2'd1,
+    PATH_CVT = 2'd2
+  } fpu_path_e;
+
+  // Element sizes as log2 of the byte count, with 3 for a mask bit
+  typedef enum logic [1:0] {
+    SIZE_8   = 2'd0,
+    SIZE_16  = 2'd1,
+    SIZE_32  = 2'd2,
+    SIZE_BIT = 2'd3
+  } fpu_size_e;
+
+  // ===========================================================================
+  // Instruction held by the read sequencer
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [WIN_IDX_W-1:0] entry;
+    fpu_op_e              op;
+    fpu_kind_e            kind;
+    fpu_path_e            path;
+    frm_e                 rm;
+    logic                 vm;
+    logic                 src1_vec;
+    logic [15:0]          scalar;
+    logic [VSTART_W-1:0]  vstart;
+    logic [VL_W-1:0]      vl;
+    logic [EG_ADDR_W-1:0] vs1_lo;
+    logic [EG_ADDR_W-1:0] vs2_lo;
+    logic [EG_ADDR_W-1:0] dst_lo;
+    logic                 elem_lg;
+    logic                 vs2_shift;
+    logic [2:0]           dst_shift;
+    fpu_size_e            src_size;
+    fpu_size_e            dst_size;
+    logic [STEP_W-1:0]    first;
+    logic [STEP_W-1:0]    last;
+  } fpu_instr_t;
+
+  // Step in the operand stage
+  typedef struct packed {
+    logic [WIN_IDX_W-1:0] entry;
+    fpu_op_e              op;
+    fpu_kind_e            kind;
+    fpu_path_e            path;
+    frm_e                 rm;
+    logic                 src1_vec;
+    logic [15:0]          scalar;
+    logic                 half;
+    logic                 preload;
+    logic                 vd_next;
+    logic                 red_first;
+    logic                 red_last;
+    logic [LANES-1:0]     active;
+    logic [LANES-1:0][ELEM_IDX_W-1:0] elem;
+    logic [LANES-1:0][4:0] src_pos;
+    logic [LANES-1:0][4:0] dst_pos;
+    fpu_size_e            src_size;
+    fpu_size_e            dst_size;
+    logic [SLOT_W-1:0]    slot;
+  } fpu_step_t;
+
+  // Tag carried by an element through a lane
+  typedef struct packed {
+    logic                 to_red;
+    logic [RED_IDX_W-1:0] red_dst;
+    logic [SLOT_W-1:0]    slot;
+    logic [4:0]           pos;
+    fpu_size_e            size;
+  } fpu_tag_t;
+
+  // Write-back slot
+  typedef struct packed {
+    logic                 valid;
+    logic                 wr;
+    logic                 done;
+    logic                 closed;
+    logic [PEND_W-1:0]    pending;
+    logic [WIN_IDX_W-1:0] entry;
+    logic [EG_ADDR_W-1:0] addr;
+    logic [EG_W-1:0]      data;
+    logic [EG_W-1:0]      bit_en;
+    logic [4:0]           fflags;
+  } fpu_slot_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic logic [EG_W-1:0] size_mask(fpu_size_e size);
+    unique case (size)
+      SIZE_8:  return 32'h0000_00FF;
+      SIZE_16: return 32'h0000_FFFF;
+      SIZE_32: return 32'hFFFF_FFFF;
+      default: return 32'h0000_0001;
+    endcase
+  endfunction
+
+  function automatic logic is_nan16(logic [14:0] magnitude);
+    return (magnitude[14:10] == 5'h1F) && (magnitude[9:0] != '0);
+  endfunction
+
+  function automatic logic is_snan16(logic [14:0] magnitude);
+    return is_nan16(magnitude) && !magnitude[9];
+  endfunction
+
+  // Round-up decision from the kept LSB, guard, sticky and sign
+  function automatic logic round_up(frm_e rm, logic sign, logic lsb, logic guard, logic sticky);
+    unique case (rm)
+      FRM_RNE: return guard & (sticky | lsb);
+      FRM_RDN: return sign & (guard | sticky);
+      FRM_RUP: return !sign & (guard | sticky);
+      FRM_RMM: return guard;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Overflowed result: infinity or the largest finite value
+  function automatic logic [15:0] overflow16(frm_e rm, logic sign);
+    logic to_inf;
+    unique case (rm)
+      FRM_RNE, FRM_RMM: to_inf = 1'b1;
+      FRM_RDN:          to_inf = sign;
+      FRM_RUP:          to_inf = !sign;
+      default:          to_inf = 1'b0;
+    endcase
+    return to_inf ? {sign, 15'h7C00} : {sign, 15'h7BFF};
+  endfunction
+
+endpackage
