@@ -137,7 +137,8 @@ from the instruction word.
 An instruction is accepted in a cycle in which ``i_issue_valid`` and ``o_issue_ready`` are both high. The presented
 tag, instruction and operands must stay stable while ``i_issue_valid`` is high and ``o_issue_ready`` is low.
 ``o_issue_ready`` depends only on the block's own state, never on the presented instruction. It is low during
-reset, during an interrupt stop, in any cycle that reports a trap, and while the eight-entry report queue is full.
+reset, from the cycle after ``i_stop_req`` rises until the stop is over, in any cycle that reports a trap, and while
+the eight-entry report queue is full.
 
 Every accepted instruction is acknowledged exactly once on the report channel, in program order, unless it is
 removed by a kill, by a trap of an older instruction, or by an interrupt stop.
@@ -202,13 +203,38 @@ Code   Cause                       ``o_report_tval``
 4. Interrupt stop
 =================
 
-The core requests a stop by raising ``i_stop_req`` and holding it until ``o_stop_done``. The block stops
-accepting instructions, lets acknowledged instructions finish, halts the oldest unacknowledged instruction at an
-element boundary if it has written anything and removes it otherwise, removes every younger instruction, and then
-pulses ``o_stop_done``. With ``o_stop_restart`` high, ``o_stop_tag`` names the instruction that the core must reissue
-after the interrupt and ``o_stop_vstart`` the element it restarts from, which is also in the vstart CSR. With
-``o_stop_restart`` low nothing needs to be reissued. After ``o_stop_done`` nothing is in flight. The latency from
-``i_stop_req`` to ``o_stop_done`` is at most 24 cycles when memory grants every request within one cycle.
+The core requests a stop by raising ``i_stop_req`` and holding it until ``o_stop_done``. The request is registered,
+and from the next cycle the block accepts no instruction and sends no acknowledge. Acknowledged instructions finish.
+Every instruction younger than the oldest unacknowledged one (the restart candidate) is removed at once, and vl,
+vtype, vxrm and frm return to their values before the first removed instruction. The restart candidate is then
+handled as listed in the table below.
+
+=====================================================  ============================================================
+Restart candidate                                      Outcome
+=====================================================  ============================================================
+None                                                   ``o_stop_done`` with ``o_stop_restart`` low
+Not a vector instruction, unresolved, or not started   Removed, restart from its own vstart
+A vector instruction that has written elements         Halted at an element boundary, restart from the first
+                                                       element not written
+A reduction, ``vcompress``, ``viota``, ``vmsbf``,      Removed, restart from element zero
+``vmsif``, ``vmsof``, ``vcpop`` or ``vfirst``
+Finished before it could be halted                     Acknowledged during the stop, ``o_stop_restart`` low
+Trapped before the stop                                Restart from the element of the trap, which traps again
+Killed during the stop                                 Removed as by any kill, ``o_stop_restart`` low
+=====================================================  ============================================================
+
+Elements already in a pipeline or with a memory request outstanding complete and are written, and the vxsat and
+fflags of exactly the written elements are accrued. An element of an iterative divide is abandoned. When the restart
+candidate has been halted or removed and every acknowledged instruction has finished, vl, vtype, vxrm and frm return
+to their values before the candidate, the vstart CSR takes the restart element, and ``o_stop_done`` pulses for one
+cycle with ``o_stop_restart`` high, the candidate's tag on ``o_stop_tag`` and the restart element on
+``o_stop_vstart``. The core must reissue that instruction after the interrupt. With ``o_stop_restart`` low the core
+resumes after the last acknowledged instruction. After ``o_stop_done`` nothing is in flight, and the block accepts
+instructions again once ``i_stop_req`` has been low for a cycle. A resolve naming an instruction that the stop
+removed is ignored, also in the cycle of ``o_stop_done``.
+
+The latency from ``i_stop_req`` to ``o_stop_done`` is at most 24 cycles when memory grants every request within
+one cycle.
 
 5. Floating-point state
 =======================
