@@ -1,5 +1,7 @@
 chv_pkg.sv
 chv_alu_pkg.sv
+chv_fpu_pkg.sv
+chv_permute_pkg.sv
 chv_sync.sv
 chv_fifo.sv
 chv_ram_2r1w.sv
@@ -18,4 +20,11 @@ chv_alu.sv
 chv_lsu_addr.sv
 chv_lsu_data.sv
 chv_lsu.sv
+chv_fma16.sv
+chv_fpu_cmp.sv
+chv_fpu_cvt.sv
+chv_fpu_red.sv
+chv_fpu.sv
+chv_permute_exec.sv
+chv_permute.sv
 chv_top.sv

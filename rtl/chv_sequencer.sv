@@ -543,6 +543,9 @@ module chv_sequencer
   localparam int unsigned DEPTH_LSU  = 2;
   localparam int unsigned DEPTH_PERM = 4;
 
+  localparam int unsigned RED_FOLD_ALU = 4;
+  localparam int unsigned RED_TREE_FPU = 16;
+
   // Beats per EG at half width. An ordered FP reduction waits one FMA
   // latency per element, two elements per EG.
   function automatic logic [3:0] beats_per_eg(unit_e unit, logic [OP_W-1:0] op, sew_e sew);
@@ -552,16 +555,27 @@ module chv_sequencer
       return (fpu_op_e'(op) == FPU_REDOSUM) ? 4'd6 : 4'd2;
     end else if (unit == UNIT_LSU) begin
       return (lsu_op_e'(op) inside {LSU_STRIDED, LSU_INDEXED_UNORD, LSU_INDEXED_ORD}) ? 4'd4 : 4'd1;
+    end else if (unit == UNIT_PERM) begin
+      // A gather reads one source element per cycle and waits a cycle for
+      // its index, up to seven cycles per destination EG
+      return (perm_op_e'(op) inside {PERM_RGATHER, PERM_RGATHEREI16}) ? 4'd7 : 4'd2;
     end
     return 4'd2;
   endfunction
 
-  function automatic logic [WORK_W-1:0] fixed_work(unit_e unit);
+  // Pipeline depth, plus the closing steps of reductions: three folds in the
+  // integer unit, the fixed addition tree of the unordered FP sum
+  function automatic logic [WORK_W-1:0] fixed_work(unit_e unit, logic [OP_W-1:0] op);
     if (unit == UNIT_MUL) return WORK_W'(DEPTH_MUL);
-    if (unit == UNIT_FPU) return WORK_W'(DEPTH_FPU);
+    if (unit == UNIT_FPU) begin
+      return (fpu_op_e'(op) inside {FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX}) ? WORK_W'(DEPTH_FPU + RED_TREE_FPU)
+                                                                          : WORK_W'(DEPTH_FPU);
+    end
     if (unit == UNIT_LSU) return WORK_W'(DEPTH_LSU + LSU_LAT);
     if (unit == UNIT_PERM) return WORK_W'(DEPTH_PERM);
-    return WORK_W'(DEPTH_ALU);
+    return (alu_op_e'(op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU, ALU_REDMIN,
+                                  ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU, ALU_WREDSUM})
+           ? WORK_W'(DEPTH_ALU + RED_FOLD_ALU) : WORK_W'(DEPTH_ALU);
   endfunction
 
   // The iterative divider has no per-EG rate that fits the bound, so a divide
@@ -594,7 +608,7 @@ module chv_sequencer
         own_work_nxt[e] = '0;
       end else begin
         own_work_nxt[e] = saturate(WORK_W'(left) * WORK_W'(beats_per_eg(uop_r[e].unit, uop_r[e].op, uop_r[e].vtype.vsew))
-                                   + fixed_work(uop_r[e].unit));
+                                   + fixed_work(uop_r[e].unit, uop_r[e].op));
       end
     end
   end

@@ -345,6 +345,59 @@ module chv_top
   );
 
   // ===========================================================================
+  // FP16 unit
+  // ===========================================================================
+
+  chv_fpu u_fpu (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_half               (half_r),
+    .i_disp_valid         (disp_valid[UNIT_FPU]),
+    .i_disp_entry         (disp_entry[UNIT_FPU]),
+    .i_disp_uop           (disp_uop[UNIT_FPU]),
+    .o_disp_ready         (disp_ready[UNIT_FPU]),
+    .i_rd_limit           (rd_limit),
+    .i_wr_limit           (wr_limit),
+    .i_may_write          (may_write),
+    .i_flush_mask         (flush_mask),
+    .i_halt               (halt),
+    .i_halt_entry         (halt_entry),
+    .o_rd_req             (rd_req[UNIT_FPU]),
+    .i_rd_gnt             (rd_gnt[UNIT_FPU]),
+    .i_rd_data            (rd_data[UNIT_FPU]),
+    .o_wr_req             (wr_req[UNIT_FPU]),
+    .i_wr_gnt             (wr_gnt[UNIT_FPU]),
+    .i_v0                 (v0),
+    .o_evt                (unit_evt[UNIT_FPU])
+  );
+
+  // ===========================================================================
+  // Permutation unit
+  // ===========================================================================
+
+  chv_permute u_permute (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_disp_valid         (disp_valid[UNIT_PERM]),
+    .i_disp_entry         (disp_entry[UNIT_PERM]),
+    .i_disp_uop           (disp_uop[UNIT_PERM]),
+    .o_disp_ready         (disp_ready[UNIT_PERM]),
+    .i_rd_limit           (rd_limit),
+    .i_wr_limit           (wr_limit),
+    .i_may_write          (may_write),
+    .i_flush_mask         (flush_mask),
+    .i_halt               (halt),
+    .i_halt_entry         (halt_entry),
+    .o_rd_req             (rd_req[UNIT_PERM]),
+    .i_rd_gnt             (rd_gnt[UNIT_PERM]),
+    .i_rd_data            (rd_data[UNIT_PERM]),
+    .o_wr_req             (wr_req[UNIT_PERM]),
+    .i_wr_gnt             (wr_gnt[UNIT_PERM]),
+    .i_v0                 (v0),
+    .o_evt                (unit_evt[UNIT_PERM])
+  );
+
+  // ===========================================================================
   // Load-store unit
   // ===========================================================================
 

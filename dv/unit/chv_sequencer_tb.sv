@@ -228,6 +228,7 @@ module chv_sequencer_tb;
       UNIT_FPU: return (u.op == OP_W'(FPU_REDOSUM)) ? 6 : 2;
       UNIT_LSU: return (u.op inside {OP_W'(LSU_STRIDED), OP_W'(LSU_INDEXED_UNORD),
                                      OP_W'(LSU_INDEXED_ORD)}) ? 4 : 1;
+      UNIT_PERM: return (u.op inside {OP_W'(PERM_RGATHER), OP_W'(PERM_RGATHEREI16)}) ? 7 : 2;
       default:  return 2;
     endcase
   endfunction
@@ -235,10 +236,10 @@ module chv_sequencer_tb;
   function automatic int fixed_cost(uop_t u);
     case (u.unit)
       UNIT_MUL:  return 5;
-      UNIT_FPU:  return 5;
+      UNIT_FPU:  return (u.op inside {OP_W'(FPU_REDUSUM), OP_W'(FPU_REDMIN), OP_W'(FPU_REDMAX)}) ? 21 : 5;
       UNIT_LSU:  return 4;
       UNIT_PERM: return 4;
-      default:   return 4;
+      default:   return (u.op inside {[OP_W'(ALU_REDSUM) : OP_W'(ALU_WREDSUM)]}) ? 8 : 4;
     endcase
   endfunction
 
