@@ -20,8 +20,8 @@ class chv_ref_model;
   // Units and load-store modes in the release
   bit           alu_built        = 1'b1;
   bit           mul_built        = 1'b0;
-  bit           fpu_built        = 1'b0;
-  bit           perm_built       = 1'b0;
+  bit           fpu_built        = 1'b1;
+  bit           perm_built       = 1'b1;
   bit           unit_built       = 1'b1;
   bit           unit_ff_built    = 1'b0;
   bit           strided_built    = 1'b0;
