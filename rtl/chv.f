@@ -1,4 +1,5 @@
 chv_pkg.sv
+chv_mul_pkg.sv
 chv_alu_pkg.sv
 chv_fpu_pkg.sv
 chv_permute_pkg.sv
@@ -27,4 +28,9 @@ chv_fpu_red.sv
 chv_fpu.sv
 chv_permute_exec.sv
 chv_permute.sv
+chv_mul_slice.sv
+chv_mul_acc.sv
+chv_mul_round.sv
+chv_div.sv
+chv_mul.sv
 chv_top.sv

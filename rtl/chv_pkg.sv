@@ -163,7 +163,7 @@ package chv_pkg;
   } unit_e;
 
   // Units whose RTL is in the build; the decoder reports the others' instructions as illegal
-  localparam logic [NUM_UNITS-1:0] UNITS_BUILT = 5'b11101;
+  localparam logic [NUM_UNITS-1:0] UNITS_BUILT = 5'b11111;
 
   localparam int unsigned OP_W = 7;
 

@@ -144,12 +144,9 @@ module chv_top
   logic [VSTART_W-1:0]                               halted_vstart;
   logic                                              halted_done;
 
-  // The ports of units not yet built are left open
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_UNITS-1:0]                  disp_valid;
   logic [NUM_UNITS-1:0][WIN_IDX_W-1:0]   disp_entry;
   uop_t [NUM_UNITS-1:0]                  disp_uop;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_UNITS-1:0]                  disp_ready;
   unit_evt_t [NUM_UNITS-1:0]             unit_evt;
 
@@ -345,6 +342,33 @@ module chv_top
   );
 
   // ===========================================================================
+  // Multiplier and divider
+  // ===========================================================================
+
+  chv_mul u_mul (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_half               (half_r),
+    .i_disp_valid         (disp_valid[UNIT_MUL]),
+    .i_disp_entry         (disp_entry[UNIT_MUL]),
+    .i_disp_uop           (disp_uop[UNIT_MUL]),
+    .o_disp_ready         (disp_ready[UNIT_MUL]),
+    .i_rd_limit           (rd_limit),
+    .i_wr_limit           (wr_limit),
+    .i_may_write          (may_write),
+    .i_flush_mask         (flush_mask),
+    .i_halt               (halt),
+    .i_halt_entry         (halt_entry),
+    .o_rd_req             (rd_req[UNIT_MUL]),
+    .i_rd_gnt             (rd_gnt[UNIT_MUL]),
+    .i_rd_data            (rd_data[UNIT_MUL]),
+    .o_wr_req             (wr_req[UNIT_MUL]),
+    .i_wr_gnt             (wr_gnt[UNIT_MUL]),
+    .i_v0                 (v0),
+    .o_evt                (unit_evt[UNIT_MUL])
+  );
+
+  // ===========================================================================
   // FP16 unit
   // ===========================================================================
 
@@ -437,20 +461,6 @@ module chv_top
     .o_pmp_write          (o_pmp_write),
     .i_pmp_allow          (i_pmp_allow)
   );
-
-  // ===========================================================================
-  // Units not yet built
-  // ===========================================================================
-
-  // The decoder reports their instructions as illegal, so these ports stay idle.
-  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_absent
-    if (!UNITS_BUILT[unit]) begin : g_tie
-      assign disp_ready[unit] = 1'b0;
-      assign rd_req[unit]     = '0;
-      assign wr_req[unit]     = '0;
-      assign unit_evt[unit]   = '0;
-    end
-  end
 
   // ===========================================================================
   // Status
