@@ -19,7 +19,7 @@ class chv_ref_model;
 
   // Units and load-store modes in the release
   bit           alu_built        = 1'b1;
-  bit           mul_built        = 1'b0;
+  bit           mul_built        = 1'b1;
   bit           fpu_built        = 1'b1;
   bit           perm_built       = 1'b1;
   bit           unit_built       = 1'b1;
