@@ -51,9 +51,9 @@ test: test-unit test-top test-random
 
 UNIT_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_ram_2r1w.sv chv_vrf_bank.sv chv_vrf.sv)
 
-.PHONY: test-unit test-unit-vrf test-unit-lsu test-unit-alu test-unit-seq
+.PHONY: test-unit test-unit-vrf test-unit-lsu test-unit-alu test-unit-mul test-unit-fpu test-unit-perm test-model-fp16 test-unit-seq
 
-test-unit: test-unit-vrf test-unit-lsu test-unit-alu test-unit-seq
+test-unit: test-unit-vrf test-unit-lsu test-unit-alu test-unit-seq test-unit-mul test-unit-fpu test-unit-perm test-model-fp16
 
 test-unit-vrf:
 	$(call check,test-unit-vrf,$(call UNIT_SIM_CMD,chv_vrf_tb,$(UNIT_RTL) dv/unit/chv_vrf_tb.sv))
@@ -105,3 +105,34 @@ mutants:
 	     $$3 == "waived" { print "KNOWN mutant-" $$2 " (waived)"; next } \
 	     { print "FAIL mutant-" $$2 " (" tolower($$1) ")"; failed = 1 } \
 	     END { exit failed }' $(BUILD)/mutants.log
+
+MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_mul_pkg.sv chv_mul_slice.sv chv_mul_acc.sv chv_mul_round.sv \
+             chv_div.sv chv_mul.sv)
+
+test-unit-mul:
+	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) dv/unit/chv_mul_tb.sv))
+
+FPU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fpu_pkg.sv chv_fma16.sv chv_fpu_cmp.sv chv_fpu_cvt.sv \
+             chv_fpu_red.sv chv_fpu.sv)
+FPU_VECTORS := $(BUILD)/unit/fp16_vectors.txt
+
+$(FPU_VECTORS): dv/unit/fp16/gen_vectors.py
+	@mkdir -p $(@D)
+	python3 dv/unit/fp16/gen_vectors.py --seed 1 --count 12 --out $@
+
+test-unit-fpu: $(FPU_VECTORS)
+	$(call check,test-unit-fpu,$(call UNIT_SIM_CMD,chv_fpu_tb,$(FPU_RTL) dv/unit/chv_fpu_tb.sv +VECTORS=$(FPU_VECTORS)))
+
+PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_permute_pkg.sv chv_permute_exec.sv chv_permute.sv)
+
+test-unit-perm:
+	$(call check,test-unit-perm,$(call UNIT_SIM_CMD,chv_permute_tb,$(PERM_RTL) dv/unit/chv_permute_tb.sv))
+
+MODEL_FP16_VECTORS := $(BUILD)/model/fp16.vec
+
+$(MODEL_FP16_VECTORS): dv/model/fp16/gen_vectors.py
+	@mkdir -p $(@D)
+	python3 dv/model/fp16/gen_vectors.py --out $@ --seed 1
+
+test-model-fp16: $(MODEL_FP16_VECTORS)
+	$(call check,test-model-fp16,$(call UNIT_SIM_CMD,chv_fp16_check,+incdir+dv/model dv/model/chv_ref_pkg.sv dv/model/chv_fp16_check.sv +VECTORS=$(MODEL_FP16_VECTORS)))
