@@ -65,7 +65,15 @@ module chv_fifo #(
     end
   end
 
-  assign o_pop_data = store_r[rd_ptr_r];
+  // Read by compare, so that a depth other than a power of two never reads past the array
+  always_comb begin
+    o_pop_data = '0;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (32'(rd_ptr_r) == slot) begin
+        o_pop_data = store_r[slot];
+      end
+    end
+  end
   assign o_empty    = (count_r == '0);
   assign o_full     = (32'(count_r) == DEPTH);
   assign o_count    = count_r;
