@@ -23,6 +23,8 @@ module chv_lsu_addr
   // Sequencer state
   input  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
   input  logic [WIN_DEPTH-1:0]                              i_flush_mask,
+  input  logic                                              i_halt,
+  input  logic [WIN_IDX_W-1:0]                              i_halt_entry,
   input  logic [VLEN-1:0]                                   i_v0,
 
   // PMP
@@ -31,6 +33,11 @@ module chv_lsu_addr
   output logic [ADDR_W-1:0]                                 o_pmp_len,
   output logic                                              o_pmp_write,
   input  logic                                              i_pmp_allow,
+
+  // Element checks of the element walker
+  input  logic                                              i_elem_pmp_req,
+  input  logic [ADDR_W-1:0]                                 i_elem_pmp_addr,
+  output logic                                              o_pmp_allow,
 
   // Streaming access
   input  logic                                              i_release,
@@ -44,6 +51,17 @@ module chv_lsu_addr
   output logic [ADDR_W-3:0]                                 o_stream_word_base,
   output logic [BYTE_W-1:0]                                 o_stream_start_byte,
   output logic [BYTE_W-1:0]                                 o_stream_end_byte,
+  output logic                                              o_stream_elem,
+  output logic                                              o_stream_indexed,
+  output logic [1:0]                                        o_stream_index_eew,
+  output logic [4:0]                                        o_stream_vs2,
+  output logic [XLEN-1:0]                                   o_stream_base,
+  output logic [XLEN-1:0]                                   o_stream_stride,
+  output logic [ADDR_W-1:0]                                 o_stream_first_addr,
+  output logic [VSTART_W-1:0]                               o_stream_vstart,
+  output logic [VL_W-1:0]                                   o_stream_vl,
+  output logic                                              o_stream_check_each,
+  output logic                                              o_stream_trap_free_due,
 
   // Check progress of the streaming access
   output logic [BYTE_W-1:0]                                 o_check_byte,
@@ -56,6 +74,15 @@ module chv_lsu_addr
   // Events and status
   output logic                                              o_trap_free,
   output logic [WIN_IDX_W-1:0]                              o_trap_free_entry,
+  output logic                                              o_ff_vl,
+  output logic [WIN_IDX_W-1:0]                              o_ff_vl_entry,
+  output logic [VL_W-1:0]                                   o_ff_vl_value,
+  output logic                                              o_check_trap_free,
+  output logic                                              o_check_ff_vl,
+  output logic [VL_W-1:0]                                   o_check_ff_vl_value,
+  output logic                                              o_halted,
+  output logic [WIN_IDX_W-1:0]                              o_halted_entry,
+  output logic [VSTART_W-1:0]                               o_halted_vstart,
   output logic                                              o_busy
 );
 
@@ -63,9 +90,16 @@ module chv_lsu_addr
   // Types
   // ===========================================================================
 
-  typedef enum logic [2:0] {
+  localparam int unsigned SPAN_W  = ADDR_W + 9;
+  localparam int unsigned MUL_W   = VSTART_W;
+  localparam int unsigned COUNT_W = $clog2(MUL_W + 1);
+
+  typedef enum logic [3:0] {
     A_EMPTY,
     A_GEOM,
+    A_MUL,
+    A_SPAN,
+    A_LIMIT,
     A_RANGE,
     A_PEND,
     A_ANSWER,
@@ -86,12 +120,12 @@ module chv_lsu_addr
   logic [ADDR_W-1:0]      pmp_addr_r;
   logic [ADDR_W-1:0]      pmp_len_r;
   logic                   pmp_write_r;
-  logic                   pmp_answer_r;
   logic                   allow_r;
 
   logic                   s_valid_r;
   logic [WIN_IDX_W-1:0]   s_entry_r;
   logic                   s_store_r;
+  logic                   s_elem_r;
   logic [1:0]             s_eew_r;
   logic [ELEM_W-1:0]      c_elem_r;
   logic [ADDR_W-1:0]      c_addr_r;
@@ -107,27 +141,39 @@ module chv_lsu_addr
   lsu_op_e                a_op_r;
   logic                   a_store_r;
   logic [4:0]             a_vd_r;
+  logic [4:0]             a_vs2_r;
   logic                   a_vm_r;
   logic [1:0]             a_eew_r;
+  logic [1:0]             a_index_eew_r;
   logic [XLEN-1:0]        a_base_r;
+  logic [XLEN-1:0]        a_stride_r;
   logic [VSTART_W-1:0]    a_vstart_r;
   logic [VL_W-1:0]        a_vl_r;
   logic [3:0]             a_nregs_r;
   check_mode_e            a_mode_r;
   logic                   a_masked_r;
+  logic                   a_check_each_r;
+  logic                   a_trap_free_due_r;
   logic [BYTE_W-1:0]      a_start_byte_r;
   logic [BYTE_W-1:0]      a_end_byte_r;
   logic [ADDR_W-1:0]      a_range_addr_r;
   logic [ADDR_W-1:0]      a_range_len_r;
 
+  logic                   a_elem;
   logic                   a_flush;
+  logic                   a_halt;
   logic                   a_take;
   logic                   a_hand_over;
   logic                   a_pmp_issue;
   logic                   a_trap_free;
+  logic                   a_ff_vl;
 
+  assign a_elem       = (a_op_r == LSU_STRIDED) || (a_op_r == LSU_INDEXED_UNORD)
+                        || (a_op_r == LSU_INDEXED_ORD);
   assign a_flush      = (a_state_r != A_EMPTY) && i_flush_mask[a_entry_r];
-  assign o_disp_ready = (a_state_r == A_EMPTY);
+  assign a_halt       = (a_state_r != A_EMPTY) && !a_flush && i_halt && (i_halt_entry == a_entry_r);
+  assign a_hand_over  = (a_state_r == A_READY) && !a_flush && !a_halt && (!s_valid_r || i_release);
+  assign o_disp_ready = (a_state_r == A_EMPTY) || a_hand_over;
   assign a_take       = i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry];
 
   // Geometry
@@ -156,9 +202,10 @@ module chv_lsu_addr
     g_end_byte   = BYTE_W'(g_evl) << g_eew;
     g_empty      = ({1'b0, a_vstart_r} >= g_evl);
 
+    // Strided: either the base or the stride can misalign an element
     case (g_eew)
-      2'd1:    g_misaligned = a_base_r[0];
-      2'd2:    g_misaligned = |a_base_r[1:0];
+      2'd1:    g_misaligned = a_base_r[0] || ((a_op_r == LSU_STRIDED) && a_stride_r[0]);
+      2'd2:    g_misaligned = |a_base_r[1:0] || ((a_op_r == LSU_STRIDED) && |a_stride_r[1:0]);
       default: g_misaligned = 1'b0;
     endcase
 
@@ -168,27 +215,99 @@ module chv_lsu_addr
     g_wrap       = (g_first_addr[ADDR_W] != g_last_addr[ADDR_W]);
   end
 
+  // ===========================================================================
+  // Strided span
+  // ===========================================================================
+
+  // Offsets of the first and last body elements, one multiplier bit per cycle
+  logic [COUNT_W-1:0]     m_count_r;
+  logic [SPAN_W-1:0]      m_first_r;
+  logic [SPAN_W-1:0]      m_last_r;
+  logic [MUL_W-1:0]       m_first_bits_r;
+  logic [MUL_W-1:0]       m_last_bits_r;
+  logic [SPAN_W-1:0]      m_stride;
+  logic [SPAN_W-1:0]      span_first_r;
+  logic [SPAN_W-1:0]      span_last_r;
+  logic [SPAN_W-1:0]      span_lo_r;
+  logic [SPAN_W-1:0]      span_hi_r;
+  logic [SPAN_W-1:0]      span_len;
+  logic                   span_wrap;
+  logic [SPAN_W-1:0]      eew_bytes;
+
+  always_comb begin
+    m_stride     = {{(SPAN_W - XLEN){a_stride_r[XLEN-1]}}, a_stride_r};
+    eew_bytes    = SPAN_W'(32'd1) << a_eew_r;
+    span_len     = span_hi_r - span_lo_r;
+    span_wrap    = span_lo_r[SPAN_W-1] || (span_lo_r[SPAN_W-1:ADDR_W] != '0)
+                   || (span_hi_r[SPAN_W-1:ADDR_W] > (SPAN_W - ADDR_W)'(32'd1))
+                   || ((span_hi_r[SPAN_W-1:ADDR_W] == (SPAN_W - ADDR_W)'(32'd1))
+                       && (span_hi_r[ADDR_W-1:0] != '0))
+                   || (span_len[SPAN_W-1:ADDR_W] != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (a_state_r == A_GEOM) begin
+      m_count_r      <= '0;
+      m_first_r      <= '0;
+      m_last_r       <= '0;
+      m_first_bits_r <= a_vstart_r;
+      m_last_bits_r  <= MUL_W'(a_vl_r - VL_W'(32'd1));
+    end else if (a_state_r == A_MUL) begin
+      m_count_r      <= m_count_r + COUNT_W'(32'd1);
+      m_first_r      <= (m_first_r << 1) + (m_first_bits_r[MUL_W-1] ? m_stride : '0);
+      m_last_r       <= (m_last_r << 1) + (m_last_bits_r[MUL_W-1] ? m_stride : '0);
+      m_first_bits_r <= m_first_bits_r << 1;
+      m_last_bits_r  <= m_last_bits_r << 1;
+    end
+    if (a_state_r == A_SPAN) begin
+      span_first_r <= SPAN_W'(a_base_r) + m_first_r;
+      span_last_r  <= SPAN_W'(a_base_r) + m_last_r;
+    end
+    if (a_state_r == A_LIMIT) begin
+      span_lo_r <= a_stride_r[XLEN-1] ? span_last_r : span_first_r;
+      span_hi_r <= (a_stride_r[XLEN-1] ? span_first_r : span_last_r) + eew_bytes;
+    end
+  end
+
+  // ===========================================================================
+  // Slot sequence
+  // ===========================================================================
+
   // PMP port owner: element checks of the streaming access win over the range check
-  assign a_pmp_issue = (a_state_r == A_RANGE) && !a_flush && !c_pmp_issue;
+  assign a_pmp_issue = (a_state_r == A_RANGE) && !a_flush && !a_halt && !c_pmp_issue
+                       && !i_elem_pmp_req && !((a_op_r == LSU_STRIDED) && span_wrap);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_state_r <= A_EMPTY;
     end else if (a_take) begin
       a_state_r <= A_GEOM;
-    end else if (a_flush || a_hand_over) begin
+    end else if (a_flush || a_halt || a_hand_over) begin
       a_state_r <= A_EMPTY;
     end else begin
       case (a_state_r)
         A_GEOM: begin
-          if (g_empty || g_misaligned || g_wrap) begin
+          if (g_empty || (a_elem && (a_op_r != LSU_STRIDED))) begin
+            a_state_r <= A_READY;
+          end else if (a_op_r == LSU_STRIDED) begin
+            a_state_r <= A_MUL;
+          end else if (g_misaligned || g_wrap) begin
             a_state_r <= A_READY;
           end else begin
             a_state_r <= A_RANGE;
           end
         end
+        A_MUL: begin
+          if (32'(m_count_r) == MUL_W - 1) begin
+            a_state_r <= A_SPAN;
+          end
+        end
+        A_SPAN:  a_state_r <= A_LIMIT;
+        A_LIMIT: a_state_r <= A_RANGE;
         A_RANGE: begin
-          if (a_pmp_issue) begin
+          if ((a_op_r == LSU_STRIDED) && span_wrap) begin
+            a_state_r <= A_READY;
+          end else if (a_pmp_issue) begin
             a_state_r <= A_PEND;
           end
         end
@@ -202,26 +321,40 @@ module chv_lsu_addr
 
   always_ff @(posedge i_clk) begin
     if (a_take) begin
-      a_entry_r  <= i_disp_entry;
-      a_op_r     <= lsu_op_e'(i_disp_uop.op);
-      a_store_r  <= i_disp_uop.mem_store;
-      a_vd_r     <= i_disp_uop.vd;
-      a_vm_r     <= i_disp_uop.vm;
-      a_eew_r    <= i_disp_uop.eew[1:0];
-      a_base_r   <= i_disp_uop.scalar;
-      a_vstart_r <= i_disp_uop.vstart;
-      a_vl_r     <= i_disp_uop.vl;
-      a_nregs_r  <= i_disp_uop.mem_nregs;
+      a_entry_r     <= i_disp_entry;
+      a_op_r        <= lsu_op_e'(i_disp_uop.op);
+      a_store_r     <= i_disp_uop.mem_store;
+      a_vd_r        <= i_disp_uop.vd;
+      a_vs2_r       <= i_disp_uop.vs2;
+      a_vm_r        <= i_disp_uop.vm;
+      a_base_r      <= i_disp_uop.scalar;
+      a_stride_r    <= i_disp_uop.scalar2;
+      a_vstart_r    <= i_disp_uop.vstart;
+      a_vl_r        <= i_disp_uop.vl;
+      a_nregs_r     <= i_disp_uop.mem_nregs;
+      a_index_eew_r <= i_disp_uop.eew[1:0];
+      if ((lsu_op_e'(i_disp_uop.op) == LSU_INDEXED_UNORD)
+          || (lsu_op_e'(i_disp_uop.op) == LSU_INDEXED_ORD)) begin
+        a_eew_r <= i_disp_uop.vtype.vsew[1:0];
+      end else begin
+        a_eew_r <= i_disp_uop.eew[1:0];
+      end
     end
 
+    // Element accesses check every element unless a range check clears them,
+    // and report trap-free at their end unless it is known sooner
     if (a_state_r == A_GEOM) begin
-      a_eew_r        <= g_eew;
-      a_masked_r     <= (a_op_r == LSU_UNIT) && !a_vm_r;
-      a_start_byte_r <= g_start_byte;
-      a_end_byte_r   <= g_end_byte;
-      a_range_addr_r <= g_first_addr[ADDR_W-1:0];
-      a_range_len_r  <= ADDR_W'(g_end_byte - g_start_byte);
+      a_eew_r           <= g_eew;
+      a_masked_r        <= !a_vm_r && (a_op_r != LSU_WHOLE) && (a_op_r != LSU_MASK);
+      a_start_byte_r    <= g_start_byte;
+      a_end_byte_r      <= g_end_byte;
+      a_range_addr_r    <= g_first_addr[ADDR_W-1:0];
+      a_range_len_r     <= ADDR_W'(g_end_byte - g_start_byte);
+      a_check_each_r    <= !g_empty;
+      a_trap_free_due_r <= !g_empty;
       if (g_empty) begin
+        a_mode_r <= CHECK_CLEAN;
+      end else if (a_elem) begin
         a_mode_r <= CHECK_CLEAN;
       end else if (g_misaligned) begin
         a_mode_r <= CHECK_MISALIGN;
@@ -230,8 +363,14 @@ module chv_lsu_addr
       end
     end
 
-    if (a_state_r == A_ANSWER && allow_r) begin
-      a_mode_r <= CHECK_CLEAN;
+    if (a_state_r == A_LIMIT) begin
+      a_range_addr_r <= span_lo_r[ADDR_W-1:0];
+    end
+
+    if ((a_state_r == A_ANSWER) && allow_r) begin
+      a_mode_r          <= CHECK_CLEAN;
+      a_check_each_r    <= 1'b0;
+      a_trap_free_due_r <= g_misaligned;
     end
   end
 
@@ -242,11 +381,9 @@ module chv_lsu_addr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pmp_valid_r  <= 1'b0;
-      pmp_answer_r <= 1'b0;
       allow_r      <= 1'b0;
     end else begin
-      pmp_valid_r  <= c_pmp_issue || a_pmp_issue;
-      pmp_answer_r <= pmp_valid_r;
+      pmp_valid_r  <= c_pmp_issue || i_elem_pmp_req || a_pmp_issue;
       allow_r      <= pmp_valid_r && i_pmp_allow;
     end
   end
@@ -256,9 +393,13 @@ module chv_lsu_addr
       pmp_addr_r  <= c_addr_r;
       pmp_len_r   <= 32'd1 << s_eew_r;
       pmp_write_r <= s_store_r;
+    end else if (i_elem_pmp_req) begin
+      pmp_addr_r  <= i_elem_pmp_addr;
+      pmp_len_r   <= 32'd1 << s_eew_r;
+      pmp_write_r <= s_store_r;
     end else if (a_pmp_issue) begin
-      pmp_addr_r  <= a_range_addr_r;
-      pmp_len_r   <= a_range_len_r;
+      pmp_addr_r  <= (a_op_r == LSU_STRIDED) ? span_lo_r[ADDR_W-1:0] : a_range_addr_r;
+      pmp_len_r   <= (a_op_r == LSU_STRIDED) ? span_len[ADDR_W-1:0] : a_range_len_r;
       pmp_write_r <= a_store_r;
     end
   end
@@ -267,20 +408,30 @@ module chv_lsu_addr
   assign o_pmp_addr  = pmp_addr_r;
   assign o_pmp_len   = pmp_len_r;
   assign o_pmp_write = pmp_write_r;
+  assign o_pmp_allow = allow_r;
 
   // ===========================================================================
   // Streaming slot
   // ===========================================================================
 
   logic [4:0]             s_vd_r;
+  logic [4:0]             s_vs2_r;
   logic                   s_masked_r;
+  logic                   s_ff_r;
+  logic                   s_indexed_r;
+  logic [1:0]             s_index_eew_r;
   logic [XLEN-1:0]        s_base_r;
+  logic [XLEN-1:0]        s_stride_r;
+  logic [ADDR_W-1:0]      s_first_addr_r;
+  logic [VSTART_W-1:0]    s_vstart_r;
+  logic [VL_W-1:0]        s_vl_r;
+  logic                   s_check_each_r;
+  logic                   s_trap_free_due_r;
   logic [BYTE_W-1:0]      s_start_byte_r;
   logic [BYTE_W-1:0]      s_end_byte_r;
   logic                   s_flush;
 
-  assign s_flush     = s_valid_r && i_flush_mask[s_entry_r];
-  assign a_hand_over = (a_state_r == A_READY) && !a_flush && (!s_valid_r || i_release);
+  assign s_flush = s_valid_r && i_flush_mask[s_entry_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -294,42 +445,68 @@ module chv_lsu_addr
 
   always_ff @(posedge i_clk) begin
     if (a_hand_over) begin
-      s_entry_r      <= a_entry_r;
-      s_store_r      <= a_store_r;
-      s_vd_r         <= a_vd_r;
-      s_masked_r     <= a_masked_r;
-      s_eew_r        <= a_eew_r;
-      s_base_r       <= a_base_r;
-      s_start_byte_r <= a_start_byte_r;
-      s_end_byte_r   <= a_end_byte_r;
+      s_entry_r         <= a_entry_r;
+      s_store_r         <= a_store_r;
+      s_elem_r          <= a_elem;
+      s_indexed_r       <= a_elem && (a_op_r != LSU_STRIDED);
+      s_ff_r            <= (a_op_r == LSU_UNIT_FF);
+      s_vd_r            <= a_vd_r;
+      s_vs2_r           <= a_vs2_r;
+      s_masked_r        <= a_masked_r;
+      s_eew_r           <= a_eew_r;
+      s_index_eew_r     <= a_index_eew_r;
+      s_base_r          <= a_base_r;
+      s_stride_r        <= a_stride_r;
+      s_first_addr_r    <= span_first_r[ADDR_W-1:0];
+      s_vstart_r        <= a_vstart_r;
+      s_vl_r            <= a_vl_r;
+      s_check_each_r    <= a_check_each_r;
+      s_trap_free_due_r <= a_trap_free_due_r;
+      s_start_byte_r    <= a_start_byte_r;
+      s_end_byte_r      <= a_end_byte_r;
     end
   end
 
-  assign o_stream_valid      = s_valid_r;
-  assign o_stream_entry      = s_entry_r;
-  assign o_stream_store      = s_store_r;
-  assign o_stream_vd         = s_vd_r;
-  assign o_stream_masked     = s_masked_r;
-  assign o_stream_eew        = s_eew_r;
-  assign o_stream_rot        = s_base_r[1:0];
-  assign o_stream_word_base  = s_base_r[ADDR_W-1:2];
-  assign o_stream_start_byte = s_start_byte_r;
-  assign o_stream_end_byte   = s_end_byte_r;
+  assign o_stream_valid         = s_valid_r;
+  assign o_stream_entry         = s_entry_r;
+  assign o_stream_store         = s_store_r;
+  assign o_stream_vd            = s_vd_r;
+  assign o_stream_masked        = s_masked_r;
+  assign o_stream_eew           = s_eew_r;
+  assign o_stream_rot           = s_base_r[1:0];
+  assign o_stream_word_base     = s_base_r[ADDR_W-1:2];
+  assign o_stream_start_byte    = s_start_byte_r;
+  assign o_stream_end_byte      = s_end_byte_r;
+  assign o_stream_elem          = s_elem_r;
+  assign o_stream_indexed       = s_indexed_r;
+  assign o_stream_index_eew     = s_index_eew_r;
+  assign o_stream_vs2           = s_vs2_r;
+  assign o_stream_base          = s_base_r;
+  assign o_stream_stride        = s_stride_r;
+  assign o_stream_first_addr    = s_first_addr_r;
+  assign o_stream_vstart        = s_vstart_r;
+  assign o_stream_vl            = s_vl_r;
+  assign o_stream_check_each    = s_check_each_r;
+  assign o_stream_trap_free_due = s_trap_free_due_r;
 
   // ===========================================================================
   // Element checker
   // ===========================================================================
 
-  // Walks the active elements in order after a failed range check, or finds the
-  // first active element of a misaligned access. Masked-off elements are skipped
-  // without a check because they are never accessed.
+  // Walks the active elements of a word access in order after a failed range
+  // check, or finds the first active element of a misaligned access. Masked-off
+  // elements are skipped without a check because they are never accessed.
   check_mode_e            c_mode_r;
   logic                   c_sent_r;
   logic                   c_answer_r;
   logic                   c_fault_r;
+  logic                   c_trim_r;
   logic                   c_fault_misalign_r;
+  logic                   c_trap_free_sent_r;
+  logic                   c_ff_vl_sent_r;
   logic [BYTE_W-1:0]      c_byte_r;
 
+  logic                   c_live;
   logic                   c_walking;
   logic                   c_finished;
   logic                   c_mask_known;
@@ -337,10 +514,14 @@ module chv_lsu_addr
   logic                   c_advance;
   logic                   c_fault;
   logic                   c_trap_free;
+  logic                   c_ff_vl;
   logic [EG_LIMIT_W-1:0]  c_mask_word;
 
+  // Fault-only-first: a fault on element 0 traps, a fault on a later element
+  // trims vl to that element
   always_comb begin
-    c_walking    = s_valid_r && !s_flush && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
+    c_live       = s_valid_r && !s_flush && !s_elem_r && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
+    c_walking    = c_live && !c_trim_r;
     c_finished   = (c_byte_r >= s_end_byte_r);
     c_mask_word  = c_elem_r >> 5;
     c_mask_known = !s_masked_r || (i_rd_limit[s_entry_r][OPND_VM] > c_mask_word);
@@ -349,7 +530,6 @@ module chv_lsu_addr
     c_pmp_issue = 1'b0;
     c_advance   = 1'b0;
     c_fault     = 1'b0;
-    c_trap_free = 1'b0;
     if (c_walking) begin
       if (c_answer_r) begin
         c_advance = allow_r;
@@ -357,7 +537,7 @@ module chv_lsu_addr
       end else if (c_sent_r) begin
         c_advance = 1'b0;
       end else if (c_finished) begin
-        c_trap_free = !a_trap_free;
+        c_advance = 1'b0;
       end else if (c_mask_known && !c_active) begin
         c_advance = 1'b1;
       end else if (c_mask_known) begin
@@ -365,31 +545,45 @@ module chv_lsu_addr
         c_pmp_issue = (c_mode_r == CHECK_ELEMENT);
       end
     end
+
+    c_trap_free = c_live && !c_trap_free_sent_r
+                  && (c_finished || c_trim_r || (s_ff_r && (c_elem_r != '0)));
+    c_ff_vl     = c_live && s_ff_r && !c_ff_vl_sent_r && (c_finished || c_trim_r);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c_mode_r   <= CHECK_CLEAN;
-      c_sent_r   <= 1'b0;
-      c_answer_r <= 1'b0;
-      c_fault_r  <= 1'b0;
+      c_mode_r           <= CHECK_CLEAN;
+      c_sent_r           <= 1'b0;
+      c_answer_r         <= 1'b0;
+      c_fault_r          <= 1'b0;
+      c_trim_r           <= 1'b0;
+      c_trap_free_sent_r <= 1'b0;
+      c_ff_vl_sent_r     <= 1'b0;
     end else if (a_hand_over || s_flush) begin
-      c_mode_r   <= a_hand_over ? a_mode_r : CHECK_CLEAN;
-      c_sent_r   <= 1'b0;
-      c_answer_r <= 1'b0;
-      c_fault_r  <= 1'b0;
+      c_mode_r           <= a_hand_over ? a_mode_r : CHECK_CLEAN;
+      c_sent_r           <= 1'b0;
+      c_answer_r         <= 1'b0;
+      c_fault_r          <= 1'b0;
+      c_trim_r           <= 1'b0;
+      c_trap_free_sent_r <= 1'b0;
+      c_ff_vl_sent_r     <= 1'b0;
     end else begin
       c_sent_r   <= c_pmp_issue;
-      c_answer_r <= c_sent_r;
-      if (c_fault) begin
+      c_answer_r <= c_sent_r && c_walking;
+      if (c_fault && s_ff_r && (c_elem_r != '0)) begin
+        c_trim_r <= 1'b1;
+      end else if (c_fault) begin
         c_fault_r <= 1'b1;
       end
       if (c_trap_free) begin
-        c_mode_r <= CHECK_CLEAN;
+        c_trap_free_sent_r <= 1'b1;
+      end
+      if (c_ff_vl) begin
+        c_ff_vl_sent_r <= 1'b1;
       end
     end
   end
-
 
   always_ff @(posedge i_clk) begin
     if (a_hand_over) begin
@@ -416,29 +610,39 @@ module chv_lsu_addr
 
   assign o_check_byte   = c_byte_r;
   assign o_check_fault  = c_fault_r;
-  assign o_check_final  = c_fault_r || c_finished;
+  assign o_check_final  = c_fault_r || c_trim_r || c_finished;
   assign o_fault_tval   = c_addr_r;
   assign o_fault_vstart = c_elem_r[VSTART_W-1:0];
 
   // ===========================================================================
-  // Trap-free events
+  // Events
   // ===========================================================================
 
-  // Empty accesses and passed range checks are trap-free at once, and take the
-  // event ahead of the element checker, which retries in the next cycle.
+  // Empty accesses and passed range checks are trap-free at once
   always_comb begin
     a_trap_free = 1'b0;
-    if (!a_flush) begin
+    a_ff_vl     = 1'b0;
+    if (!a_flush && !a_halt) begin
       if (a_state_r == A_GEOM) begin
         a_trap_free = g_empty;
       end else if (a_state_r == A_ANSWER) begin
-        a_trap_free = allow_r;
+        a_trap_free = allow_r && !g_misaligned;
       end
+      a_ff_vl = a_trap_free && (a_op_r == LSU_UNIT_FF);
     end
   end
 
-  assign o_trap_free       = a_trap_free || c_trap_free;
-  assign o_trap_free_entry = a_trap_free ? a_entry_r : s_entry_r;
+  assign o_trap_free         = a_trap_free;
+  assign o_trap_free_entry   = a_entry_r;
+  assign o_ff_vl             = a_ff_vl;
+  assign o_ff_vl_entry       = a_entry_r;
+  assign o_ff_vl_value       = a_vl_r;
+  assign o_check_trap_free   = c_trap_free;
+  assign o_check_ff_vl       = c_ff_vl;
+  assign o_check_ff_vl_value = c_trim_r ? c_elem_r : s_vl_r;
+  assign o_halted          = a_halt;
+  assign o_halted_entry    = a_entry_r;
+  assign o_halted_vstart   = a_vstart_r;
   assign o_busy            = (a_state_r != A_EMPTY) || s_valid_r;
 
   // ===========================================================================
@@ -447,16 +651,16 @@ module chv_lsu_addr
 
 `ifndef SYNTHESIS
   chv_lsu_pmp_one_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(c_pmp_issue && a_pmp_issue));
+    $onehot0({c_pmp_issue, i_elem_pmp_req, a_pmp_issue}));
 
   chv_lsu_pmp_len_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pmp_valid |-> (o_pmp_len != '0));
 
-  chv_lsu_pmp_answer_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pmp_answer_r |-> (a_state_r == A_ANSWER) || c_answer_r || $past(a_flush) || $past(s_flush));
-
   chv_lsu_check_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s_valid_r |-> (c_byte_r <= s_end_byte_r));
+    (s_valid_r && !s_elem_r) |-> (c_byte_r <= s_end_byte_r));
+
+  chv_lsu_element_walkers : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(c_pmp_issue && i_elem_pmp_req));
 
   chv_lsu_dispatch_accepted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_disp_valid && o_disp_ready) |-> (i_disp_uop.unit == UNIT_LSU));

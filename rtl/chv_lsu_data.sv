@@ -4,6 +4,7 @@
 
 module chv_lsu_data
   import chv_pkg::*;
+  import chv_lsu_pkg::*;
 #(
   localparam int unsigned BYTE_W = 10
 ) (
@@ -21,6 +22,17 @@ module chv_lsu_data
   input  logic [ADDR_W-3:0]                                 i_stream_word_base,
   input  logic [BYTE_W-1:0]                                 i_stream_start_byte,
   input  logic [BYTE_W-1:0]                                 i_stream_end_byte,
+  input  logic                                              i_stream_elem,
+  input  logic                                              i_stream_indexed,
+  input  logic [1:0]                                        i_stream_index_eew,
+  input  logic [4:0]                                        i_stream_vs2,
+  input  logic [XLEN-1:0]                                   i_stream_base,
+  input  logic [XLEN-1:0]                                   i_stream_stride,
+  input  logic [ADDR_W-1:0]                                 i_stream_first_addr,
+  input  logic [VSTART_W-1:0]                               i_stream_vstart,
+  input  logic [VL_W-1:0]                                   i_stream_vl,
+  input  logic                                              i_stream_check_each,
+  input  logic                                              i_stream_trap_free_due,
   input  logic [BYTE_W-1:0]                                 i_check_byte,
   input  logic                                              i_check_final,
   input  logic                                              i_check_fault,
@@ -34,12 +46,19 @@ module chv_lsu_data
   input  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              i_wr_limit,
   input  logic [WIN_DEPTH-1:0]                              i_may_write,
   input  logic [WIN_DEPTH-1:0]                              i_flush_mask,
+  input  logic                                              i_halt,
+  input  logic [WIN_IDX_W-1:0]                              i_halt_entry,
   input  logic [VLEN-1:0]                                   i_v0,
+
+  // Element PMP checks
+  output logic                                              o_elem_pmp_req,
+  output logic [ADDR_W-1:0]                                 o_elem_pmp_addr,
+  input  logic                                              i_pmp_allow,
 
   // Register file
   output vrf_rd_req_t                                       o_rd_req,
   input  logic                                              i_rd_gnt,
-  // Store data comes on slot 2 only
+  // Slot 0 is never requested
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic [RD_SLOTS-1:0][EG_W-1:0]                     i_rd_data,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -65,6 +84,11 @@ module chv_lsu_data
   output cause_e                                            o_trap_cause,
   output logic [XLEN-1:0]                                   o_trap_tval,
   output logic [VSTART_W-1:0]                               o_trap_vstart,
+  output logic                                              o_halted,
+  output logic [WIN_IDX_W-1:0]                              o_halted_entry,
+  output logic                                              o_halted_wrote,
+  output logic [VSTART_W-1:0]                               o_halted_vstart,
+  output logic                                              o_trap_free,
   output logic                                              o_bus_err,
   output logic [ADDR_W-1:0]                                 o_bus_err_addr,
   output logic                                              o_busy
@@ -77,29 +101,8 @@ module chv_lsu_data
   localparam int unsigned STEP_W     = 6;
   localparam int unsigned REQ_DEPTH  = MEM_RESP_DEPTH;
   localparam int unsigned STEP_DEPTH = 8;
-  localparam int unsigned WORD_W     = ADDR_W - 2;
+  localparam int unsigned WORD_W     = LSU_WORD_W;
   localparam int unsigned OUTST_W    = $clog2(MEM_OUTSTANDING + 1);
-
-  typedef enum logic [1:0] {
-    TOKEN_WORD,
-    TOKEN_END,
-    TOKEN_TRAP
-  } token_kind_e;
-
-  // One token per word step, in order, plus one closing token for accesses
-  // that end without a last word
-  typedef struct packed {
-    token_kind_e          kind;
-    logic [WIN_IDX_W-1:0] entry;
-    logic                 store;
-    logic                 requested;
-    logic                 first;
-    logic                 last;
-    logic [1:0]           rot;
-    logic [3:0]           be;
-    logic [EG_ADDR_W-1:0] eg_addr;
-    logic [WORD_W-1:0]    word_addr;
-  } step_token_t;
 
   typedef struct packed {
     logic [WIN_IDX_W-1:0] entry;
@@ -108,11 +111,6 @@ module chv_lsu_data
     logic [3:0]           be;
     logic [31:0]          wdata;
   } mem_req_t;
-
-  typedef struct packed {
-    logic        err;
-    logic [31:0] rdata;
-  } mem_resp_t;
 
   localparam int unsigned REQ_COUNT_W  = $clog2(REQ_DEPTH + 1);
   localparam int unsigned STEP_COUNT_W = $clog2(STEP_DEPTH + 1);
@@ -123,7 +121,10 @@ module chv_lsu_data
   // ===========================================================================
 
   logic [STEP_W-1:0]        step_count_r;
-  logic                     trap_wait_r;
+  logic                     close_wait_r;
+  logic                     halt_r;
+  logic [BYTE_W-1:0]        halt_byte_r;
+  logic                     word_wrote_r;
 
   logic                     p_valid_r;
   step_token_t              p_token_r;
@@ -132,6 +133,11 @@ module chv_lsu_data
   logic [REQ_COUNT_W-1:0]   req_count;
   logic [STEP_COUNT_W-1:0]  step_fifo_count;
 
+  logic                     word_run;
+  logic                     halt_now;
+  logic [BYTE_W-1:0]        bound_byte;
+  logic                     bound_final;
+  logic                     bound_fault;
   logic                     rot_nonzero;
   logic [STEP_W-1:0]        step;
   logic [BYTE_W-1:0]        step_byte;
@@ -150,23 +156,33 @@ module chv_lsu_data
   logic                     credit;
   logic                     go;
   logic                     word_ready;
+  logic                     word_advance;
+  logic                     word_release;
   logic                     advance;
+  logic [BYTE_W:0]          cover_byte;
+  logic [BYTE_W-1:0]        halt_byte;
 
   always_comb begin
+    word_run    = i_stream_valid && !i_stream_elem && !i_flush_mask[i_stream_entry];
     rot_nonzero = (i_stream_rot != 2'd0);
     step        = STEP_W'(i_stream_start_byte >> 2) + step_count_r;
     step_byte   = BYTE_W'(step) << 2;
     step_top    = step_byte + BYTE_W'(32'd4) - BYTE_W'(i_stream_rot);
-    last_step   = ((i_check_byte - BYTE_W'(32'd1)) >> 2) + BYTE_W'(rot_nonzero);
 
-    // Word steps run until the checked bound; a fault bound adds a trap token
-    tail    = i_check_final
-              && ((i_check_byte <= i_stream_start_byte) || (BYTE_W'(step) > last_step));
-    covered = i_check_final
-              || (i_check_byte >= ((step_top < i_stream_end_byte) ? step_top : i_stream_end_byte));
-    is_last = i_check_final && !i_check_fault && (BYTE_W'(step) == last_step);
+    // A halt lowers the checked bound to the bytes already stepped over
+    bound_byte  = (halt_r && (halt_byte_r < i_check_byte)) ? halt_byte_r : i_check_byte;
+    bound_final = halt_r || i_check_final;
+    bound_fault = i_check_fault && !halt_r;
+    last_step   = ((bound_byte - BYTE_W'(32'd1)) >> 2) + BYTE_W'(rot_nonzero);
 
-    // Byte enables: inside [start, checked bound) and mask bit set
+    // Word steps run until the bound; a final bound adds a closing token
+    tail    = bound_final
+              && ((bound_byte <= i_stream_start_byte) || (BYTE_W'(step) > last_step));
+    covered = bound_final
+              || (bound_byte >= ((step_top < i_stream_end_byte) ? step_top : i_stream_end_byte));
+    is_last = bound_final && !bound_fault && !halt_r && (BYTE_W'(step) == last_step);
+
+    // Byte enables: inside [start, bound) and mask bit set
     for (int lane = 0; lane < 4; lane++) begin
       logic [BYTE_W:0] lane_byte;
       logic [ELEM_IDX_W-1:0] lane_elem;
@@ -174,14 +190,14 @@ module chv_lsu_data
       lane_elem     = ELEM_IDX_W'(lane_byte >> i_stream_eew);
       lane_en[lane] = !lane_byte[BYTE_W]
                       && (lane_byte[BYTE_W-1:0] >= i_stream_start_byte)
-                      && (lane_byte[BYTE_W-1:0] < i_check_byte)
+                      && (lane_byte[BYTE_W-1:0] < bound_byte)
                       && (!i_stream_masked || i_v0[lane_elem]);
     end
 
     // Mask word of the highest byte the step can enable
     high_byte  = step_top - BYTE_W'(32'd1);
-    if (high_byte >= i_check_byte) begin
-      high_byte = i_check_byte - BYTE_W'(32'd1);
+    if (high_byte >= bound_byte) begin
+      high_byte = bound_byte - BYTE_W'(32'd1);
     end
     high_elem  = high_byte >> i_stream_eew;
     mask_ready = !i_stream_masked
@@ -195,31 +211,147 @@ module chv_lsu_data
     credit = (32'(req_count) + 32'(p_valid_r && p_token_r.requested) < REQ_DEPTH)
              && (32'(step_fifo_count) + 32'(p_valid_r) < STEP_DEPTH);
 
-    go         = i_stream_valid && !trap_wait_r && i_may_write[i_stream_entry]
-                 && !i_flush_mask[i_stream_entry] && credit;
-    word_ready = go && !tail && covered && mask_ready && (!needs_read || read_ready);
+    // A halted access that has requested nothing may close without may_write
+    go         = word_run && !close_wait_r && credit
+                 && (i_may_write[i_stream_entry] || (halt_r && !word_wrote_r));
+    word_ready = go && !tail && covered && mask_ready && (!needs_read || read_ready)
+                 && i_may_write[i_stream_entry];
   end
 
   // Kept apart from the request logic above, which must not depend on the grant
-  assign advance = (go && tail) || (word_ready && (!needs_read || i_rd_gnt));
+  assign word_advance = (go && tail) || (word_ready && (!needs_read || i_rd_gnt));
+  assign word_release = word_advance && (tail || is_last);
 
-  assign o_release = advance && (tail || is_last);
-
+  // Halt bound: bytes of every step issued up to this edge
   always_comb begin
-    o_rd_req                = '0;
-    o_rd_req.valid          = word_ready && needs_read;
-    o_rd_req.entry          = i_stream_entry;
-    o_rd_req.slot_valid[2]  = 1'b1;
-    o_rd_req.addr[2]        = read_addr;
+    cover_byte = ((BYTE_W + 1)'(step) + (BYTE_W + 1)'(word_advance)) << 2;
+    cover_byte = cover_byte - (BYTE_W + 1)'(i_stream_rot);
+    if (cover_byte[BYTE_W] || (cover_byte[BYTE_W-1:0] < i_stream_start_byte)) begin
+      halt_byte = i_stream_start_byte;
+    end else begin
+      halt_byte = cover_byte[BYTE_W-1:0];
+    end
+
+    // Once every byte is stepped the access completes instead of halting
+    halt_now = word_run && !halt_r && i_halt && (i_halt_entry == i_stream_entry)
+               && (halt_byte < i_stream_end_byte);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_count_r <= '0;
-    end else if (o_release || (i_stream_valid && i_flush_mask[i_stream_entry])) begin
+      halt_r       <= 1'b0;
+      word_wrote_r <= 1'b0;
+    end else if (word_release || !word_run) begin
       step_count_r <= '0;
-    end else if (advance) begin
-      step_count_r <= step_count_r + STEP_W'(32'd1);
+      halt_r       <= 1'b0;
+      word_wrote_r <= 1'b0;
+    end else begin
+      if (word_advance) begin
+        step_count_r <= step_count_r + STEP_W'(32'd1);
+      end
+      if (halt_now) begin
+        halt_r <= 1'b1;
+      end
+      if (word_advance && !tail && (lane_en != 4'b0000)) begin
+        word_wrote_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (halt_now) begin
+      halt_byte_r <= halt_byte;
+    end
+  end
+
+  // ===========================================================================
+  // Element walker
+  // ===========================================================================
+
+  vrf_rd_req_t              elem_rd_req;
+  logic                     elem_advance;
+  logic                     elem_tail;
+  logic                     elem_tail_trap;
+  logic                     elem_tail_halt;
+  logic                     elem_requested;
+  logic [WORD_W-1:0]        elem_word_addr;
+  logic [3:0]               elem_be;
+  logic [EG_ADDR_W-1:0]     elem_eg_addr;
+  logic [1:0]               elem_eg_lane;
+  logic [1:0]               elem_mem_lane;
+  logic                     elem_read;
+  logic                     elem_release;
+  cause_e                   elem_cause;
+  logic [XLEN-1:0]          elem_tval;
+  logic [VSTART_W-1:0]      elem_vstart;
+  logic                     elem_wrote;
+
+  chv_lsu_elem u_elem (
+    .i_clk                  (i_clk),
+    .i_rst_n                (i_rst_n),
+    .i_stream_valid         (i_stream_valid),
+    .i_stream_elem          (i_stream_elem),
+    .i_stream_entry         (i_stream_entry),
+    .i_stream_store         (i_stream_store),
+    .i_stream_indexed       (i_stream_indexed),
+    .i_stream_masked        (i_stream_masked),
+    .i_stream_eew           (i_stream_eew),
+    .i_stream_index_eew     (i_stream_index_eew),
+    .i_stream_vd            (i_stream_vd),
+    .i_stream_vs2           (i_stream_vs2),
+    .i_stream_base          (i_stream_base),
+    .i_stream_stride        (i_stream_stride),
+    .i_stream_first_addr    (i_stream_first_addr),
+    .i_stream_vstart        (i_stream_vstart),
+    .i_stream_vl            (i_stream_vl),
+    .i_stream_check_each    (i_stream_check_each),
+    .i_stream_trap_free_due (i_stream_trap_free_due),
+    .i_rd_limit             (i_rd_limit),
+    .i_may_write            (i_may_write),
+    .i_flush_mask           (i_flush_mask),
+    .i_v0                   (i_v0),
+    .i_halt                 (i_halt),
+    .i_halt_entry           (i_halt_entry),
+    .i_credit               (credit),
+    .i_close_wait           (close_wait_r),
+    .o_rd_req               (elem_rd_req),
+    .i_rd_gnt               (i_rd_gnt),
+    .i_index_data           (i_rd_data[1]),
+    .o_pmp_req              (o_elem_pmp_req),
+    .o_pmp_addr             (o_elem_pmp_addr),
+    .i_pmp_allow            (i_pmp_allow),
+    .o_advance              (elem_advance),
+    .o_tail                 (elem_tail),
+    .o_tail_trap            (elem_tail_trap),
+    .o_tail_halt            (elem_tail_halt),
+    .o_requested            (elem_requested),
+    .o_word_addr            (elem_word_addr),
+    .o_be                   (elem_be),
+    .o_eg_addr              (elem_eg_addr),
+    .o_eg_lane              (elem_eg_lane),
+    .o_mem_lane             (elem_mem_lane),
+    .o_read                 (elem_read),
+    .o_release              (elem_release),
+    .o_cause                (elem_cause),
+    .o_tval                 (elem_tval),
+    .o_vstart               (elem_vstart),
+    .o_wrote                (elem_wrote),
+    .o_trap_free            (o_trap_free)
+  );
+
+  assign advance   = word_advance || elem_advance;
+  assign o_release = word_release || elem_release;
+
+  always_comb begin
+    if (i_stream_elem) begin
+      o_rd_req = elem_rd_req;
+    end else begin
+      o_rd_req               = '0;
+      o_rd_req.valid         = word_ready && needs_read;
+      o_rd_req.entry         = i_stream_entry;
+      o_rd_req.slot_valid[2] = 1'b1;
+      o_rd_req.addr[2]       = read_addr;
     end
   end
 
@@ -227,56 +359,123 @@ module chv_lsu_data
   // Token stage
   // ===========================================================================
 
-  logic                     trap_pop;
-  cause_e                   trap_cause_r;
-  logic [XLEN-1:0]          trap_tval_r;
-  logic [VSTART_W-1:0]      trap_vstart_r;
+  logic                     close_pop;
+  cause_e                   close_cause_r;
+  logic [XLEN-1:0]          close_tval_r;
+  logic [VSTART_W-1:0]      close_vstart_r;
+  logic                     close_wrote_r;
+  token_kind_e              word_kind;
+  token_kind_e              elem_kind;
+
+  always_comb begin
+    if (!tail) begin
+      word_kind = TOKEN_WORD;
+    end else if (halt_r) begin
+      word_kind = TOKEN_HALT;
+    end else if (bound_fault) begin
+      word_kind = TOKEN_TRAP;
+    end else begin
+      word_kind = TOKEN_END;
+    end
+
+    if (!elem_tail) begin
+      elem_kind = TOKEN_WORD;
+    end else if (elem_tail_halt) begin
+      elem_kind = TOKEN_HALT;
+    end else if (elem_tail_trap) begin
+      elem_kind = TOKEN_TRAP;
+    end else begin
+      elem_kind = TOKEN_END;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p_valid_r   <= 1'b0;
-      trap_wait_r <= 1'b0;
+      p_valid_r    <= 1'b0;
+      close_wait_r <= 1'b0;
     end else begin
       p_valid_r <= advance;
-      if (advance && tail && i_check_fault) begin
-        trap_wait_r <= 1'b1;
-      end else if (trap_pop) begin
-        trap_wait_r <= 1'b0;
+      if ((word_advance && ((word_kind == TOKEN_TRAP) || (word_kind == TOKEN_HALT)))
+          || (elem_advance && (elem_tail_trap || elem_tail_halt))) begin
+        close_wait_r <= 1'b1;
+      end else if (close_pop) begin
+        close_wait_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance) begin
-      p_token_r.kind      <= !tail ? TOKEN_WORD : (i_check_fault ? TOKEN_TRAP : TOKEN_END);
+    if (elem_advance) begin
+      p_token_r.kind      <= elem_kind;
+      p_token_r.entry     <= i_stream_entry;
+      p_token_r.store     <= i_stream_store;
+      p_token_r.requested <= elem_requested;
+      p_token_r.first     <= 1'b0;
+      p_token_r.last      <= 1'b0;
+      p_token_r.elem      <= 1'b1;
+      p_token_r.eew       <= i_stream_eew;
+      p_token_r.eg_lane   <= elem_eg_lane;
+      p_token_r.mem_lane  <= elem_mem_lane;
+      p_token_r.rot       <= 2'd0;
+      p_token_r.be        <= elem_be;
+      p_token_r.eg_addr   <= elem_eg_addr;
+      p_token_r.word_addr <= elem_word_addr;
+      p_read_r            <= elem_read;
+    end else if (word_advance) begin
+      p_token_r.kind      <= word_kind;
       p_token_r.entry     <= i_stream_entry;
       p_token_r.store     <= i_stream_store;
       p_token_r.requested <= !tail && (lane_en != 4'b0000);
       p_token_r.first     <= (step_count_r == '0);
       p_token_r.last      <= is_last;
+      p_token_r.elem      <= 1'b0;
+      p_token_r.eew       <= i_stream_eew;
+      p_token_r.eg_lane   <= 2'd0;
+      p_token_r.mem_lane  <= 2'd0;
       p_token_r.rot       <= i_stream_rot;
       p_token_r.be        <= tail ? 4'b0000 : lane_en;
       p_token_r.eg_addr   <= {i_stream_vd, 2'b00} + EG_ADDR_W'(step) - EG_ADDR_W'(rot_nonzero);
       p_token_r.word_addr <= i_stream_word_base + WORD_W'(step);
       p_read_r            <= !tail && needs_read;
     end
-    if (advance && tail) begin
-      trap_cause_r  <= i_fault_cause;
-      trap_tval_r   <= i_fault_tval;
-      trap_vstart_r <= i_fault_vstart;
+
+    if (elem_advance && elem_tail) begin
+      close_cause_r  <= elem_cause;
+      close_tval_r   <= elem_tval;
+      close_vstart_r <= elem_vstart;
+      close_wrote_r  <= elem_wrote;
+    end else if (word_advance && tail) begin
+      close_cause_r  <= i_fault_cause;
+      close_tval_r   <= i_fault_tval;
+      if (!halt_r) begin
+        close_vstart_r <= i_fault_vstart;
+      end else if (bound_byte <= i_stream_start_byte) begin
+        close_vstart_r <= VSTART_W'(i_stream_start_byte >> i_stream_eew);
+      end else begin
+        close_vstart_r <= VSTART_W'(bound_byte >> i_stream_eew);
+      end
+      close_wrote_r  <= word_wrote_r;
     end
   end
 
-  // Store word from the EG read last cycle and the one before it
+  // Store word: realigned EG pair for word steps, one placed element for element steps
   logic [EG_W-1:0]          store_prev_r;
   logic [EG_W-1:0]          store_eg;
   logic [2*EG_W-1:0]        store_pair;
+  logic [EG_W-1:0]          elem_src;
+  logic [EG_W-1:0]          elem_bytes;
   logic [31:0]              store_word;
 
   always_comb begin
     store_eg   = p_read_r ? i_rd_data[2] : '0;
     store_pair = {store_eg, store_prev_r};
-    store_word = 32'(store_pair >> (8 * (4 - int'(p_token_r.rot))));
+    elem_src   = p_read_r ? i_rd_data[2] : store_prev_r;
+    elem_bytes = elem_src >> (8 * int'(p_token_r.eg_lane));
+    if (p_token_r.elem) begin
+      store_word = elem_bytes << (8 * int'(p_token_r.mem_lane));
+    end else begin
+      store_word = 32'(store_pair >> (8 * (4 - int'(p_token_r.rot))));
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -343,177 +542,50 @@ module chv_lsu_data
   end
 
   // ===========================================================================
-  // Response buffer and step queue
+  // Response buffer and register writer
   // ===========================================================================
 
-  mem_resp_t                resp_push_data;
-  mem_resp_t                resp_head;
-  logic                     resp_pop;
-  logic                     resp_empty;
-  logic                     resp_full;
+  logic                     write_busy;
 
-  assign resp_push_data.err   = i_mem_err;
-  assign resp_push_data.rdata = i_mem_rdata;
-
-  chv_fifo #(
-    .WIDTH ($bits(mem_resp_t)),
-    .DEPTH (MEM_RESP_DEPTH)
-  ) u_resp_fifo (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_push      (i_mem_rvalid),
-    .i_push_data (resp_push_data),
-    .i_pop       (resp_pop),
-    .o_pop_data  (resp_head),
-    .o_empty     (resp_empty),
-    .o_full      (resp_full),
-    .o_count     (resp_count)
+  chv_lsu_write u_write (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_token_valid   (p_valid_r),
+    .i_token         (p_token_r),
+    .o_step_count    (step_fifo_count),
+    .i_close_cause   (close_cause_r),
+    .i_close_tval    (close_tval_r),
+    .i_close_vstart  (close_vstart_r),
+    .i_close_wrote   (close_wrote_r),
+    .o_close_pop     (close_pop),
+    .i_wr_limit      (i_wr_limit),
+    .i_may_write     (i_may_write),
+    .i_flush_mask    (i_flush_mask),
+    .i_halt          (i_halt),
+    .i_halt_entry    (i_halt_entry),
+    .i_mem_rvalid    (i_mem_rvalid),
+    .i_mem_rdata     (i_mem_rdata),
+    .i_mem_err       (i_mem_err),
+    .o_resp_count    (resp_count),
+    .o_wr_req        (o_wr_req),
+    .i_wr_gnt        (i_wr_gnt),
+    .o_done          (o_done),
+    .o_done_entry    (o_done_entry),
+    .o_trap          (o_trap),
+    .o_trap_entry    (o_trap_entry),
+    .o_trap_cause    (o_trap_cause),
+    .o_trap_tval     (o_trap_tval),
+    .o_trap_vstart   (o_trap_vstart),
+    .o_halted        (o_halted),
+    .o_halted_entry  (o_halted_entry),
+    .o_halted_wrote  (o_halted_wrote),
+    .o_halted_vstart (o_halted_vstart),
+    .o_bus_err       (o_bus_err),
+    .o_bus_err_addr  (o_bus_err_addr),
+    .o_busy          (write_busy)
   );
 
-  step_token_t              token;
-  logic                     step_pop;
-  logic                     step_empty;
-  logic                     step_full;
-
-  chv_fifo #(
-    .WIDTH ($bits(step_token_t)),
-    .DEPTH (STEP_DEPTH)
-  ) u_step_fifo (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_push      (p_valid_r),
-    .i_push_data (p_token_r),
-    .i_pop       (step_pop),
-    .o_pop_data  (token),
-    .o_empty     (step_empty),
-    .o_full      (step_full),
-    .o_count     (step_fifo_count)
-  );
-
-  // ===========================================================================
-  // Register writer
-  // ===========================================================================
-
-  logic                     wr_valid_r;
-  logic [WIN_IDX_W-1:0]     wr_entry_r;
-  logic [EG_ADDR_W-1:0]     wr_addr_r;
-  logic [EG_W-1:0]          wr_data_r;
-  logic [EG_W-1:0]          wr_bit_en_r;
-  logic                     wr_last_r;
-
-  logic [31:0]              window_data_r;
-  logic [3:0]               window_en_r;
-
-  logic                     wr_leaving;
-  logic                     wr_free;
-  logic                     resp_ok;
-  logic                     makes_write;
-  logic [31:0]              cur_data;
-  logic [3:0]               cur_en;
-  logic [2:0]               shift;
-  logic [63:0]              pair_data;
-  logic [7:0]               pair_en;
-  logic [31:0]              eg_data;
-  logic [3:0]               eg_en;
-
-  always_comb begin
-    o_wr_req        = '0;
-    o_wr_req.valid  = wr_valid_r && i_may_write[wr_entry_r]
-                      && ({1'b0, wr_addr_r} < i_wr_limit[wr_entry_r]);
-    o_wr_req.entry  = wr_entry_r;
-    o_wr_req.addr   = wr_addr_r;
-    o_wr_req.data   = wr_data_r;
-    o_wr_req.bit_en = wr_bit_en_r;
-  end
-
-  always_comb begin
-    wr_leaving  = o_wr_req.valid && i_wr_gnt;
-    wr_free     = !wr_valid_r || wr_leaving;
-    resp_ok     = !token.requested || !resp_empty;
-    makes_write = (token.kind == TOKEN_WORD) && !token.store
-                  && !(token.first && (token.rot != 2'd0));
-
-    step_pop = 1'b0;
-    if (!step_empty) begin
-      case (token.kind)
-        TOKEN_WORD: begin
-          if (token.store) begin
-            step_pop = resp_ok && (!token.last || !wr_valid_r);
-          end else begin
-            step_pop = resp_ok && (!makes_write || wr_free);
-          end
-        end
-        TOKEN_END, TOKEN_TRAP: step_pop = !wr_valid_r;
-        default:               step_pop = 1'b0;
-      endcase
-    end
-    resp_pop = step_pop && token.requested;
-    trap_pop = step_pop && (token.kind == TOKEN_TRAP);
-
-    // Error responses leave the load bytes of the word unwritten
-    cur_data = resp_head.rdata;
-    cur_en   = (token.requested && !resp_head.err) ? token.be : 4'b0000;
-
-    // Realign: EG bytes start at byte rot of the older word, or at the newer word when aligned
-    shift     = (token.rot == 2'd0) ? 3'd4 : {1'b0, token.rot};
-    pair_data = {cur_data, window_data_r};
-    pair_en   = {cur_en, window_en_r};
-    eg_data   = 32'(pair_data >> (8 * int'(shift)));
-    eg_en     = 4'(pair_en >> shift);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_valid_r <= 1'b0;
-    end else if (step_pop && makes_write) begin
-      wr_valid_r <= 1'b1;
-    end else if (wr_leaving) begin
-      wr_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (step_pop && makes_write) begin
-      wr_entry_r <= token.entry;
-      wr_addr_r  <= token.eg_addr;
-      wr_data_r  <= eg_data;
-      for (int unsigned lane = 0; lane < EG_BYTES; lane++) begin
-        wr_bit_en_r[8*lane+:8] <= {8{eg_en[lane]}};
-      end
-      wr_last_r <= token.last;
-    end
-    if (step_pop && (token.kind == TOKEN_WORD) && !token.store) begin
-      window_data_r <= cur_data;
-      window_en_r   <= cur_en;
-    end
-  end
-
-  // ===========================================================================
-  // Events
-  // ===========================================================================
-
-  always_comb begin
-    o_done       = 1'b0;
-    o_done_entry = wr_entry_r;
-    if (wr_leaving && wr_last_r) begin
-      o_done = 1'b1;
-    end else if (step_pop && ((token.kind == TOKEN_END) || (token.store && token.last))) begin
-      o_done       = 1'b1;
-      o_done_entry = token.entry;
-    end
-  end
-
-  assign o_trap         = trap_pop;
-  assign o_trap_entry   = token.entry;
-  assign o_trap_cause   = trap_cause_r;
-  assign o_trap_tval    = trap_tval_r;
-  assign o_trap_vstart  = trap_vstart_r;
-
-  assign o_bus_err      = resp_pop && resp_head.err;
-  assign o_bus_err_addr = {token.word_addr, 2'b00};
-
-  assign o_busy = p_valid_r || !req_empty || !step_empty || !resp_empty
-                  || (outstanding_r != '0) || wr_valid_r || trap_wait_r;
+  assign o_busy = p_valid_r || !req_empty || (outstanding_r != '0) || close_wait_r || write_busy;
 
   // ===========================================================================
   // Assertions
@@ -531,48 +603,20 @@ module chv_lsu_data
   chv_lsu_req_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     req_push |-> !req_full);
 
-  chv_lsu_resp_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mem_rvalid |-> !resp_full);
-
   chv_lsu_resp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_rvalid |-> (outstanding_r != '0));
 
   chv_lsu_req_may_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mem_req |-> i_may_write[req_head.entry]);
 
-  chv_lsu_write_may_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
-
-  chv_lsu_token_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p_valid_r |-> !step_full);
-
-  chv_lsu_trap_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_trap |-> !wr_valid_r && (outstanding_r == '0) && req_empty);
+  chv_lsu_close_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_pop |-> (outstanding_r == '0) && req_empty);
 
   chv_lsu_no_flush_in_flight : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !req_empty |-> !i_flush_mask[req_head.entry]);
 
-  // One write per EG and instruction
-  logic [WIN_DEPTH-1:0][NUM_EGS-1:0] written_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      written_r <= '0;
-    end else begin
-      if (wr_leaving) begin
-        written_r[wr_entry_r][wr_addr_r] <= 1'b1;
-      end
-      for (int unsigned entry = 0; entry < WIN_DEPTH; entry++) begin
-        if (i_flush_mask[entry] || (o_done && (32'(o_done_entry) == entry))
-            || (o_trap && (32'(o_trap_entry) == entry))) begin
-          written_r[entry] <= '0;
-        end
-      end
-    end
-  end
-
-  chv_lsu_one_write_per_eg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_leaving |-> !written_r[wr_entry_r][wr_addr_r]);
+  chv_lsu_one_walker : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(word_advance && elem_advance));
 `endif
 
 endmodule

@@ -22,6 +22,8 @@ module chv_lsu_tb;
   logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              wr_limit;
   logic [WIN_DEPTH-1:0]                              may_write;
   logic [WIN_DEPTH-1:0]                              flush_mask;
+  logic                                              halt;
+  logic [WIN_IDX_W-1:0]                              halt_entry;
   vrf_rd_req_t                                       rd_req;
   logic                                              rd_gnt;
   logic [RD_SLOTS-1:0][EG_W-1:0]                     rd_data;
@@ -61,6 +63,8 @@ module chv_lsu_tb;
     .i_wr_limit     (wr_limit),
     .i_may_write    (may_write),
     .i_flush_mask   (flush_mask),
+    .i_halt         (halt),
+    .i_halt_entry   (halt_entry),
     .o_rd_req       (rd_req),
     .i_rd_gnt       (rd_gnt),
     .i_rd_data      (rd_data),
@@ -88,20 +92,30 @@ module chv_lsu_tb;
   );
 
   // ===========================================================================
-  // Test knobs
+  // Test knobs and counters
   // ===========================================================================
 
   int unsigned gnt_pct;
   int unsigned lat_max;
   int unsigned vrf_gnt_pct;
   int unsigned stall_pct;
+  int unsigned halt_pct;
+  logic        commit_on_done;
   int unsigned errors;
   int unsigned checks;
   int unsigned count_trap[16];
+  int unsigned count_op[8];
   int unsigned count_masked;
   int unsigned count_vstart;
   int unsigned count_bus_err;
   int unsigned count_element_checks;
+  int unsigned count_halted;
+  int unsigned count_halted_wrote;
+  int unsigned count_halt_done;
+  int unsigned count_ff_trim;
+  int unsigned count_ff_full;
+  int unsigned count_stride_zero;
+  int unsigned count_stride_negative;
 
   // ===========================================================================
   // Memory, PMP and register file models
@@ -197,7 +211,12 @@ module chv_lsu_tb;
   always @(posedge clk) begin
     rd_data <= 'x;
     if (rd_gnt) begin
-      rd_data[2] <= vrf[rd_req.addr[2]];
+      if (rd_req.slot_valid[1]) begin
+        rd_data[1] <= vrf[rd_req.addr[1]];
+      end
+      if (rd_req.slot_valid[2]) begin
+        rd_data[2] <= vrf[rd_req.addr[2]];
+      end
     end
     if (wr_gnt) begin
       for (int bit_index = 0; bit_index < EG_W; bit_index++) begin
@@ -212,14 +231,19 @@ module chv_lsu_tb;
   // Instructions and sequencer model
   // ===========================================================================
 
+  // eew is the data EEW; index_eew and index_regs describe the index group
   typedef struct {
     lsu_op_e     op;
     logic        store;
     logic [1:0]  eew;
+    logic [1:0]  index_eew;
     logic [3:0]  regs;
+    logic [3:0]  index_regs;
     logic [4:0]  vd;
+    logic [4:0]  vs2;
     logic        vm;
     logic [31:0] base;
+    logic [31:0] stride;
     logic [7:0]  vl;
     logic [6:0]  vstart;
   } instr_t;
@@ -232,15 +256,24 @@ module chv_lsu_tb;
   logic        dispatched [WIN_DEPTH];
   logic        trap_free  [WIN_DEPTH];
   logic        finished   [WIN_DEPTH];
+  logic        ff_seen    [WIN_DEPTH];
+  int unsigned ff_value   [WIN_DEPTH];
   int unsigned prog_index [WIN_DEPTH];
   int unsigned age        [WIN_DEPTH];
   int unsigned wr_ptr     [WIN_DEPTH];
   int unsigned rd_ptr     [WIN_DEPTH];
+  int unsigned index_ptr  [WIN_DEPTH];
   int unsigned resolve_at [WIN_DEPTH];
   int unsigned tail_age;
   int unsigned head_age;
-  int unsigned flush_pending;
-  int unsigned trap_age;
+
+  function automatic logic is_indexed(instr_t instr);
+    return (instr.op == LSU_INDEXED_UNORD) || (instr.op == LSU_INDEXED_ORD);
+  endfunction
+
+  function automatic logic is_element(instr_t instr);
+    return is_indexed(instr) || (instr.op == LSU_STRIDED);
+  endfunction
 
   function automatic int unsigned dst_lo(instr_t instr);
     return instr.vd * 4;
@@ -250,35 +283,52 @@ module chv_lsu_tb;
     return instr.vd * 4 + instr.regs * 4 - 1;
   endfunction
 
+  function automatic int unsigned index_lo(instr_t instr);
+    return instr.vs2 * 4;
+  endfunction
+
+  function automatic int unsigned index_hi(instr_t instr);
+    return instr.vs2 * 4 + instr.index_regs * 4 - 1;
+  endfunction
+
   function automatic logic overlap(int unsigned lo_a, int unsigned hi_a, int unsigned lo_b,
                                    int unsigned hi_b);
     return (lo_a <= hi_b) && (lo_b <= hi_a);
   endfunction
 
+  function automatic int unsigned min_of(int unsigned a, int unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
   function automatic uop_t make_uop(instr_t instr);
     uop_t uop;
-    uop           = '0;
-    uop.unit      = UNIT_LSU;
-    uop.op        = OP_W'(instr.op);
-    uop.vm        = instr.vm;
-    uop.vd        = instr.vd;
-    uop.scalar    = instr.base;
-    uop.vl        = instr.vl;
-    uop.vstart    = instr.vstart;
-    uop.eew       = sew_e'({1'b0, instr.eew});
-    uop.mem_store = instr.store;
-    uop.mem_nregs = (instr.op == LSU_WHOLE) ? instr.regs : 4'd0;
-    uop.trap_free = 1'b0;
+    uop             = '0;
+    uop.unit        = UNIT_LSU;
+    uop.op          = OP_W'(instr.op);
+    uop.vm          = instr.vm;
+    uop.vd          = instr.vd;
+    uop.vs2         = instr.vs2;
+    uop.scalar      = instr.base;
+    uop.scalar2     = instr.stride;
+    uop.vl          = instr.vl;
+    uop.vstart      = instr.vstart;
+    uop.vtype.vsew  = sew_e'({1'b0, instr.eew});
+    uop.eew         = sew_e'({1'b0, is_indexed(instr) ? instr.index_eew : instr.eew});
+    uop.mem_store   = instr.store;
+    uop.mem_nregs   = (instr.op == LSU_WHOLE) ? instr.regs : 4'd0;
+    uop.trap_free   = 1'b0;
     return uop;
   endfunction
 
   // Registered limits from live older entries
   always @(posedge clk) begin
     for (int entry = 0; entry < WIN_DEPTH; entry++) begin
+      int unsigned limit_vs2;
       int unsigned limit_vs3;
       int unsigned limit_vm;
       int unsigned limit_wr;
       instr_t      mine;
+      limit_vs2 = NUM_EGS;
       limit_vs3 = NUM_EGS;
       limit_vm  = NUM_EGS;
       limit_wr  = NUM_EGS;
@@ -287,20 +337,28 @@ module chv_lsu_tb;
         instr_t other;
         other = prog[prog_index[older]];
         if (live[older] && live[entry] && !finished[older] && age[older] < age[entry]) begin
-          if (!other.store && mine.store
-              && overlap(dst_lo(other), dst_hi(other), dst_lo(mine), dst_hi(mine))) begin
-            limit_vs3 = (wr_ptr[older] < limit_vs3) ? wr_ptr[older] : limit_vs3;
-          end
-          if (!other.store && overlap(dst_lo(other), dst_hi(other), 0, 3)) begin
-            limit_vm = (wr_ptr[older] < limit_vm) ? wr_ptr[older] : limit_vm;
-          end
-          if (!mine.store && !other.store
-              && overlap(dst_lo(other), dst_hi(other), dst_lo(mine), dst_hi(mine))) begin
-            limit_wr = (wr_ptr[older] < limit_wr) ? wr_ptr[older] : limit_wr;
+          if (!other.store) begin
+            if (mine.store && overlap(dst_lo(other), dst_hi(other), dst_lo(mine), dst_hi(mine))) begin
+              limit_vs3 = min_of(wr_ptr[older], limit_vs3);
+            end
+            if (is_indexed(mine)
+                && overlap(dst_lo(other), dst_hi(other), index_lo(mine), index_hi(mine))) begin
+              limit_vs2 = min_of(wr_ptr[older], limit_vs2);
+            end
+            if (overlap(dst_lo(other), dst_hi(other), 0, 3)) begin
+              limit_vm = min_of(wr_ptr[older], limit_vm);
+            end
+            if (!mine.store && overlap(dst_lo(other), dst_hi(other), dst_lo(mine), dst_hi(mine))) begin
+              limit_wr = min_of(wr_ptr[older], limit_wr);
+            end
           end
           if (!mine.store && other.store
               && overlap(dst_lo(other), dst_hi(other), dst_lo(mine), dst_hi(mine))) begin
-            limit_wr = (rd_ptr[older] < limit_wr) ? rd_ptr[older] : limit_wr;
+            limit_wr = min_of(rd_ptr[older], limit_wr);
+          end
+          if (!mine.store && is_indexed(other)
+              && overlap(index_lo(other), index_hi(other), dst_lo(mine), dst_hi(mine))) begin
+            limit_wr = min_of(index_ptr[older], limit_wr);
           end
           if (!mine.store && !other.vm && overlap(0, 3, dst_lo(mine), dst_hi(mine))) begin
             limit_wr = 0;
@@ -308,24 +366,26 @@ module chv_lsu_tb;
         end
       end
       if (!live[entry] || ($urandom_range(99) < stall_pct)) begin
+        limit_vs2 = 0;
         limit_vs3 = 0;
         limit_vm  = 0;
         limit_wr  = 0;
       end
       rd_limit[entry]           <= '0;
+      rd_limit[entry][OPND_VS2] <= EG_LIMIT_W'(limit_vs2);
       rd_limit[entry][OPND_VS3] <= EG_LIMIT_W'(limit_vs3);
       rd_limit[entry][OPND_VM]  <= EG_LIMIT_W'(limit_vm);
       wr_limit[entry]           <= EG_LIMIT_W'(limit_wr);
     end
   end
 
-  // may_write: resolved, every older live entry trap-free
+  // may_write: resolved, every older live entry trap-free (or gone, in halt tests)
   always @(posedge clk) begin
     for (int entry = 0; entry < WIN_DEPTH; entry++) begin
       logic older_ok;
       older_ok = 1'b1;
       for (int older = 0; older < WIN_DEPTH; older++) begin
-        if (live[older] && age[older] < age[entry] && !trap_free[older]) begin
+        if (live[older] && age[older] < age[entry] && (commit_on_done || !trap_free[older])) begin
           older_ok = 1'b0;
         end
       end
@@ -337,7 +397,16 @@ module chv_lsu_tb;
   // Pointers from grant events and write checks
   always @(posedge clk) begin
     if (rst_n && rd_gnt) begin
-      rd_ptr[rd_req.entry] = rd_req.addr[2] + 1;
+      if (rd_req.slot_valid[2]) begin
+        rd_ptr[rd_req.entry] = rd_req.addr[2] + 1;
+      end
+      if (rd_req.slot_valid[1]) begin
+        index_ptr[rd_req.entry] = rd_req.addr[1] + 1;
+      end
+      if (rd_req.slot_valid[0]) begin
+        $error("read on slot 0");
+        errors++;
+      end
     end
     if (rst_n && wr_gnt) begin
       instr_t instr;
@@ -361,6 +430,8 @@ module chv_lsu_tb;
     cause_e      cause;
     logic [31:0] tval;
     logic [6:0]  vstart;
+    int unsigned ff_vl;
+    int unsigned accessed;
   } outcome_t;
 
   function automatic int unsigned evl_of(instr_t instr);
@@ -375,33 +446,72 @@ module chv_lsu_tb;
     return ref_vrf[elem / 8][elem % 8];
   endfunction
 
-  // Applies one access element by element to the reference state
-  function automatic outcome_t model_apply(instr_t instr);
+  function automatic logic [31:0] index_of(instr_t instr, int unsigned elem);
+    logic [31:0] value;
+    int unsigned ibytes;
+    ibytes = 1 << instr.index_eew;
+    value  = '0;
+    for (int unsigned byte_index = 0; byte_index < ibytes; byte_index++) begin
+      value[8*byte_index+:8] = ref_vrf[instr.vs2 * VLENB + elem * ibytes + byte_index];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] elem_addr(instr_t instr, int unsigned elem);
+    if (instr.op == LSU_STRIDED) begin
+      return instr.base + elem * instr.stride;
+    end else if (is_indexed(instr)) begin
+      return instr.base + index_of(instr, elem);
+    end
+    return instr.base + (elem << instr.eew);
+  endfunction
+
+  // Applies the elements of one access below limit to the reference state, in
+  // element order, with the RVV trap and fault-only-first rules
+  function automatic outcome_t model_apply(instr_t instr, int unsigned limit);
     outcome_t    result;
     int unsigned bytes;
     int unsigned evl;
     logic [31:0] last_word;
     logic        have_word;
-    result    = '{trap: 1'b0, cause: CAUSE_LOAD_FAULT, tval: '0, vstart: '0};
+    logic        masked;
+    evl       = min_of(evl_of(instr), limit);
+    result    = '{trap: 1'b0, cause: CAUSE_LOAD_FAULT, tval: '0, vstart: '0,
+                  ff_vl: instr.vl, accessed: 0};
     bytes     = 1 << instr.eew;
-    evl       = evl_of(instr);
+    masked    = !instr.vm && (instr.op != LSU_WHOLE) && (instr.op != LSU_MASK);
     have_word = 1'b0;
     last_word = '0;
     for (int unsigned elem = instr.vstart; elem < evl; elem++) begin
       logic [31:0] addr;
-      addr = instr.base + elem * bytes;
-      if (instr.op == LSU_UNIT && !instr.vm && !mask_bit(elem)) begin
+      logic        bad_align;
+      logic        bad_pmp;
+      addr = elem_addr(instr, elem);
+      if (masked && !mask_bit(elem)) begin
         continue;
       end
-      if ((addr % bytes) != 0) begin
-        result = '{trap: 1'b1, cause: instr.store ? CAUSE_STORE_MISALIGN : CAUSE_LOAD_MISALIGN,
-                   tval: addr, vstart: 7'(elem)};
+      bad_align = (addr % bytes) != 0;
+      bad_pmp   = !pmp_check(addr, bytes);
+      if (bad_align || bad_pmp) begin
+        if (instr.op == LSU_UNIT_FF && elem != 0) begin
+          result.ff_vl = elem;
+          return result;
+        end
+        result.trap   = 1'b1;
+        result.tval   = addr;
+        result.vstart = 7'(elem);
+        if (bad_align) begin
+          result.cause = instr.store ? CAUSE_STORE_MISALIGN : CAUSE_LOAD_MISALIGN;
+        end else begin
+          result.cause = instr.store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
+        end
         return result;
       end
-      if (!pmp_check(addr, bytes)) begin
-        result = '{trap: 1'b1, cause: instr.store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT,
-                   tval: addr, vstart: 7'(elem)};
-        return result;
+      result.accessed++;
+
+      // Element accesses request every element on its own
+      if (is_element(instr)) begin
+        have_word = 1'b0;
       end
       for (int unsigned byte_index = 0; byte_index < bytes; byte_index++) begin
         logic [31:0] byte_addr;
@@ -429,11 +539,105 @@ module chv_lsu_tb;
   endfunction
 
   // ===========================================================================
-  // Event monitor, allocation and dispatch
+  // Event monitor, halts, allocation and dispatch
   // ===========================================================================
 
   int unsigned resolve_max;
   int unsigned disp_wait;
+
+  // Removes an entry and every younger one, as a trap or a stop does
+  function automatic logic [WIN_DEPTH-1:0] remove_from(int unsigned first_age);
+    logic [WIN_DEPTH-1:0] mask;
+    mask = '0;
+    for (int other = 0; other < WIN_DEPTH; other++) begin
+      if (live[other] && age[other] >= first_age) begin
+        mask[other] = 1'b1;
+        live[other] = 1'b0;
+      end
+    end
+    return mask;
+  endfunction
+
+  task automatic check_completion(logic [WIN_IDX_W-1:0] entry);
+    outcome_t expected;
+    instr_t   instr;
+    instr    = prog[prog_index[entry]];
+    expected = model_apply(instr, 1 << 30);
+    checks++;
+    count_op[instr.op]++;
+    if (evt.trap) begin
+      count_trap[evt.trap_cause]++;
+    end
+    if (!instr.vm) begin
+      count_masked++;
+    end
+    if (instr.vstart != 0) begin
+      count_vstart++;
+    end
+    if (instr.op == LSU_STRIDED && instr.stride == 0) begin
+      count_stride_zero++;
+    end
+    if (instr.op == LSU_STRIDED && instr.stride[31]) begin
+      count_stride_negative++;
+    end
+    if (expected.trap != evt.trap) begin
+      $error("instruction %0d: trap %0b expected %0b", prog_index[entry], evt.trap,
+             expected.trap);
+      errors++;
+    end else if (evt.trap && (evt.trap_cause != expected.cause
+                              || evt.trap_tval != expected.tval
+                              || evt.trap_vstart != expected.vstart)) begin
+      $error("instruction %0d: trap cause %0d tval %h vstart %0d, expected %0d %h %0d",
+             prog_index[entry], evt.trap_cause, evt.trap_tval, evt.trap_vstart,
+             expected.cause, expected.tval, expected.vstart);
+      errors++;
+    end
+    if (evt.done && !trap_free[entry]) begin
+      $error("instruction %0d done before trap-free", prog_index[entry]);
+      errors++;
+    end
+    if (instr.op == LSU_UNIT_FF && evt.done) begin
+      if (!ff_seen[entry] || ff_value[entry] != expected.ff_vl) begin
+        $error("instruction %0d: final vl %0d (reported %0b), expected %0d", prog_index[entry],
+               ff_value[entry], ff_seen[entry], expected.ff_vl);
+        errors++;
+      end
+      if (expected.ff_vl < instr.vl) begin
+        count_ff_trim++;
+      end else begin
+        count_ff_full++;
+      end
+    end
+  endtask
+
+  // The halted access must have written exactly the elements below its vstart
+  task automatic check_halted(logic [WIN_IDX_W-1:0] entry);
+    outcome_t expected;
+    instr_t   instr;
+    instr = prog[prog_index[entry]];
+    checks++;
+    if (evt.halted_vstart < instr.vstart) begin
+      $error("instruction %0d (%s): halted at %0d below vstart %0d", prog_index[entry],
+             instr.op.name(), evt.halted_vstart, instr.vstart);
+      errors++;
+    end
+    expected = model_apply(instr, evt.halted_vstart);
+    if (expected.trap) begin
+      $error("instruction %0d: halted at %0d past its fault at %0d", prog_index[entry],
+             evt.halted_vstart, expected.vstart);
+      errors++;
+    end
+    if (!evt.halted_wrote && expected.accessed != 0) begin
+      $error("instruction %0d: halted without a write, %0d elements accessed",
+             prog_index[entry], expected.accessed);
+      errors++;
+    end
+    count_halted++;
+    if (evt.halted_wrote) begin
+      count_halted_wrote++;
+      prog[prog_index[entry]].vstart = evt.halted_vstart;
+    end
+  endtask
 
   always @(posedge clk) begin
     logic flushing;
@@ -441,57 +645,34 @@ module chv_lsu_tb;
     flush_mask <= '0;
     if (!rst_n) begin
       disp_valid <= 1'b0;
+      halt       <= 1'b0;
     end else begin
       if (evt.trap_free) begin
         trap_free[evt.trap_free_entry] = 1'b1;
       end
+      if (evt.ff_vl) begin
+        if (prog[prog_index[evt.ff_vl_entry]].op != LSU_UNIT_FF || ff_seen[evt.ff_vl_entry]) begin
+          $error("unexpected final vl event for entry %0d", evt.ff_vl_entry);
+          errors++;
+        end
+        ff_seen[evt.ff_vl_entry]  = 1'b1;
+        ff_value[evt.ff_vl_entry] = evt.ff_vl_value;
+      end
       if (evt.done || evt.trap) begin
         logic [WIN_IDX_W-1:0] entry;
-        outcome_t expected;
         entry = evt.done ? evt.done_entry : evt.trap_entry;
         if (!live[entry] || age[entry] != head_age) begin
           $error("completion out of order: entry %0d", entry);
           errors++;
         end
-        expected = model_apply(prog[prog_index[entry]]);
-        checks++;
-        if (evt.trap) begin
-          count_trap[evt.trap_cause]++;
-        end
-        if (!prog[prog_index[entry]].vm) begin
-          count_masked++;
-        end
-        if (prog[prog_index[entry]].vstart != 0) begin
-          count_vstart++;
-        end
-        if (expected.trap != evt.trap) begin
-          $error("instruction %0d: trap %0b expected %0b", prog_index[entry], evt.trap,
-                 expected.trap);
-          errors++;
-        end else if (evt.trap && (evt.trap_cause != expected.cause
-                                  || evt.trap_tval != expected.tval
-                                  || evt.trap_vstart != expected.vstart)) begin
-          $error("instruction %0d: trap cause %0d tval %h vstart %0d, expected %0d %h %0d",
-                 prog_index[entry], evt.trap_cause, evt.trap_tval, evt.trap_vstart,
-                 expected.cause, expected.tval, expected.vstart);
-          errors++;
-        end
-        if (evt.done && !trap_free[entry]) begin
-          $error("instruction %0d done before trap-free", prog_index[entry]);
-          errors++;
-        end
+        check_completion(entry);
         finished[entry] = 1'b1;
+        if (halt && halt_entry == entry) begin
+          halt <= 1'b0;
+          count_halt_done++;
+        end
         if (evt.trap) begin
-          // Flush the trapped entry and every younger one
-          logic [WIN_DEPTH-1:0] mask;
-          mask = '0;
-          for (int other = 0; other < WIN_DEPTH; other++) begin
-            if (live[other] && age[other] >= age[entry]) begin
-              mask[other] = 1'b1;
-              live[other] = 1'b0;
-            end
-          end
-          flush_mask <= mask;
+          flush_mask <= remove_from(age[entry]);
           flushing = 1'b1;
           head_age = tail_age;
         end else begin
@@ -499,10 +680,43 @@ module chv_lsu_tb;
           head_age++;
         end
       end
+      if (evt.halted) begin
+        if (!halt || evt.halted_entry != halt_entry || !live[evt.halted_entry]) begin
+          $error("halted event for entry %0d without a halt", evt.halted_entry);
+          errors++;
+        end else begin
+          // Restart the halted instruction, as the core does after a stop
+          check_halted(evt.halted_entry);
+          finished[evt.halted_entry] = 1'b1;
+          prog_next  = prog_index[evt.halted_entry];
+          flush_mask <= remove_from(age[evt.halted_entry]);
+          flushing   = 1'b1;
+          head_age   = tail_age;
+          halt       <= 1'b0;
+        end
+      end
 
+      start_halt(flushing);
       allocate_and_dispatch(flushing);
     end
   end
+
+  // A halt names the oldest entry once it is dispatched and resolved; every
+  // younger entry is removed at once
+  task automatic start_halt(inout logic flushing);
+    logic [WIN_IDX_W-1:0] entry;
+    entry = WIN_IDX_W'(head_age);
+    if (!halt && !flushing && halt_pct != 0 && ($urandom_range(999) < halt_pct)
+        && head_age != tail_age && live[entry] && dispatched[entry] && !finished[entry]
+        && cycle >= resolve_at[entry] && !(evt.done || evt.trap || evt.halted)) begin
+      halt       <= 1'b1;
+      halt_entry <= entry;
+      flush_mask <= remove_from(age[entry] + 1);
+      tail_age   = age[entry] + 1;
+      prog_next  = prog_index[entry] + 1;
+      flushing   = 1'b1;
+    end
+  endtask
 
   task automatic allocate_and_dispatch(logic flushing);
     logic [WIN_IDX_W-1:0] slot;
@@ -512,15 +726,17 @@ module chv_lsu_tb;
 
     // Allocate in program order into the next window slot
     slot = WIN_IDX_W'(tail_age);
-    if (prog_next < prog_len && !live[slot] && !flushing && flush_mask == '0) begin
+    if (prog_next < prog_len && !live[slot] && !flushing && flush_mask == '0 && !halt) begin
       live[slot]       = 1'b1;
       dispatched[slot] = 1'b0;
       trap_free[slot]  = 1'b0;
       finished[slot]   = 1'b0;
+      ff_seen[slot]    = 1'b0;
       prog_index[slot] = prog_next;
       age[slot]        = tail_age;
       wr_ptr[slot]     = dst_lo(prog[prog_next]);
       rd_ptr[slot]     = dst_lo(prog[prog_next]);
+      index_ptr[slot]  = index_lo(prog[prog_next]);
       resolve_at[slot] = cycle + $urandom_range(resolve_max);
       tail_age++;
       prog_next++;
@@ -565,48 +781,105 @@ module chv_lsu_tb;
   // Stimulus
   // ===========================================================================
 
+  // Index registers v24 to v31 hold word-aligned offsets below 32 MB
+  localparam int unsigned INDEX_REG = 24;
+
   function automatic instr_t random_instr(int unsigned trap_pct);
-    instr_t instr;
+    instr_t      instr;
     int unsigned kind;
     int unsigned bytes;
-    kind        = $urandom_range(9);
-    instr.store = $urandom_range(1);
-    instr.vm    = 1'b1;
-    instr.vstart = '0;
-    if (kind < 6) begin
-      int unsigned vlmax;
-      instr.op   = LSU_UNIT;
-      instr.eew  = 2'($urandom_range(2));
-      instr.regs = 4'(1 << $urandom_range(3));
-      vlmax      = instr.regs * VLENB >> instr.eew;
-      instr.vl   = 8'($urandom_range(vlmax));
-      if ($urandom_range(3) == 0) begin
-        instr.vl = 8'(vlmax);
-      end
-      instr.vm   = ($urandom_range(2) != 0);
-    end else if (kind < 8) begin
-      instr.op   = LSU_WHOLE;
-      instr.eew  = instr.store ? 2'd0 : 2'($urandom_range(2));
-      instr.regs = 4'(1 << $urandom_range(3));
-      instr.vl   = 8'($urandom_range(128));
-    end else begin
+    int unsigned vlmax;
+    kind             = $urandom_range(99);
+    instr.store      = $urandom_range(1);
+    instr.vm         = 1'b1;
+    instr.vstart     = '0;
+    instr.stride     = '0;
+    instr.index_eew  = '0;
+    instr.index_regs = 4'd1;
+    instr.vs2        = '0;
+    instr.eew        = 2'($urandom_range(2));
+    instr.regs       = 4'(1 << $urandom_range(3));
+    if (kind < 22) begin
+      instr.op = LSU_UNIT;
+    end else if (kind < 30) begin
+      instr.op = LSU_WHOLE;
+      instr.eew = instr.store ? 2'd0 : instr.eew;
+    end else if (kind < 36) begin
       instr.op   = LSU_MASK;
       instr.eew  = 2'd0;
       instr.regs = 4'd1;
-      instr.vl   = 8'($urandom_range(128));
+    end else if (kind < 48) begin
+      instr.op    = LSU_UNIT_FF;
+      instr.store = 1'b0;
+    end else if (kind < 74) begin
+      instr.op = LSU_STRIDED;
+    end else begin
+      instr.op        = ($urandom_range(1) != 0) ? LSU_INDEXED_ORD : LSU_INDEXED_UNORD;
+      instr.index_eew = 2'($urandom_range(2));
+      // Index group of EMUL = index EEW / SEW * LMUL, at least one register
+      while (((int'(instr.regs) << instr.index_eew) >> instr.eew) > 8) begin
+        instr.regs = 4'(instr.regs >> 1);
+      end
+      instr.index_regs = 4'(((int'(instr.regs) << instr.index_eew) >> instr.eew));
+      if (instr.index_regs == 0) begin
+        instr.index_regs = 4'd1;
+      end
+      instr.vs2 = 5'(INDEX_REG);
     end
-    instr.vd = 5'($urandom_range(31) & ~(int'(instr.regs) - 1));
-    if (!instr.vm && !instr.store && instr.vd == 0) begin
-      instr.vd = 5'(instr.regs);
+
+    bytes = 1 << instr.eew;
+    vlmax = instr.regs * VLENB >> instr.eew;
+    if (instr.op == LSU_WHOLE || instr.op == LSU_MASK) begin
+      instr.vl = 8'($urandom_range(128));
+    end else begin
+      instr.vl = ($urandom_range(3) == 0) ? 8'(vlmax) : 8'($urandom_range(vlmax));
+      instr.vm = ($urandom_range(2) != 0);
+    end
+
+    // Loads stay below the index registers; masked loads avoid v0
+    if (instr.store) begin
+      instr.vd = 5'($urandom_range(31) & ~(int'(instr.regs) - 1));
+    end else begin
+      instr.vd = 5'($urandom_range(INDEX_REG - 1) & ~(int'(instr.regs) - 1));
+      if (!instr.vm && instr.vd == 0) begin
+        instr.vd = 5'(instr.regs);
+      end
     end
     if ($urandom_range(3) == 0) begin
       instr.vstart = 7'($urandom_range(evl_of(instr) + 2));
     end
-    bytes      = 1 << instr.eew;
+
     instr.base = 32'h8000 + ($urandom_range(32'h6000) & ~(bytes - 1))
                  + (($urandom_range(3) == 0) ? 32'($urandom_range(3)) * bytes : 0);
+    if (instr.op == LSU_STRIDED) begin
+      int unsigned pick;
+      pick = $urandom_range(9);
+      if (pick < 2) begin
+        instr.stride = '0;
+      end else if (pick < 9) begin
+        instr.stride = 32'($urandom_range(16)) * bytes;
+        if ($urandom_range(1) != 0) begin
+          instr.stride = -instr.stride;
+          instr.base   = instr.base + 32'h2000;
+        end
+      end else begin
+        // Crosses the top of the address space
+        instr.base   = 32'hFFFF_FF00 + ($urandom_range(32'hF0) & ~(bytes - 1));
+        instr.stride = 32'd4 * bytes;
+      end
+    end
     if ($urandom_range(99) < trap_pct) begin
-      instr.base = instr.base + 32'($urandom_range(bytes - 1));
+      if (instr.op == LSU_STRIDED && $urandom_range(1) != 0) begin
+        instr.stride = instr.stride + 32'($urandom_range(bytes - 1));
+      end else if (is_indexed(instr) && $urandom_range(1) != 0) begin
+        // Random register contents as indices, mostly misaligned
+        instr.vs2 = 5'($urandom_range(31) & ~(int'(instr.index_regs) - 1));
+        if (!instr.store && overlap(dst_lo(instr), dst_hi(instr), index_lo(instr), index_hi(instr))) begin
+          instr.vs2 = 5'(INDEX_REG);
+        end
+      end else begin
+        instr.base = instr.base + 32'($urandom_range(bytes - 1));
+      end
     end
     return instr;
   endfunction
@@ -618,17 +891,22 @@ module chv_lsu_tb;
       dispatched[entry] = 1'b0;
       trap_free[entry]  = 1'b0;
       finished[entry]   = 1'b1;
+      ff_seen[entry]    = 1'b0;
+      ff_value[entry]   = 0;
       prog_index[entry] = 0;
       age[entry]        = 0;
       wr_ptr[entry]     = 0;
       rd_ptr[entry]     = 0;
+      index_ptr[entry]  = 0;
       resolve_at[entry] = 0;
     end
-    tail_age  = 0;
-    head_age  = 0;
-    prog_next = 0;
-    prog_len  = 0;
-    grants    = 0;
+    tail_age       = 0;
+    head_age       = 0;
+    prog_next      = 0;
+    prog_len       = 0;
+    grants         = 0;
+    halt_pct       = 0;
+    commit_on_done = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
   endtask
@@ -643,6 +921,9 @@ module chv_lsu_tb;
     end
     for (int eg = 0; eg < NUM_EGS; eg++) begin
       vrf[eg] = $urandom;
+      if (eg >= INDEX_REG * 4) begin
+        vrf[eg] = vrf[eg] & 32'h01FC_00FC;
+      end
       for (int lane = 0; lane < 4; lane++) begin
         ref_vrf[eg * 4 + lane] = vrf[eg][8*lane+:8];
       end
@@ -709,8 +990,9 @@ module chv_lsu_tb;
     stall_pct     = 0;
     resolve_max   = 0;
     disp_wait     = 0;
-    instr         = '{op: op, store: store, eew: eew, regs: 4'd8, vd: 5'd8, vm: 1'b1,
-                      base: base, vl: 8'((8 * VLENB) >> eew), vstart: '0};
+    instr         = '{op: op, store: store, eew: eew, index_eew: 2'd0, regs: 4'd8,
+                      index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b1, base: base,
+                      stride: 32'd0, vl: 8'((8 * VLENB) >> eew), vstart: '0};
     prog[0]       = instr;
     prog_len      = 1;
     run_program(400);
@@ -725,22 +1007,61 @@ module chv_lsu_tb;
     compare_state("throughput");
   endtask
 
-  task automatic random_test(int unsigned seed_index, int unsigned trap_pct,
-                             int unsigned pmp_pct, int unsigned err_pct);
+  // Strided access with a passing range check: one element per cycle
+  task automatic element_rate(logic store, logic [1:0] eew, logic [31:0] stride);
+    instr_t      instr;
+    int unsigned elems;
     reset_state();
-    gnt_pct     = 40 + $urandom_range(60);
-    lat_max     = $urandom_range(4);
-    vrf_gnt_pct = 50 + $urandom_range(50);
-    stall_pct   = $urandom_range(20);
-    resolve_max = $urandom_range(12);
-    disp_wait   = $urandom_range(50);
-    prog_len    = 4 + $urandom_range(PROG_MAX - 4);
+    gnt_pct     = 100;
+    lat_max     = 0;
+    vrf_gnt_pct = 100;
+    stall_pct   = 0;
+    resolve_max = 0;
+    disp_wait   = 0;
+    elems       = (4 * VLENB) >> eew;
+    instr       = '{op: LSU_STRIDED, store: store, eew: eew, index_eew: 2'd0, regs: 4'd4,
+                    index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b1, base: 32'h9000,
+                    stride: stride, vl: 8'(elems), vstart: '0};
+    prog[0]     = instr;
+    prog_len    = 1;
+    run_program(400);
+    checks++;
+    if (grants != elems || last_grant - first_grant != elems - 1) begin
+      $error("element rate: %0d elements in %0d cycles, expected %0d in %0d", grants,
+             last_grant - first_grant + 1, elems, elems);
+      errors++;
+    end
+    compare_state("element rate");
+  endtask
+
+  // Picks a PMP hole at an element of a random instruction
+  task automatic place_pmp_hole();
+    instr_t      instr;
+    int unsigned elem;
+    instr  = prog[$urandom_range(prog_len - 1)];
+    elem   = (evl_of(instr) == 0) ? 0 : $urandom_range(evl_of(instr) - 1);
+    pmp_lo = elem_addr(instr, elem) + $urandom_range(3);
+    pmp_hi = pmp_lo + 1 + $urandom_range(16);
+  endtask
+
+  task automatic random_test(int unsigned seed_index, int unsigned trap_pct,
+                             int unsigned pmp_pct, int unsigned err_pct,
+                             int unsigned halt_rate);
+    reset_state();
+    gnt_pct        = 40 + $urandom_range(60);
+    lat_max        = $urandom_range(4);
+    vrf_gnt_pct    = 50 + $urandom_range(50);
+    stall_pct      = $urandom_range(20);
+    resolve_max    = $urandom_range(12);
+    disp_wait      = $urandom_range(50);
+    halt_pct       = halt_rate;
+    commit_on_done = (halt_rate != 0);
+    prog_len       = 4 + $urandom_range(PROG_MAX - 4);
     for (int index = 0; index < prog_len; index++) begin
       prog[index] = random_instr(trap_pct);
     end
     if ($urandom_range(99) < pmp_pct) begin
-      pmp_lo = prog[$urandom_range(prog_len - 1)].base + $urandom_range(100);
-      pmp_hi = pmp_lo + 1 + $urandom_range(16);
+      place_pmp_hole();
     end else begin
       pmp_lo = 32'hFFFF_0000;
       pmp_hi = 32'hFFFF_0100;
@@ -748,23 +1069,35 @@ module chv_lsu_tb;
     for (int word = 0; word < MEM_BYTES / 4; word++) begin
       err_word[word] = ($urandom_range(999) < err_pct);
     end
-    run_program(40000);
+    run_program(60000);
     compare_state($sformatf("random %0d", seed_index));
   endtask
 
   initial begin
     errors     = 0;
     checks     = 0;
-    count_masked         = 0;
-    count_vstart         = 0;
-    count_bus_err        = 0;
-    count_element_checks = 0;
+    count_masked          = 0;
+    count_vstart          = 0;
+    count_bus_err         = 0;
+    count_element_checks  = 0;
+    count_halted          = 0;
+    count_halted_wrote    = 0;
+    count_halt_done       = 0;
+    count_ff_trim         = 0;
+    count_ff_full         = 0;
+    count_stride_zero     = 0;
+    count_stride_negative = 0;
     foreach (count_trap[cause]) begin
       count_trap[cause] = 0;
+    end
+    foreach (count_op[op]) begin
+      count_op[op] = 0;
     end
     cycle      = 0;
     disp_valid = 1'b0;
     flush_mask = '0;
+    halt       = 1'b0;
+    halt_entry = '0;
     rst_n      = 1'b0;
     gnt_pct    = 100;
     lat_max    = 0;
@@ -778,19 +1111,34 @@ module chv_lsu_tb;
     throughput(LSU_UNIT, 1'b0, 2'd0, 32'hA001);
     throughput(LSU_UNIT, 1'b1, 2'd1, 32'hB002);
     throughput(LSU_WHOLE, 1'b0, 2'd0, 32'hC003);
+    throughput(LSU_UNIT_FF, 1'b0, 2'd1, 32'hD000);
+    element_rate(1'b0, 2'd2, 32'd8);
+    element_rate(1'b1, 2'd0, -32'd3);
+    element_rate(1'b0, 2'd1, 32'd0);
 
-    // Random programs: plain, then with misaligned bases, PMP faults and bus errors
+    // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
     for (int index = 0; index < 40; index++) begin
-      random_test(index, 0, 0, 0);
+      random_test(index, 0, 0, 0, 0);
     end
     for (int index = 40; index < 120; index++) begin
-      random_test(index, 8, 60, 3);
+      random_test(index, 8, 60, 3, 0);
+    end
+    for (int index = 120; index < 200; index++) begin
+      random_test(index, 8, 40, 3, 20 + $urandom_range(60));
     end
 
+    $display("accesses: unit %0d, ff %0d, strided %0d, indexed %0d/%0d, whole %0d, mask %0d",
+             count_op[LSU_UNIT], count_op[LSU_UNIT_FF], count_op[LSU_STRIDED],
+             count_op[LSU_INDEXED_UNORD], count_op[LSU_INDEXED_ORD], count_op[LSU_WHOLE],
+             count_op[LSU_MASK]);
     $display("traps: misaligned %0d/%0d, access fault %0d/%0d; masked %0d, vstart %0d",
              count_trap[CAUSE_LOAD_MISALIGN], count_trap[CAUSE_STORE_MISALIGN],
              count_trap[CAUSE_LOAD_FAULT], count_trap[CAUSE_STORE_FAULT], count_masked,
              count_vstart);
+    $display("strides: zero %0d, negative %0d; fault-only-first: trimmed %0d, full %0d",
+             count_stride_zero, count_stride_negative, count_ff_trim, count_ff_full);
+    $display("halts: %0d (%0d after a write), %0d finished first", count_halted,
+             count_halted_wrote, count_halt_done);
     $display("bus errors %0d, element checks %0d", count_bus_err, count_element_checks);
     if (errors == 0) begin
       $display("chv_lsu_tb: %0d checks passed", checks);

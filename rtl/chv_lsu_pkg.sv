@@ -1,0 +1,36 @@
+// =============================================================================
+// chv_lsu_pkg.sv : load-store token types
+// =============================================================================
+
+package chv_lsu_pkg;
+  import chv_pkg::*;
+
+  localparam int unsigned LSU_WORD_W = ADDR_W - 2;
+
+  typedef enum logic [1:0] {
+    TOKEN_WORD,
+    TOKEN_END,
+    TOKEN_TRAP,
+    TOKEN_HALT
+  } token_kind_e;
+
+  // One token per word step or element, in order, plus one closing token for
+  // accesses that end without a last word
+  typedef struct packed {
+    token_kind_e           kind;
+    logic [WIN_IDX_W-1:0]  entry;
+    logic                  store;
+    logic                  requested;
+    logic                  first;
+    logic                  last;
+    logic                  elem;
+    logic [1:0]            eew;
+    logic [1:0]            eg_lane;
+    logic [1:0]            mem_lane;
+    logic [1:0]            rot;
+    logic [3:0]            be;
+    logic [EG_ADDR_W-1:0]  eg_addr;
+    logic [LSU_WORD_W-1:0] word_addr;
+  } step_token_t;
+
+endpackage
