@@ -25,10 +25,12 @@ Integer and fixed point         ``chv_alu``, ``chv_alu_slice``       Integer, fi
                                                                      instructions
 Load-store                      ``chv_lsu``, ``chv_fifo``            Memory instructions, PMP checks, two requests
                                                                      outstanding
-Multiplier                      ``chv_mul``, ``chv_mul_slice``,      Not built in this release
-                                ``chv_div``
-FP16                            ``chv_fpu``, ``chv_fma16``           Not built in this release
-Permutation and trap control    ``chv_permute``, ``chv_trap_ctrl``   Not built in this release
+Multiplier                      ``chv_mul``, ``chv_mul_slice``,      Four 8x8 slices, SEW 32 in four passes,
+                                ``chv_div``                          multiply-adds, ``vsmul``, iterative divide
+FP16                            ``chv_fpu``, ``chv_fma16``           Two FMA pipes, side path for compares and
+                                                                     conversions, reductions, fflags
+Permutation and trap control    ``chv_permute``, ``chv_trap_ctrl``   Slides, gathers, compress, merges and moves,
+                                                                     mask scans, interrupt stop
 ==============================  ===================================  ==================================================
 
 The asynchronous half-width request enters through the synchronizer wrapper ``chv_sync``. The register-file banks
@@ -101,11 +103,31 @@ instruction is removed without a report, and vl, vtype, vxrm and frm are restore
 2.5 Interrupt stop
 ------------------
 
-The stop is not built in this release. Its rules are fixed by the interface specification and the budget below.
-The stop latency must stay within 24 cycles with one-cycle grants: one cycle to register the request, at most 16 for
-committed instructions, the drain of the halted instruction in parallel, and one to report. Instructions that RVV
-does not allow to resume at a nonzero vstart (reductions, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif``,
-``vmsof``, ``vcpop`` and ``vfirst``) restart from element zero.
+The stop is run by ``chv_trap_ctrl`` inside the issue unit, which holds the report queue and the saved CSR values.
+The request is registered, and in the next cycle the issue unit closes, reports freeze, and every instruction
+younger than the oldest unacknowledged one (O) is removed, with the CSR effects of the removed instructions undone
+at once. O cannot have been overtaken by a writer, because it is the oldest uncommitted instruction. The sequencer
+then halts O in its unit or answers for it itself, as listed in the table below.
+
+===============================================  ==================================================================
+O                                                Answer
+===============================================  ==================================================================
+Not a vector instruction, unresolved, or not     Discarded by the sequencer, restart from its own vstart
+dispatched
+In a unit                                        The unit starts no further element, completes and writes the
+                                                 elements it has started, and reports whether it wrote and the
+                                                 first element not written
+Reduction or mask scan in a unit                 The unit drains and reports nothing written, restart from zero
+Finished before the halt                         Acknowledged during the stop, nothing to restart
+Trapped before the halt                          Restart from the element of the trap
+===============================================  ==================================================================
+
+When O has been halted or removed and the committed instructions have finished, O's saved vl, vtype, vxrm and frm
+are restored, the vstart CSR takes the restart element and stop done is sent. The latency budget is one cycle to
+register the request, at most 16 cycles for committed instructions (their work bound), up to four cycles to free
+finished entries one a cycle, and one cycle to report. The halt of O runs in parallel with the committed work. An
+instruction that RVV does not allow to resume at a nonzero vstart restarts from element zero, which is safe because
+its destination may not overlap its sources.
 
 3. Sequencer and chaining
 =========================
@@ -260,15 +282,69 @@ element. A trap is raised only once every active element below the faulting one 
 (stores). An error response is reported on the bus-error strobe at the earliest two cycles after the response, and
 the load bytes of that word are not written.
 
+5.3 Multiplier and divider
+--------------------------
+
+The multiplier (``chv_mul``) works in source EG steps over four 8x8 slices (``chv_mul_slice``) that take 9-bit
+operands, so one slice serves signed and unsigned bytes. A pass is four 8x8 products: at SEW 8 the four elements of
+an EG, at SEW 16 the 16x16 product of one element, and at SEW 32 one quarter of an element, so an element takes four
+passes accumulated with shifts into a 64-bit accumulator split into lanes of 2 x SEW bits. The pipeline has stages
+for partial products, combine, accumulate, and round and place, followed by a write-back queue. ``vsmul`` rounds
+under the instruction's vxrm and saturates with vxsat. Multiply-adds read the accumulator EG one step ahead of vs1
+and vs2, and widening multiply-adds read vs1 with the even wide destination EG and vs2 with the odd one, so no read
+bundle needs three reads of one bank. At half width only two slices work and a pass takes two beats. The width is
+sampled at every beat, and a change to full width in the middle of a pass finishes the pass at half width with the
+partial sum kept. Divide and remainder run in ``chv_div``, a radix-2 restoring loop of SEW + 2 cycles per active
+element that gives the RVV results for division by zero and overflow. A divide element in progress is abandoned at
+a halt.
+
+5.4 FP16 unit
+-------------
+
+The FP16 unit (``chv_fpu``) has two lanes. Each holds a three-stage FMA pipe (``chv_fma16``) with one rounding per
+fused multiply-add and a two-stage side path for compares, min and max, sign injection, classify and conversions
+(``chv_fpu_cmp``, ``chv_fpu_cvt``). At full width the two elements of an EG go to the two lanes, and at half width lane
+0 takes both in two beats. All five rounding modes come from the instruction's frm, subnormals are kept, a NaN result
+is the canonical NaN 0x7E00, and tininess is detected after rounding. The flags of each EG ride on its register
+write. Multiply-adds read the accumulator EG one step ahead. The reductions run in lane 0 at both widths, in the
+fixed orders of the table below, so that their results do not depend on the width.
+
+=================  ================================================================================================
+Reduction          Order
+=================  ================================================================================================
+``vfredosum``      acc = vs1[0], then acc = acc + v[i] for every active element in index order
+``vfredusum``      Eight partial sums P0 to P7. The active element with index i is added into P[i mod 8], and a
+                   partial sum that has received no element takes the first one exactly. Then
+                   ((P0+P1)+(P2+P3))+((P4+P5)+(P6+P7)) with empty partial sums skipped, and finally vs1[0] plus the
+                   tree, or vs1[0] alone when every partial sum is empty
+``vfredmin/max``   Exact in any order (minimumNumber and maximumNumber, -0 below +0)
+=================  ================================================================================================
+
+Every addition in these orders is one binary16 addition rounded under the instruction's frm.
+
+5.5 Permutation unit
+--------------------
+
+The permutation unit (``chv_permute``) walks destination EGs in order and reads one source EG per cycle. Moves,
+merges, ``vid`` and ``viota`` take one step per EG. Slides read each source EG once and keep it for the next step.
+``vrgather.vv`` and ``vrgatherei16.vv`` read the index EG, wait a cycle for the indices and then read the source EG
+of each active element, E + 2 cycles per destination EG with E elements per EG. ``vcompress`` reads the mask and one
+source EG a step and writes each destination EG once it is full. Mask scans read one mask EG a step. Scalar results
+(``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``) go to the sequencer with the done event. Sources read out of
+order are whole-group reads in the hazard scheme.
+
 6. Width switch
 ===============
 
-The half-width request is synchronized in two cycles and registered once more for distribution, and each unit
-switches at its next beat boundary, within 4 cycles of the request reaching the input and without a drain. At half
-width the integer unit uses its lower two slices and takes two beats per EG. Results are identical at both widths
-because every operation's order of evaluation is fixed. When the FP16 unit is built, work already inside an FMA pipe
-at the switch to half width must advance one half at a time on alternate cycles, so that both pipes are never active
-together after the switch, and the work bound must count these cycles.
+The half-width request is synchronized in two cycles (``chv_sync``) and registered once more for distribution, and
+``o_half_active`` shows the registered value. Each unit takes the width at its next beat boundary, within 4 cycles of
+the request reaching the input and without a drain. At half width the integer unit and the multiplier use their
+lower two slices and the FP16 unit one pipe, and the inputs of the idle slices are held. A multi-pass SEW 32 multiply
+keeps its partial sum across a change. When the FP16 unit switches to half width with full-width work still inside
+its pipes, the two pipes advance on alternate cycles until the second pipe is empty, so that both are never active
+together after the switch, and no new step starts before that. The load-store unit, the permutation unit and the
+register file are not affected. Results are bit-identical at both widths, because every operation's order of
+evaluation is fixed.
 
 7. Reset
 ========
