@@ -361,11 +361,10 @@ and ceil(vl/8) elements.
 11.3 Implemented subset
 -----------------------
 
-This release executes the vsetvl family, the CSR instructions above, the integer and fixed-point instructions of
-Zve32x other than multiply and divide, and unit-stride, whole-register and mask loads and stores. Multiply and divide
-(including ``vsmul``), binary16, permutation and mask-scan instructions (including ``vmerge``, ``vmv.v.*``,
-``vmv.x.s``, ``vmv.s.x``, ``vmv<n>r.v``, ``vid`` and ``viota``), and strided, indexed and fault-only-first accesses
-decode fully but raise an illegal-instruction trap in this release.
+This release executes the vsetvl family, the CSR instructions above, every integer, fixed-point, multiply and divide
+instruction of Zve32x, the binary16 instructions of the Zvfh subset, the permutation and mask-scan instructions, and
+unit-stride, whole-register and mask loads and stores. Strided, indexed and fault-only-first accesses decode fully
+but raise an illegal-instruction trap in this release.
 
 11.4 Legality
 -------------
