@@ -34,9 +34,22 @@ class chv_tb_cfg;
   int unsigned reset_delay    = 0;
   int unsigned reset_length   = 3;
 
+  // Interrupt stops
+  int unsigned stop_percent   = 0;
+  int unsigned stop_delay_max = 8;
+  bit          stop_check     = 1;
+
+  // Resolve of a removed instruction in a trap-report cycle (1 plain, 2 kill)
+  int unsigned resolve_removed = 0;
+
   // Measurement checks
   bit          check_chain    = 0;
   int unsigned check_stream   = 0;
+  int unsigned check_work     = 0;
+  int unsigned check_fma      = 0;
+
+  // Final memory image, for comparing runs of one program
+  string       image_path     = "";
 
   function void read_plusargs();
     void'($value$plusargs("PROG=%s", program_path));
@@ -65,14 +78,26 @@ class chv_tb_cfg;
     end
     void'($value$plusargs("RESET_DELAY=%d", reset_delay));
     void'($value$plusargs("RESET_LENGTH=%d", reset_length));
+    void'($value$plusargs("STOP_PCT=%d", stop_percent));
+    void'($value$plusargs("STOP_DELAY=%d", stop_delay_max));
+    void'($value$plusargs("STOP_CHECK=%d", stop_check));
+    void'($value$plusargs("RESOLVE_REMOVED=%d", resolve_removed));
     check_chain = $test$plusargs("CHECK_CHAIN");
     void'($value$plusargs("CHECK_STREAM=%d", check_stream));
+    void'($value$plusargs("CHECK_WORK=%d", check_work));
+    void'($value$plusargs("CHECK_FMA=%d", check_fma));
+    void'($value$plusargs("IMAGE_OUT=%s", image_path));
 
     // Latency below one cycle would answer in the grant cycle
     if (latency_min == 0) latency_min = 1;
     if (latency_max < latency_min) latency_max = latency_min;
     if (window_max > 24) window_max = 24;
     if (reset_length == 0) reset_length = 1;
+  endfunction
+
+  // Every request is granted in its request cycle
+  function bit one_cycle_grant();
+    return grant_max == 0;
   endfunction
 
   function void print();
@@ -82,6 +107,8 @@ class chv_tb_cfg;
     $display("tb: grant delay 0..%0d (%0d%% zero), latency %0d..%0d", grant_max, grant_zero,
              latency_min, latency_max);
     if (error_enable) $display("tb: error region %h..%h", error_lo, error_hi);
+    if (stop_percent > 0) $display("tb: stops after %0d%% of accepts, delay 0..%0d", stop_percent,
+                                   stop_delay_max);
     for (int r = 0; r < 2; r++) begin
       if (deny_enable[r]) $display("tb: PMP deny region %h..%h", deny_lo[r], deny_hi[r]);
     end

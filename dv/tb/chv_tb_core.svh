@@ -11,6 +11,12 @@ class chv_tb_core;
     PHASE_DONE
   } phase_e;
 
+  typedef enum {
+    STOP_IDLE,
+    STOP_WAIT,
+    STOP_CHECK
+  } stop_e;
+
   typedef struct {
     bit [4:0]  tag;
     bit [31:0] pc;
@@ -27,6 +33,10 @@ class chv_tb_core;
     bit        marked;
     bit        has_rd;
     bit [4:0]  rd;
+    bit        has_frd;
+    bit [4:0]  frd;
+    bit        strobe;
+    bit [4:0]  strobe_flags;
   } entry_t;
 
   // ===========================================================================
@@ -41,6 +51,7 @@ class chv_tb_core;
   localparam bit [6:0] OPC_STORE    = 7'b0100011;
   localparam bit [6:0] OPC_STORE_FP = 7'b0100111;
   localparam bit [6:0] OPC_OP       = 7'b0110011;
+  localparam bit [6:0] OPC_OP_FP    = 7'b1010011;
   localparam bit [6:0] OPC_LUI      = 7'b0110111;
   localparam bit [6:0] OPC_OP_V     = 7'b1010111;
   localparam bit [6:0] OPC_BRANCH   = 7'b1100011;
@@ -57,9 +68,14 @@ class chv_tb_core;
   localparam int        HINT_WRONG_END    = 2;
   localparam int        HINT_RESET        = 3;
   localparam int        HINT_MARK         = 4;
+  localparam int        HINT_SPAN_BEGIN   = 5;
+  localparam int        HINT_SPAN_END     = 6;
+  localparam int        HINT_STOP         = 'h100;
+  localparam int        HINT_FFLAGS       = 'h200;
+  localparam int        HINT_FFLAGS_ACK   = 'h240;
 
-  localparam bit [31:0] FRS1_VALUE  = 32'hffff_3c00;
   localparam bit [31:0] DUMP_BASE   = 32'h0000_f000;
+  localparam bit [31:0] NO_PC       = 32'hffff_fff0;
 
   // ===========================================================================
   // State
@@ -73,6 +89,7 @@ class chv_tb_core;
   chv_tb_retire_hook hooks[$];
 
   bit [31:0] x[32];
+  bit [31:0] f[32];
   bit [31:0] pc;
   bit [31:0] mtvec;
   bit [31:0] mepc;
@@ -95,6 +112,24 @@ class chv_tb_core;
   bit        reset_used;
   int        errors;
 
+  // Flag strobe of a scalar FP instruction, now or at an acknowledge
+  bit        strobe_now;
+  bit [4:0]  strobe_now_flags;
+  bit        strobe_next;
+  bit [4:0]  strobe_next_flags;
+  bit        strobe_driven;
+  bit [4:0]  strobe_tag;
+
+  // Interrupt stop
+  stop_e     stop_state;
+  int        stop_due;
+  int        stop_begin;
+  int        stop_hint_delay;
+  bit [31:0] stop_hint_pc;
+  bit [31:0] stop_due_pc;
+  entry_t    check_queue[$];
+  bit        stop_hint_used[bit [31:0]];
+
   function new(virtual chv_tb_if vif, chv_tb_cfg cfg, chv_tb_meter meter,
                chv_tb_scoreboard scoreboard, chv_mem_image image);
     this.vif        = vif;
@@ -112,6 +147,7 @@ class chv_tb_core;
 
   function void restart();
     foreach (x[i]) x[i] = 0;
+    foreach (f[i]) f[i] = 0;
     pc                = 0;
     mtvec             = 0;
     mepc              = 0;
@@ -126,6 +162,14 @@ class chv_tb_core;
     wrong_path_closed = 0;
     mark_next         = 0;
     reset_request     = 0;
+    strobe_now        = 0;
+    strobe_next       = 0;
+    strobe_driven     = 0;
+    stop_state        = STOP_IDLE;
+    stop_due          = -1;
+    stop_hint_delay   = -1;
+    stop_due_pc       = NO_PC;
+    check_queue.delete();
     idle_outputs();
   endfunction
 
@@ -139,6 +183,9 @@ class chv_tb_core;
     vif.resolve_valid = 0;
     vif.resolve_tag   = 0;
     vif.resolve_kill  = 0;
+    vif.stop_req      = 0;
+    vif.fflags_valid  = 0;
+    vif.fflags        = 0;
   endfunction
 
   function void fail(string message);
@@ -214,6 +261,22 @@ class chv_tb_core;
     endcase
   endfunction
 
+  // f destination written from the acknowledge result (vfmv.f.s)
+  static function bit f_write(bit [31:0] instr, output bit [4:0] frd);
+    frd = instr[11:7];
+    return instr[6:0] == OPC_OP_V && instr[14:12] == 3'b001 && instr[31:26] == 6'b010000;
+  endfunction
+
+  static function bit f_reads(bit [31:0] instr);
+    return instr[6:0] == OPC_OP_V && instr[14:12] == 3'b101;
+  endfunction
+
+  // Multiply-adds and multiplies of the FP16 pipes
+  static function bit is_fma(bit [31:0] instr);
+    bit floating = instr[6:0] == OPC_OP_V && (instr[14:12] == 3'b001 || instr[14:12] == 3'b101);
+    return floating && (instr[31:29] == 3'b101 || instr[31:26] == 6'b100100);
+  endfunction
+
   function bit waits_on_x(bit [31:0] instr);
     bit uses_rs1;
     bit uses_rs2;
@@ -223,6 +286,7 @@ class chv_tb_core;
         if (uses_rs1 && window[i].rd == instr[19:15]) return 1;
         if (uses_rs2 && window[i].rd == instr[24:20]) return 1;
       end
+      if (window[i].has_frd && f_reads(instr) && window[i].frd == instr[19:15]) return 1;
     end
     return 0;
   endfunction
@@ -233,19 +297,33 @@ class chv_tb_core;
 
   function void drive(int cycle, bit first_cycle);
     bit trap_now;
+    bit stop_now;
     bit killing;
 
     vif.resolve_valid = 0;
     vif.resolve_kill  = 0;
+    vif.fflags_valid  = 0;
+    vif.fflags        = 0;
+    strobe_driven     = 0;
     trap_now = vif.report_valid === 1'b1 && vif.report_trap === 1'b1;
-    killing  = resolve(cycle);
+    stop_now = vif.stop_done === 1'b1;
+
+    if (trap_now && cfg.resolve_removed > 0) begin
+      resolve_removed(1);
+      killing = 0;
+    end else begin
+      killing = resolve(cycle, trap_now || stop_now);
+    end
+    drive_stop(cycle);
+    drive_strobe();
 
     // The core presents nothing in a kill cycle or a trap-report cycle
     if (killing || trap_now || phase == PHASE_DONE) begin
       vif.issue_valid = 0;
       return;
     end
-    if (!presenting && !(cfg.bubble_percent > 0 && $urandom_range(99) < cfg.bubble_percent)) begin
+    if (!presenting && stop_state != STOP_WAIT &&
+        !(cfg.bubble_percent > 0 && $urandom_range(99) < cfg.bubble_percent)) begin
       fetch(cycle);
     end
     vif.issue_valid = presenting;
@@ -257,32 +335,55 @@ class chv_tb_core;
       vif.issue_frs1  = presented.frs1;
       if (first_cycle) meter.count_first_issue++;
     end
+    if (strobe_now) begin
+      vif.fflags_valid = 1;
+      vif.fflags       = strobe_now_flags;
+      strobe_now       = 0;
+      meter.count_strobes++;
+    end
+  endfunction
+
+  function int oldest_unresolved();
+    foreach (window[i]) begin
+      if (!window[i].resolved) return i;
+    end
+    return -1;
+  endfunction
+
+  // A resolve for an instruction that the trap of this cycle removes, which the
+  // block must ignore. The core state is left alone because the trap redirects.
+  function void resolve_removed(bit from_trap);
+    int index = oldest_unresolved();
+    if (index <= 0) return;
+    vif.resolve_valid = 1;
+    vif.resolve_tag   = window[index].tag;
+    vif.resolve_kill  = cfg.resolve_removed > 1;
+    window[index].resolved = 1;
+    meter.count_removed++;
   endfunction
 
   // Returns 1 when the resolve of this cycle is a kill
-  function bit resolve(int cycle);
-    int     index = -1;
+  function bit resolve(int cycle, bit removal);
+    int     index = oldest_unresolved();
     bit     kill;
     entry_t oldest;
 
-    foreach (window[i]) begin
-      if (!window[i].resolved) begin
-        index = i;
-        break;
-      end
-    end
     if (index < 0) return 0;
     oldest = window[index];
     if (oldest.resolve_due > cycle) return 0;
     if (oldest.wrong_path && !wrong_path_closed) return 0;
 
+    // No kills while a stop is requested, so that the stop always meets a
+    // settled window
+    if (stop_state == STOP_WAIT && oldest.wrong_path) return 0;
     kill = oldest.wrong_path ||
-           (phase == PHASE_RUN && !oldest.synthetic && cfg.kill_percent > 0 &&
-            $urandom_range(99) < cfg.kill_percent);
+           (phase == PHASE_RUN && stop_state != STOP_WAIT && !oldest.synthetic &&
+            cfg.kill_percent > 0 && $urandom_range(99) < cfg.kill_percent);
     vif.resolve_valid = 1;
     vif.resolve_tag   = oldest.tag;
     vif.resolve_kill  = kill;
     if (oldest.resolve_due == oldest.accept_cycle + 1) meter.count_zero_resolve++;
+    if (removal) meter.count_removed++;
 
     if (!kill) begin
       window[index].resolved      = 1;
@@ -293,15 +394,129 @@ class chv_tb_core;
     // Kill and re-fetch
     meter.count_kills++;
     if (vif.vstore_pending === 1'b1) meter.count_kills_store++;
-    for (int i = index; i < window.size(); i++) begin
-      if (window[i].marked) mark_next = 1;
-    end
-    while (window.size() > index) void'(window.pop_back());
-    presenting = 0;
+    if (vif.vstore_pending === 1'b1 && meter.outstanding > 0) meter.count_kills_request++;
+    drop_from(index);
     pc = oldest.wrong_path ? resume_pc : oldest.pc;
     wrong_path        = 0;
     wrong_path_closed = 0;
     return 1;
+  endfunction
+
+  // Removes window entries from index on, keeping their pending hints
+  function void drop_from(int index);
+    for (int i = index; i < window.size(); i++) begin
+      if (window[i].marked) mark_next = 1;
+      if (window[i].strobe) begin
+        strobe_next       = 1;
+        strobe_next_flags = window[i].strobe_flags;
+      end
+    end
+    while (window.size() > index) void'(window.pop_back());
+    presenting = 0;
+  endfunction
+
+  // The flag strobe armed for an instruction goes out in its acknowledge cycle
+  function void drive_strobe();
+    if (vif.report_valid !== 1'b1 || vif.report_trap === 1'b1 || window.size() == 0) return;
+    if (!window[0].strobe || vif.report_tag != window[0].tag) return;
+    vif.fflags_valid = 1;
+    vif.fflags       = window[0].strobe_flags;
+    strobe_driven    = 1;
+    strobe_tag       = window[0].tag;
+    meter.count_strobes++;
+    meter.count_strobe_write++;
+  endfunction
+
+  // ===========================================================================
+  // Interrupt stop
+  // ===========================================================================
+
+  function void drive_stop(int cycle);
+    if (stop_state == STOP_IDLE && phase == PHASE_RUN && stop_due >= 0 && cycle >= stop_due) begin
+      stop_state = STOP_WAIT;
+      stop_begin = cycle;
+      stop_due   = -1;
+      if (stop_due_pc != NO_PC) stop_hint_used[stop_due_pc] = 1;
+    end
+    vif.stop_req = stop_state == STOP_WAIT;
+  endfunction
+
+  function void arm_stop(int cycle);
+    if (stop_hint_delay >= 0) begin
+      stop_due        = cycle + stop_hint_delay;
+      stop_due_pc     = stop_hint_pc;
+      stop_hint_delay = -1;
+    end else if (cfg.stop_percent > 0 && stop_due < 0 && $urandom_range(99) < cfg.stop_percent) begin
+      stop_due    = cycle + $urandom_range(cfg.stop_delay_max);
+      stop_due_pc = NO_PC;
+    end
+  endfunction
+
+  function void stop_done(int cycle);
+    int     latency = cycle - stop_begin;
+    bit     restart = vif.stop_restart === 1'b1;
+    bit     partial = 0;
+    entry_t entry;
+
+    if (stop_state != STOP_WAIT) begin
+      fail($sformatf("stop done at cycle %0d without a stop request", cycle));
+      return;
+    end
+    $display("tb: cycle %0d stop done after %0d cycles, restart %0d tag %0d vstart %0d, %0d unacknowledged",
+             cycle, latency, restart, vif.stop_tag, vif.stop_vstart, window.size());
+
+    if (restart) begin
+      if (window.size() == 0) begin
+        fail($sformatf("stop restart names tag %0d with nothing unacknowledged", vif.stop_tag));
+      end else begin
+        entry = window[0];
+        if (vif.stop_tag != entry.tag) begin
+          fail($sformatf("stop restart names tag %0d, oldest unacknowledged is tag %0d (pc %h)",
+                         vif.stop_tag, entry.tag, entry.pc));
+        end
+        partial = scoreboard.stop(entry.pc, entry.instr, entry.rs1, entry.rs2, entry.frs1,
+                                  vif.half_active === 1'b1, vif.stop_vstart);
+        drop_from(0);
+        pc                = entry.pc;
+        wrong_path        = entry.wrong_path;
+        wrong_path_closed = 0;
+      end
+    end else if (window.size() != 0) begin
+      fail($sformatf("stop done without restart, %0d unacknowledged, oldest pc %h %h tag %0d accepted at cycle %0d",
+                     window.size(), window[0].pc, window[0].instr, window[0].tag, window[0].accept_cycle));
+      drop_from(0);
+    end
+    presenting = 0;
+    meter.on_stop(latency, restart, partial, vif.stop_vstart);
+    if (cfg.one_cycle_grant() && latency > meter.STOP_LATENCY_MAX) begin
+      fail($sformatf("stop latency %0d cycles with one-cycle grants", latency));
+    end
+
+    stop_state = STOP_IDLE;
+    if (cfg.stop_check) begin
+      build_state_check(restart ? vif.stop_vstart : 7'(scoreboard.model.vstart));
+      stop_state = STOP_CHECK;
+    end
+  endfunction
+
+  // Architectural state at the stop: CSR reads, then the register file to the
+  // dump area, with vstart cleared for the dump and put back for the restart
+  function void build_state_check(bit [6:0] vstart);
+    bit [11:0] csrs[6] = '{12'hc20, 12'hc21, 12'h008, 12'h00a, 12'h009, 12'h003};
+
+    check_queue.delete();
+    foreach (csrs[i]) check_queue.push_back(synthetic({csrs[i], 5'd0, 3'b010, 5'd10, OPC_SYSTEM}, 0));
+    check_queue.push_back(synthetic({12'h008, 5'd0, 3'b101, 5'd0, OPC_SYSTEM}, 0));
+    for (int group = 0; group < 4; group++) begin
+      check_queue.push_back(synthetic(dump_store(group), DUMP_BASE + 32'h80 * group));
+    end
+    check_queue.push_back(synthetic({12'h008, 5'd11, 3'b001, 5'd0, OPC_SYSTEM}, 32'(vstart)));
+  endfunction
+
+  function void finish_state_check();
+    scoreboard.compare_memory();
+    meter.count_stop_checks++;
+    stop_state = STOP_IDLE;
   endfunction
 
   // ===========================================================================
@@ -330,11 +545,20 @@ class chv_tb_core;
       default: ;
     endcase
 
+    if (stop_state == STOP_CHECK) begin
+      if (check_queue.size() > 0) begin
+        if (window.size() < cfg.window_max) present(check_queue[0]);
+      end else if (window.size() == 0 && vif.idle === 1'b1) begin
+        finish_state_check();
+      end
+      return;
+    end
+
     if (wrong_path_closed) return;
     instr = image.read32(pc);
 
     if (instr[19:0] == HINT_LOW && instr[31:20] != 0) begin
-      hint(int'(instr[31:20]));
+      hint(int'(instr[31:20]), cycle);
       return;
     end
 
@@ -346,9 +570,10 @@ class chv_tb_core;
       entry.instr      = instr;
       entry.rs1        = x[instr[19:15]];
       entry.rs2        = x[instr[24:20]];
-      entry.frs1       = FRS1_VALUE;
+      entry.frs1       = f[instr[19:15]];
       entry.wrong_path = wrong_path;
       entry.has_rd     = x_write(instr, entry.rd);
+      entry.has_frd    = f_write(instr, entry.frd);
       present(entry);
       return;
     end
@@ -367,14 +592,49 @@ class chv_tb_core;
   function void present(entry_t entry);
     presented     = entry;
     presented.tag = next_tag;
-    if (mark_next && !entry.synthetic) begin
-      presented.marked = 1;
-      mark_next        = 0;
+    if (!entry.synthetic) begin
+      if (mark_next) begin
+        presented.marked = 1;
+        mark_next        = 0;
+      end
+      if (strobe_next) begin
+        presented.strobe       = 1;
+        presented.strobe_flags = strobe_next_flags;
+        strobe_next            = 0;
+      end
     end
     presenting = 1;
   endfunction
 
-  function void hint(int code);
+  function void hint(int code, int cycle);
+    if (code >= HINT_STOP && code < HINT_STOP + 'h100) begin
+      // A stop hint waits for the previous stop to be taken, and is taken once,
+      // so that a restart in front of it cannot stop again
+      if (stop_due >= 0 || stop_hint_delay >= 0) return;
+      if (!stop_hint_used.exists(pc)) begin
+        stop_hint_delay = code - HINT_STOP;
+        stop_hint_pc    = pc;
+      end
+      pc += 4;
+      return;
+    end
+    if (code >= HINT_FFLAGS && code < HINT_FFLAGS + 'h20) begin
+      // A retiring scalar FP instruction, so it waits for the retire rule
+      if (window.size() != 0 || strobe_now) return;
+      check_frm();
+      strobe_now       = 1;
+      strobe_now_flags = 5'(code - HINT_FFLAGS);
+      scoreboard.model.accrue_fflags(strobe_now_flags);
+      pc += 4;
+      return;
+    end
+    if (code >= HINT_FFLAGS_ACK && code < HINT_FFLAGS_ACK + 'h20) begin
+      strobe_next       = 1;
+      strobe_next_flags = 5'(code - HINT_FFLAGS_ACK);
+      pc += 4;
+      return;
+    end
+
     case (code)
       HINT_WRONG_BEGIN: begin
         wrong_path = 1;
@@ -402,6 +662,15 @@ class chv_tb_core;
         mark_next = 1;
         pc += 4;
       end
+      HINT_SPAN_BEGIN: begin
+        meter.span_begin = cycle;
+        pc += 4;
+      end
+      HINT_SPAN_END: begin
+        if (window.size() != 0 || vif.idle !== 1'b1) return;
+        if (meter.span_end < 0) meter.span_end = cycle;
+        pc += 4;
+      end
       default: begin
         fail($sformatf("pc %h: unknown testbench hint %0d", pc, code));
         pc += 4;
@@ -409,27 +678,25 @@ class chv_tb_core;
     endcase
   endfunction
 
+  function entry_t synthetic(bit [31:0] instr, bit [31:0] rs1);
+    entry_t entry = '{default: 0};
+    entry.synthetic = 1;
+    entry.pc        = NO_PC;
+    entry.instr     = instr;
+    entry.rs1       = rs1;
+    return entry;
+  endfunction
+
+  static function bit [31:0] dump_store(int group);
+    return {3'b111, 1'b0, 2'b00, 1'b1, 5'b01000, 5'd10, 3'b000, 5'(8 * group), OPC_STORE_FP};
+  endfunction
+
   function void build_epilogue();
     bit [11:0] csrs[5] = '{12'hc20, 12'hc21, 12'h008, 12'h00a, 12'h009};
-    entry_t    entry;
 
-    foreach (csrs[i]) begin
-      entry           = '{default: 0};
-      entry.synthetic = 1;
-      entry.pc        = 32'hffff_fff0;
-      entry.instr     = {csrs[i], 5'd0, 3'b010, 5'd10, OPC_SYSTEM};
-      entry.frs1      = FRS1_VALUE;
-      epilogue.push_back(entry);
-    end
+    foreach (csrs[i]) epilogue.push_back(synthetic({csrs[i], 5'd0, 3'b010, 5'd10, OPC_SYSTEM}, 0));
     for (int group = 0; group < 4; group++) begin
-      entry           = '{default: 0};
-      entry.synthetic = 1;
-      entry.pc        = 32'hffff_fff0;
-      entry.instr     = {3'b111, 1'b0, 2'b00, 1'b1, 5'b01000, 5'd10, 3'b000, 5'(8 * group),
-                         OPC_STORE_FP};
-      entry.rs1       = DUMP_BASE + 32'h80 * group;
-      entry.frs1      = FRS1_VALUE;
-      epilogue.push_back(entry);
+      epilogue.push_back(synthetic(dump_store(group), DUMP_BASE + 32'h80 * group));
     end
   endfunction
 
@@ -440,26 +707,31 @@ class chv_tb_core;
   function void sample(int cycle);
     if (presenting && vif.issue_valid && vif.issue_ready === 1'b1) begin
       entry_t entry = presented;
+      if (vif.stop_done === 1'b1) fail($sformatf("pc %h accepted in a stop-done cycle", entry.pc));
       entry.accept_cycle = cycle;
       entry.resolve_due  = cycle + 1 + $urandom_range(cfg.resolve_max);
       window.push_back(entry);
       meter.count_accepts++;
       if (entry.marked) meter.marked_accept = cycle;
       if (entry.synthetic) begin
-        void'(epilogue.pop_front());
+        if (phase == PHASE_EPILOGUE) void'(epilogue.pop_front());
+        else void'(check_queue.pop_front());
       end else begin
         pc += 4;
+        if (stop_state == STOP_IDLE) arm_stop(cycle);
       end
       next_tag++;
       presenting = 0;
     end
 
     if (vif.report_valid === 1'b1) acknowledge(cycle);
+    if (vif.stop_done === 1'b1) stop_done(cycle);
   endfunction
 
   function void acknowledge(int cycle);
     entry_t           entry;
     chv_ref_outcome_t expected;
+    int unsigned      elements;
 
     if (window.size() == 0) begin
       fail($sformatf("acknowledge of tag %0d with nothing in flight", vif.report_tag));
@@ -475,6 +747,8 @@ class chv_tb_core;
     end
     if (vif.resolve_valid && vif.resolve_tag != entry.tag) meter.count_resolve_ack++;
 
+    elements = (scoreboard.model.vl > scoreboard.model.vstart) ?
+               scoreboard.model.vl - scoreboard.model.vstart : 0;
     expected = scoreboard.acknowledge(entry.pc, entry.instr, entry.rs1, entry.rs2, entry.frs1,
                                       vif.half_active === 1'b1, vif.report_trap === 1'b1,
                                       vif.report_cause, vif.report_tval, vif.report_vstart,
@@ -486,9 +760,14 @@ class chv_tb_core;
       return;
     end
 
+    // A strobe in the cycle of the acknowledge lands after the instruction
+    if (strobe_driven && strobe_tag == entry.tag) scoreboard.model.accrue_fflags(entry.strobe_flags);
+    if (is_fma(entry.instr) && meter.in_span(cycle)) meter.span_fmas += elements;
+
     void'(window.pop_front());
     if (entry.marked) meter.marked_ack = cycle;
     if (entry.has_rd) x[entry.rd] = vif.report_result;
+    if (entry.has_frd) f[entry.frd] = vif.report_result;
     if (!entry.synthetic) begin
       foreach (hooks[i]) hooks[i].vector(entry.pc, entry.instr, scoreboard.model, expected);
     end
@@ -502,9 +781,9 @@ class chv_tb_core;
     presenting        = 0;
     wrong_path        = 0;
     wrong_path_closed = 0;
-    if (entry.synthetic || phase != PHASE_RUN) begin
-      fail($sformatf("trap cause %0d on an end-of-test instruction %h", vif.report_cause,
-                     entry.instr));
+    if (entry.synthetic || phase != PHASE_RUN || stop_state == STOP_CHECK) begin
+      fail($sformatf("trap cause %0d on an end-of-test or state-check instruction %h",
+                     vif.report_cause, entry.instr));
       phase = PHASE_DONE;
       return;
     end
@@ -549,6 +828,19 @@ class chv_tb_core;
 
   function void set_x(bit [4:0] rd, bit [31:0] value);
     if (rd != 0) x[rd] = value;
+  endfunction
+
+  // The core's scalar FPU takes its rounding mode from the block
+  function void check_frm();
+    if (vif.frm !== 3'(scoreboard.model.frm)) begin
+      fail($sformatf("pc %h: frm output %b, expected %b", pc, vif.frm, 3'(scoreboard.model.frm)));
+    end
+  endfunction
+
+  function bit [31:0] read_memory(bit [31:0] address, int unsigned size);
+    bit [31:0] value = image.read32(address & ~32'd3) >> (8 * address[1:0]);
+    scoreboard.scalar_load(pc, address, size);
+    return value;
   endfunction
 
   function void scalar(bit [31:0] instr, int cycle);
@@ -610,8 +902,7 @@ class chv_tb_core;
         end
         address = a + imm_i;
         if (!access_ok(address, size)) return;
-        scoreboard.scalar_load(pc, address, size);
-        value = image.read32(address & ~32'd3) >> (8 * address[1:0]);
+        value = read_memory(address, size);
         case (funct3)
           3'b000:  value = {{24{value[7]}}, value[7:0]};
           3'b001:  value = {{16{value[15]}}, value[15:0]};
@@ -686,6 +977,52 @@ class chv_tb_core;
         set_x(rd, value);
         has_rd = 1;
       end
+      OPC_LOAD_FP: begin
+        int unsigned size = 1 << funct3[1:0];
+        if (vif.vstore_pending === 1'b1) begin
+          meter.count_load_held++;
+          return;
+        end
+        address = a + imm_i;
+        if (!access_ok(address, size)) return;
+        check_frm();
+        value = read_memory(address, size);
+        f[rd] = (size == 2) ? {16'hffff, value[15:0]} : value;
+      end
+      OPC_STORE_FP: begin
+        int unsigned size = 1 << funct3[1:0];
+        if (vif.vaccess_pending === 1'b1) begin
+          meter.count_store_held++;
+          return;
+        end
+        address = a + imm_s;
+        if (!access_ok(address, size)) return;
+        check_frm();
+        for (int i = 0; i < size; i++) begin
+          image.write8(address + i, f[instr[24:20]][8*i+:8]);
+          scoreboard.model.mem.write8(address + i, f[instr[24:20]][8*i+:8]);
+        end
+      end
+      OPC_OP_FP: begin
+        check_frm();
+        case ({instr[31:25], funct3})
+          {7'b1111000, 3'b000}: f[rd] = a;
+          {7'b1111010, 3'b000}: f[rd] = {16'hffff, a[15:0]};
+          {7'b1110000, 3'b000}: begin
+            set_x(rd, f[instr[19:15]]);
+            has_rd = 1;
+          end
+          {7'b1110010, 3'b000}: begin
+            set_x(rd, {{16{f[instr[19:15]][15]}}, f[instr[19:15]][15:0]});
+            has_rd = 1;
+          end
+          default: begin
+            fail($sformatf("pc %h: FP instruction %h is outside the core model", pc, instr));
+            phase = PHASE_DONE;
+            return;
+          end
+        endcase
+      end
       OPC_MISC_MEM: ;
       OPC_SYSTEM: begin
         if (instr == INSTR_ECALL) begin
@@ -715,6 +1052,8 @@ class chv_tb_core;
     foreach (hooks[i]) begin
       if (instr[6:0] == OPC_STORE) begin
         hooks[i].scalar_store(pc, instr, a + imm_s, 1 << funct3[1:0], b);
+      end else if (instr[6:0] == OPC_STORE_FP) begin
+        hooks[i].scalar_store(pc, instr, a + imm_s, 1 << funct3[1:0], f[instr[24:20]]);
       end else begin
         hooks[i].scalar(pc, instr, has_rd ? 32'(rd) : 0, x[rd]);
       end

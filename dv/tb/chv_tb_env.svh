@@ -172,6 +172,19 @@ class chv_tb_env;
   // End of test
   // ===========================================================================
 
+  // Final memory, one word per line, for comparing runs of one program
+  function void write_image(string path);
+    int file = $fopen(path, "w");
+    if (file == 0) begin
+      $error("tb: cannot write '%s' (+IMAGE_OUT=)", path);
+      return;
+    end
+    for (int unsigned addr = 0; addr < 32'h1_0000; addr += 4) begin
+      $fdisplay(file, "%h", dut_image.read32(addr));
+    end
+    $fclose(file);
+  endfunction
+
   function void finish();
     int failures = 0;
 
@@ -184,6 +197,10 @@ class chv_tb_env;
     end
     if (cfg.check_chain) failures += meter.check_chain();
     if (cfg.check_stream > 0) failures += meter.check_stream(cfg.check_stream);
+    if (cfg.check_work > 0) failures += meter.check_work(cfg.check_work);
+    if (cfg.check_fma > 0) failures += meter.check_fma(cfg.check_fma);
+    failures += meter.check_stops(cfg.one_cycle_grant());
+    if (cfg.image_path != "") write_image(cfg.image_path);
     meter.report(cycle);
     $display("tb: %0d instructions compared, %0d cycles", scoreboard.checked, cycle);
 

@@ -140,6 +140,7 @@ class chv_tb_mem;
     end else begin
       request_seen = 0;
     end
+    meter.outstanding = outstanding;
 
     // Imprecise bus errors, in request order
     if (vif.bus_err === 1'b1) begin

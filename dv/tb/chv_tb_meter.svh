@@ -46,6 +46,27 @@ class chv_tb_meter;
   int unsigned count_load_held      = 0;
   int unsigned count_store_held     = 0;
   int unsigned count_half_changes   = 0;
+  int unsigned count_removed        = 0;
+  int unsigned count_strobes        = 0;
+  int unsigned count_strobe_write   = 0;
+  int unsigned count_kills_request  = 0;
+  int unsigned outstanding          = 0;
+
+  // Interrupt stops
+  localparam int STOP_LATENCY_MAX   = 24;
+
+  int unsigned count_stops          = 0;
+  int unsigned count_stop_idle      = 0;
+  int unsigned count_stop_discard   = 0;
+  int unsigned count_stop_partial   = 0;
+  int unsigned count_stop_vstart    = 0;
+  int unsigned count_stop_checks    = 0;
+  int          worst_stop_latency   = -1;
+
+  // Measured kernel span
+  int          span_begin           = -1;
+  int          span_end             = -1;
+  longint      span_fmas            = 0;
 
   static function bit in_data(bit [31:0] addr);
     return addr >= DATA_LO && addr <= DATA_HI;
@@ -87,6 +108,19 @@ class chv_tb_meter;
 
   function void on_lsu_write(int cycle, int unsigned eg);
     if (eg >= CHAIN_EG_LO && eg <= CHAIN_EG_HI) producer_last_write = cycle;
+  endfunction
+
+  function void on_stop(int latency, bit restart, bit partial, int unsigned vstart);
+    count_stops++;
+    if (!restart) count_stop_idle++;
+    else if (partial) count_stop_partial++;
+    else count_stop_discard++;
+    if (restart && vstart != 0) count_stop_vstart++;
+    if (latency > worst_stop_latency) worst_stop_latency = latency;
+  endfunction
+
+  function bit in_span(int cycle);
+    return span_begin >= 0 && span_end < 0 && cycle >= span_begin;
   endfunction
 
   // ===========================================================================
@@ -134,6 +168,52 @@ class chv_tb_meter;
     return 0;
   endfunction
 
+  function int check_stops(bit one_cycle_grant);
+    if (count_stops == 0) return 0;
+    $display("FIGURE stop: %0d stops, worst latency %0d cycles%s", count_stops, worst_stop_latency,
+             one_cycle_grant ? " with one-cycle grants" : "");
+    if (one_cycle_grant && worst_stop_latency > STOP_LATENCY_MAX) begin
+      $error("stop: latency %0d cycles with one-cycle grants, above %0d", worst_stop_latency,
+             STOP_LATENCY_MAX);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Acknowledge of the marked load to the first store request after it
+  function int check_work(int unsigned limit);
+    int gap;
+    if (marked_ack < 0 || first_store_request < 0) begin
+      $error("work: no marked acknowledge or no store request seen");
+      return 1;
+    end
+    gap = first_store_request - marked_ack;
+    $display("FIGURE work: first store request %0d cycles after the acknowledge of the marked load", gap);
+    if (gap > int'(limit)) begin
+      $error("work: %0d cycles from the acknowledge to the first store request, above %0d", gap, limit);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Limit in hundredths of an FMA per cycle
+  function int check_fma(int unsigned limit);
+    int  span;
+    real rate;
+    if (span_begin < 0 || span_end < 0 || span_fmas == 0) begin
+      $error("fma: no measured span or no FMA in it");
+      return 1;
+    end
+    span = span_end - span_begin;
+    rate = real'(span_fmas) / real'(span);
+    $display("FIGURE fma: %0d FMAs in %0d cycles, %0.3f per cycle", span_fmas, span, rate);
+    if (rate * 100.0 < real'(limit)) begin
+      $error("fma: %0.3f FMAs per cycle, below %0.2f", rate, real'(limit) / 100.0);
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function void report(int cycles);
     $display("cover: cycles %0d accepts %0d acks %0d kills %0d kills-with-store %0d", cycles,
              count_accepts, count_acks, count_kills, count_kills_store);
@@ -145,6 +225,11 @@ class chv_tb_meter;
              count_pmp_checks, count_pmp_denied, count_load_held, count_store_held, count_half_changes);
     $display("cover: traps illegal %0d load-misaligned %0d load-fault %0d store-misaligned %0d store-fault %0d",
              count_traps[2], count_traps[4], count_traps[5], count_traps[6], count_traps[7]);
+    $display("cover: stops %0d idle %0d discarded %0d partial %0d restart-vstart-nonzero %0d state checks %0d",
+             count_stops, count_stop_idle, count_stop_discard, count_stop_partial, count_stop_vstart,
+             count_stop_checks);
+    $display("cover: resolves-of-removed %0d flag strobes %0d strobe-on-write %0d kills-with-request %0d",
+             count_removed, count_strobes, count_strobe_write, count_kills_request);
   endfunction
 
 endclass

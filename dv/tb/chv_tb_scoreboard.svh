@@ -68,6 +68,40 @@ class chv_tb_scoreboard;
   endfunction
 
   // ===========================================================================
+  // Interrupt stop
+  // ===========================================================================
+
+  // The restart instruction either took effect below the restart vstart, which
+  // the model repeats with execute_partial, or is discarded. Returns 1 for the
+  // first.
+  function bit stop(bit [31:0] pc, bit [31:0] instr, bit [31:0] rs1, bit [31:0] rs2,
+                    bit [31:0] frs1, bit half_active, bit [6:0] vstart);
+    chv_ref_outcome_t outcome;
+    string            where;
+
+    where = $sformatf("pc %h instr %h", pc, instr);
+    if (vstart == model.vstart) return 0;
+
+    // An instruction with no element to run may report its vl
+    if (vstart < model.vstart) begin
+      if (model.vstart < model.vl) begin
+        fail($sformatf("%s: stop restart vstart %0d below the issue vstart %0d", where, vstart,
+                       model.vstart));
+      end
+      model.vstart = 32'(vstart);
+      return 0;
+    end
+
+    outcome = model.execute_partial(instr, rs1, rs2, frs1, half_active, 32'(vstart));
+    checked++;
+    if (outcome.trap) begin
+      fail($sformatf("%s: halted at vstart %0d, but the model traps (cause %0d at element %0d)",
+                     where, vstart, outcome.cause, outcome.vstart));
+    end
+    return 1;
+  endfunction
+
+  // ===========================================================================
   // Scalar load and end of test
   // ===========================================================================
 

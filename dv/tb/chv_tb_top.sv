@@ -219,6 +219,11 @@ module chv_tb_top;
     tb_if.report_valid && tb_if.report_trap |-> !tb_if.issue_ready)
   else $error("issue ready in a trap-report cycle");
 
+  chv_tb_stop_not_ready :
+  assert property (@(posedge clk) disable iff (!tb_if.rst_n)
+    tb_if.stop_done |-> !tb_if.issue_ready)
+  else $error("issue ready in a stop-done cycle");
+
   chv_tb_pmp_length :
   assert property (@(posedge clk) disable iff (!tb_if.rst_n)
     tb_if.pmp_valid |-> tb_if.pmp_len != 0)
