@@ -58,7 +58,9 @@ $(DV_BUILD)/%.hex: $(DV_BUILD)/%.elf
 
 TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              mem_order stream int_sew8 int_sew16 int_sew32 fixp_vxrm mul_div illegal \
-             reset_traffic fault_unit_stride trap_younger add_basic_random_state
+             reset_traffic fault_unit_stride trap_younger add_basic_random_state \
+             fcsr_flags resolve_removed resolve_removed_kill work_war kill_store fof_trim \
+             stop_masked stop_reduce stop_indexed stop_vxsat fir decimate gemm_fwd gemm_bwd
 
 TOP_SEEDS ?= 1 2
 
@@ -77,6 +79,26 @@ TEST_ARGS_int_sew32              := +HALF=1
 TEST_ARGS_fault_unit_stride      := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f +ERR_LO=a100 +ERR_HI=a10f
 TEST_PROG_add_basic_random_state := add_basic
 TEST_STATE_add_basic_random_state := random
+
+# Resolves of removed instructions in trap-report cycles, plain and as kills
+TEST_ARGS_resolve_removed        := +RESOLVE_MAX=12 +RESOLVE_REMOVED=1
+TEST_ARGS_resolve_removed_kill   := +RESOLVE_MAX=12 +RESOLVE_REMOVED=2
+TEST_PROG_resolve_removed_kill   := resolve_removed
+
+# Work bound of 16 cycles plus 4 for the store's register read and request
+TEST_ARGS_work_war               := $(ONE_CYCLE_MEMORY) +CHECK_WORK=20
+TEST_ARGS_kill_store             := +KILL_PCT=0 +GNT_MAX=2 +LAT_MIN=4 +LAT_MAX=8
+TEST_ARGS_fof_trim               := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f
+
+# Stops: latency checked with one-cycle memory, indexed accesses with slow memory
+TEST_ARGS_stop_masked            := $(ONE_CYCLE_MEMORY)
+TEST_ARGS_stop_reduce            := $(ONE_CYCLE_MEMORY)
+TEST_ARGS_stop_vxsat             := $(ONE_CYCLE_MEMORY) +HALF=2
+TEST_ARGS_stop_indexed           := +KILL_PCT=0 +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT_MAX=8
+
+# Kernels: at least 1.6 of the peak 2 FMAs per cycle
+TEST_ARGS_gemm_fwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160
+TEST_ARGS_gemm_bwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160
 
 top_prog = $(if $(TEST_PROG_$(1)),$(TEST_PROG_$(1)),$(1))
 top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1)).hex \
@@ -168,7 +190,7 @@ test-top-vl: $(VL_BUILD)/chv_tb_top $(foreach t,$(VL_TESTS),$(DV_BUILD)/$(call t
 # multiply, divide and segment accesses, which it executes and this release
 # traps.
 DV_PROGRAMS := add_basic chain sew_chain widen_overlap mem_order stream \
-               int_sew8 int_sew16 int_sew32 fixp_vxrm
+               int_sew8 int_sew16 int_sew32 fixp_vxrm fir decimate
 DV_PROG_HEX  = $(DV_BUILD)/$(1).hex
 
 TB_FILE_LIST := $(DV_BUILD)/files.f
