@@ -19,15 +19,24 @@ class chv_rand_prog;
     KIND_EXTEND,
     KIND_MASK_LOGIC,
     KIND_REDUCE,
-    KIND_REDUCE_WIDE
+    KIND_REDUCE_WIDE,
+    KIND_UNARY
   } kind_e;
+
+  typedef enum int {
+    CLASS_INT,
+    CLASS_MUL,
+    CLASS_FP
+  } class_e;
 
   localparam int unsigned FORM_VV = 1;
   localparam int unsigned FORM_VX = 2;
   localparam int unsigned FORM_VI = 4;
 
   localparam bit [2:0] F3_OPIVV = 3'd0;
+  localparam bit [2:0] F3_OPFVV = 3'd1;
   localparam bit [2:0] F3_OPMVV = 3'd2;
+  localparam bit [2:0] F3_OPFVF = 3'd5;
   localparam bit [2:0] F3_OPIVI = 3'd3;
   localparam bit [2:0] F3_OPIVX = 3'd4;
   localparam bit [2:0] F3_OPMVX = 3'd6;
@@ -37,10 +46,20 @@ class chv_rand_prog;
     bit [5:0]    funct6;
     bit          opm;
     int unsigned forms;
-    kind_e      kind;
+    kind_e       kind;
+    bit          fp;
+    bit [4:0]    code;
   } op_t;
 
   protected op_t ops[$];
+  protected op_t mul_ops[$];
+  protected op_t fp_ops[$];
+
+  // Same-width conversions of VFUNARY0
+  localparam bit [4:0] FP_CONVERTS[6] = '{5'b00000, 5'b00001, 5'b00010, 5'b00011, 5'b00110, 5'b00111};
+
+  // Decides which instructions the release executes
+  chv_ref_model release_model;
 
   // ===========================================================================
   // Knobs
@@ -58,6 +77,11 @@ class chv_rand_prog;
   // Set by plusargs, never randomized
   int unsigned illegal_percent;
   bit          arith_vstart;
+  bit          spike;
+  int unsigned mul_percent;
+  int unsigned fp_percent;
+  int unsigned perm_percent;
+  int unsigned modes_percent;
 
   constraint c_length {
     length inside {[150 : 400]};
@@ -83,14 +107,30 @@ class chv_rand_prog;
   protected int           lmul_log2;
   protected int unsigned  vl;
   protected bit           vtype_valid;
+  protected bit           force_sew16;
   int unsigned            instructions;
 
   // The reference simulator rejects arithmetic at a nonzero vstart, which RVV
   // permits, so +GEN_SPIKE keeps nonzero vstart to loads and stores.
   function new();
+    chv_mem_image scratch = new();
+
     illegal_percent = 0;
-    arith_vstart    = !$test$plusargs("GEN_SPIKE");
+    spike           = $test$plusargs("GEN_SPIKE");
+    arith_vstart    = !spike;
+    mul_percent     = 15;
+    fp_percent      = 15;
+    perm_percent    = 10;
+    modes_percent   = 30;
     void'($value$plusargs("GEN_ILLEGAL=%d", illegal_percent));
+    void'($value$plusargs("GEN_MUL=%d", mul_percent));
+    void'($value$plusargs("GEN_FP=%d", fp_percent));
+    void'($value$plusargs("GEN_PERM=%d", perm_percent));
+    void'($value$plusargs("GEN_MODES=%d", modes_percent));
+
+    // The reference simulator runs without the F extension
+    if (spike) fp_percent = 0;
+    release_model = new(scratch, 8'h00);
 
     // Integer
     add_op(6'b000000, 1'b0, FORM_VV | FORM_VX | FORM_VI, KIND_SINGLE);     // vadd
@@ -161,15 +201,72 @@ class chv_rand_prog;
     end
     add_op(6'b110000, 1'b0, FORM_VV, KIND_REDUCE_WIDE);                    // vwredsumu
     add_op(6'b110001, 1'b0, FORM_VV, KIND_REDUCE_WIDE);                    // vwredsum
+
+    // Multiply and divide
+    add_op(6'b100101, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vmul
+    add_op(6'b100111, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vmulh
+    add_op(6'b100100, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vmulhu
+    add_op(6'b100110, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vmulhsu
+    add_op(6'b101101, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vmacc
+    add_op(6'b101111, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vnmsac
+    add_op(6'b101001, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vmadd
+    add_op(6'b101011, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vnmsub
+    add_op(6'b100000, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vdivu
+    add_op(6'b100001, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vdiv
+    add_op(6'b100010, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vremu
+    add_op(6'b100011, 1'b1, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vrem
+    add_op(6'b100111, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_MUL);    // vsmul
+    add_op(6'b111000, 1'b1, FORM_VV | FORM_VX, KIND_WIDE, CLASS_MUL);      // vwmulu
+    add_op(6'b111010, 1'b1, FORM_VV | FORM_VX, KIND_WIDE, CLASS_MUL);      // vwmulsu
+    add_op(6'b111011, 1'b1, FORM_VV | FORM_VX, KIND_WIDE, CLASS_MUL);      // vwmul
+    add_op(6'b111100, 1'b1, FORM_VV | FORM_VX, KIND_WIDE, CLASS_MUL);      // vwmaccu
+    add_op(6'b111101, 1'b1, FORM_VV | FORM_VX, KIND_WIDE, CLASS_MUL);      // vwmacc
+    add_op(6'b111110, 1'b1, FORM_VX, KIND_WIDE, CLASS_MUL);                // vwmaccus
+    add_op(6'b111111, 1'b1, FORM_VV | FORM_VX, KIND_WIDE, CLASS_MUL);      // vwmaccsu
+
+    // FP16, the scalar form being .vf
+    add_op(6'b000000, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_FP);     // vfadd
+    add_op(6'b000010, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_FP);     // vfsub
+    add_op(6'b100111, 1'b0, FORM_VX, KIND_SINGLE, CLASS_FP);               // vfrsub
+    add_op(6'b100100, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_FP);     // vfmul
+    add_op(6'b000100, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_FP);     // vfmin
+    add_op(6'b000110, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_FP);     // vfmax
+    add_op(6'b001000, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_FP);     // vfsgnj
+    add_op(6'b001001, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_FP);     // vfsgnjn
+    add_op(6'b001010, 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_FP);     // vfsgnjx
+    for (int unsigned f = 6'b101000; f <= 6'b101111; f++) begin
+      add_op(6'(f), 1'b0, FORM_VV | FORM_VX, KIND_SINGLE, CLASS_FP);       // vfmadd to vfnmsac
+    end
+    add_op(6'b011000, 1'b0, FORM_VV | FORM_VX, KIND_MASK_OUT, CLASS_FP);   // vmfeq
+    add_op(6'b011001, 1'b0, FORM_VV | FORM_VX, KIND_MASK_OUT, CLASS_FP);   // vmfle
+    add_op(6'b011011, 1'b0, FORM_VV | FORM_VX, KIND_MASK_OUT, CLASS_FP);   // vmflt
+    add_op(6'b011100, 1'b0, FORM_VV | FORM_VX, KIND_MASK_OUT, CLASS_FP);   // vmfne
+    add_op(6'b011101, 1'b0, FORM_VX, KIND_MASK_OUT, CLASS_FP);             // vmfgt
+    add_op(6'b011111, 1'b0, FORM_VX, KIND_MASK_OUT, CLASS_FP);             // vmfge
+    add_op(6'b000001, 1'b0, FORM_VV, KIND_REDUCE, CLASS_FP);               // vfredusum
+    add_op(6'b000011, 1'b0, FORM_VV, KIND_REDUCE, CLASS_FP);               // vfredosum
+    add_op(6'b000101, 1'b0, FORM_VV, KIND_REDUCE, CLASS_FP);               // vfredmin
+    add_op(6'b000111, 1'b0, FORM_VV, KIND_REDUCE, CLASS_FP);               // vfredmax
+    add_op(6'b010011, 1'b0, FORM_VV, KIND_UNARY, CLASS_FP, 5'b10000);      // vfclass
+    foreach (FP_CONVERTS[i]) begin
+      add_op(6'b010010, 1'b0, FORM_VV, KIND_UNARY, CLASS_FP, FP_CONVERTS[i]);
+    end
   endfunction
 
-  protected function void add_op(bit [5:0] funct6, bit opm, int unsigned forms, kind_e kind);
+  protected function void add_op(bit [5:0] funct6, bit opm, int unsigned forms, kind_e kind,
+                                 class_e op_class = CLASS_INT, bit [4:0] code = 5'd0);
     op_t op;
     op.funct6 = funct6;
     op.opm    = opm;
     op.forms  = forms;
-    op.kind  = kind;
-    ops.push_back(op);
+    op.kind   = kind;
+    op.fp     = op_class == CLASS_FP;
+    op.code   = code;
+    case (op_class)
+      CLASS_MUL: mul_ops.push_back(op);
+      CLASS_FP:  fp_ops.push_back(op);
+      default:   ops.push_back(op);
+    endcase
   endfunction
 
   // ===========================================================================
@@ -194,6 +291,7 @@ class chv_rand_prog;
     pc           = GEN_CODE_BASE;
     instructions = 0;
     vtype_valid  = 1'b0;
+    force_sew16  = 1'b0;
 
     fill_data();
     prologue();
@@ -239,6 +337,13 @@ class chv_rand_prog;
       emit_li(rd, random_scalar());
     end
 
+    // f operands of .vf instructions, binary16 boxed by fmv.h.x
+    if (fp_percent > 0 && fp_built()) begin
+      for (int unsigned rd = 0; rd < 32; rd++) begin
+        emit({7'b1111010, 5'd0, 5'($urandom_range(REG_LAST, 1)), 3'b000, 5'(rd), 7'h53});
+      end
+    end
+
     emit_config();
   endfunction
 
@@ -280,7 +385,7 @@ class chv_rand_prog;
   // ===========================================================================
 
   protected function void choose_vtype(output int unsigned new_sew, output int new_lmul_log2);
-    int unsigned sew_log2 = $urandom_range(5, 3);
+    int unsigned sew_log2 = force_sew16 ? 4 : $urandom_range(5, 3);
     new_sew       = 1 << sew_log2;
     new_lmul_log2 = int'($urandom_range(3 + 3, int'(sew_log2) - 5 + 3)) - 3;
   endfunction
@@ -375,6 +480,16 @@ class chv_rand_prog;
 
   protected function void emit_csr_access();
     int unsigned rd = $urandom_range(REG_LAST, 0);
+
+    // Rounding mode and flags, only where FP16 instructions can use them
+    if (fp_percent > 0 && fp_built() && $urandom_range(2) == 0) begin
+      case ($urandom_range(3))
+        0, 1:    emit(enc_csr(3'b101, rd, 12'h002, $urandom_range(4)));
+        2:       emit(enc_csr(3'b010, rd, 12'h001, 0));
+        default: emit(enc_csr(3'b111, rd, 12'h003, $urandom_range(31)));
+      endcase
+      return;
+    end
     case ($urandom_range(7))
       0, 1: emit(enc_csr(3'b101, rd, 12'h00A, $urandom_range(3)));
       2:    emit(enc_csr(3'b010, rd, 12'hC20, 0));
@@ -435,6 +550,20 @@ class chv_rand_prog;
   // Arithmetic
   // ===========================================================================
 
+  // The release executes the instruction class of op
+  protected function bit op_built(op_t op);
+    bit [2:0] funct3;
+    if (op.fp) funct3 = ((op.forms & FORM_VV) != 0) ? F3_OPFVV : F3_OPFVF;
+    else if (op.opm) funct3 = ((op.forms & FORM_VV) != 0) ? F3_OPMVV : F3_OPMVX;
+    else funct3 = ((op.forms & FORM_VV) != 0) ? F3_OPIVV : F3_OPIVX;
+    return release_model.supported(enc_opv(op.funct6, 1'b1, 5'd8, (op.kind == KIND_UNARY) ? op.code : 5'd16,
+                                     funct3, 5'd24));
+  endfunction
+
+  protected function bit fp_built();
+    return release_model.supported(enc_opv(6'b000000, 1'b1, 5'd8, 5'd16, F3_OPFVV, 5'd24));
+  endfunction
+
   protected function void emit_arith();
     op_t         op;
     int unsigned form;
@@ -445,8 +574,28 @@ class chv_rand_prog;
     int unsigned wide_regs;
     int unsigned vd, vs1, vs2;
     bit [4:0]    src1;
+    int unsigned pick = $urandom_range(99);
 
-    op = ops[$urandom_range(ops.size() - 1)];
+    // Instruction class, falling back to the integer unit where the release
+    // does not execute it
+    if (pick < perm_percent) begin
+      if (emit_permute()) return;
+      op = ops[$urandom_range(ops.size() - 1)];
+    end else if (pick < perm_percent + mul_percent) begin
+      op = mul_ops[$urandom_range(mul_ops.size() - 1)];
+    end else if (pick < perm_percent + mul_percent + fp_percent) begin
+      op = fp_ops[$urandom_range(fp_ops.size() - 1)];
+    end else begin
+      op = ops[$urandom_range(ops.size() - 1)];
+    end
+    if (!op_built(op)) op = ops[$urandom_range(ops.size() - 1)];
+
+    // FP16 arithmetic runs at SEW 16 only
+    if (op.fp && sew != 16) begin
+      force_sew16 = 1'b1;
+      emit_config();
+      force_sew16 = 1'b0;
+    end
 
     // Shapes that need a wider element or a legal wide group
     if ((op.kind inside {KIND_WIDE, KIND_WIDE_W, KIND_NARROW, KIND_REDUCE_WIDE})
@@ -457,8 +606,9 @@ class chv_rand_prog;
     do begin
       form = 1 << $urandom_range(2);
     end while ((op.forms & form) == 0);
-    funct3 = op.opm ? ((form == FORM_VV) ? F3_OPMVV : F3_OPMVX)
-                    : ((form == FORM_VV) ? F3_OPIVV : (form == FORM_VX) ? F3_OPIVX : F3_OPIVI);
+    if (op.fp) funct3 = (form == FORM_VV) ? F3_OPFVV : F3_OPFVF;
+    else if (op.opm) funct3 = (form == FORM_VV) ? F3_OPMVV : F3_OPMVX;
+    else funct3 = (form == FORM_VV) ? F3_OPIVV : (form == FORM_VX) ? F3_OPIVX : F3_OPIVI;
 
     narrow_regs = regs_of(lmul_log2);
     wide_regs   = regs_of(lmul_log2 + 1);
@@ -466,7 +616,7 @@ class chv_rand_prog;
     illegal     = ($urandom_range(99) < illegal_percent);
 
     case (op.kind)
-      KIND_SINGLE: begin
+      KIND_SINGLE, KIND_UNARY: begin
         vd  = pick_group(narrow_regs, !vm);
         vs2 = pick_group(narrow_regs, 1'b0);
         vs1 = pick_group(narrow_regs, 1'b0);
@@ -534,7 +684,7 @@ class chv_rand_prog;
 
     // Illegal variants that every RVV implementation rejects
     if (illegal) begin
-      if (narrow_regs > 1 && op.kind == KIND_SINGLE) begin
+      if (narrow_regs > 1 && op.kind inside {KIND_SINGLE, KIND_UNARY}) begin
         vd = vd | 1;
       end else if (op.kind inside {KIND_SINGLE, KIND_CARRY, KIND_WIDE, KIND_WIDE_W}) begin
         vm = 1'b0;
@@ -547,12 +697,103 @@ class chv_rand_prog;
     end
 
     case (form)
-      FORM_VV: src1 = 5'(vs1);
-      FORM_VX: src1 = 5'($urandom_range(REG_LAST, 0));
+      FORM_VV: src1 = (op.kind == KIND_UNARY) ? op.code : 5'(vs1);
+      FORM_VX: src1 = op.fp ? 5'($urandom()) : 5'($urandom_range(REG_LAST, 0));
       default: src1 = 5'($urandom());
     endcase
 
     emit(enc_opv(op.funct6, vm, 5'(vs2), src1, funct3, 5'(vd)));
+  endfunction
+
+  // ===========================================================================
+  // Permutation and mask scans
+  // ===========================================================================
+
+  // Returns 0 when the drawn instruction is not in the release
+  protected function bit emit_permute();
+    int unsigned regs = regs_of(lmul_log2);
+    int unsigned vd;
+    int unsigned vs2;
+    int unsigned vs1;
+    int unsigned count;
+    bit          vm = ($urandom_range(99) < mask_percent) ? 1'b0 : 1'b1;
+    bit          from_zero = 1'b0;
+    bit [31:0]   word;
+
+    vs2 = pick_group(regs, 1'b0);
+    vd  = pick_apart(regs, vs2, regs, !vm, 1'b0);
+    case ($urandom_range(12))
+      0: begin
+        bit [2:0] f3 = ($urandom_range(2) == 0) ? F3_OPIVV : ($urandom_range(1) == 0) ? F3_OPIVX : F3_OPIVI;
+        word = enc_opv(6'b010111, 1'b1, 5'd0, 5'($urandom_range(REG_LAST)), f3, 5'(vd));
+      end
+      1: begin
+        vd   = pick_apart(regs, vs2, regs, 1'b1, 1'b0);
+        word = enc_opv(6'b010111, 1'b0, 5'(vs2), 5'($urandom_range(REG_LAST)),
+                       ($urandom_range(1) == 0) ? F3_OPIVX : F3_OPIVI, 5'(vd));
+      end
+      2: word = enc_opv(6'b001110, vm, 5'(vs2), 5'($urandom_range(REG_LAST)),
+                        ($urandom_range(1) == 0) ? F3_OPIVX : F3_OPIVI, 5'(vd));
+      3: word = enc_opv(6'b001111, vm, 5'(vs2), 5'($urandom_range(REG_LAST)),
+                        ($urandom_range(1) == 0) ? F3_OPIVX : F3_OPIVI, 5'(vd));
+      4: word = enc_opv(($urandom_range(1) == 0) ? 6'b001110 : 6'b001111, vm, 5'(vs2),
+                        5'($urandom_range(REG_LAST)), F3_OPMVX, 5'(vd));
+      5: begin
+        vs1  = pick_apart(regs, vd, regs, 1'b0, 1'b0);
+        word = enc_opv(6'b001100, vm, 5'(vs2), ($urandom_range(1) == 0) ? 5'(vs1) : 5'($urandom_range(31)),
+                       ($urandom_range(1) == 0) ? F3_OPIVV : F3_OPIVI, 5'(vd));
+        if (word[14:12] == F3_OPIVV && overlaps(vs1, regs, vd, regs)) return 0;
+      end
+      6: begin
+        vs1       = pick_apart(1, vd, regs, 1'b0, 1'b0);
+        from_zero = 1'b1;
+        word      = enc_opv(6'b010111, 1'b1, 5'(vs2), 5'(vs1), F3_OPMVV, 5'(vd));
+      end
+      7: begin
+        word = ($urandom_range(1) == 0) ?
+               enc_opv(6'b010000, 1'b1, 5'(vs2), 5'd0, F3_OPMVV, 5'($urandom_range(REG_LAST))) :
+               enc_opv(6'b010000, 1'b1, 5'd0, 5'($urandom_range(REG_LAST)), F3_OPMVX, 5'(vd));
+      end
+      8: begin
+        vs2       = pick_apart(1, vd, regs, 1'b0, 1'b0);
+        from_zero = $urandom_range(1) == 0;
+        word      = enc_opv(6'b010100, vm, from_zero ? 5'(vs2) : 5'd0, from_zero ? 5'b10000 : 5'b10001,
+                            F3_OPMVV, 5'(vd));
+      end
+      9: begin
+        from_zero = 1'b1;
+        word      = enc_opv(6'b010000, vm, 5'($urandom_range(31)), ($urandom_range(1) == 0) ? 5'b10000 : 5'b10001,
+                            F3_OPMVV, 5'($urandom_range(REG_LAST)));
+      end
+      10: begin
+        vd        = $urandom_range(31, vm ? 0 : 1);
+        vs2       = (vd + 1 + $urandom_range(29)) % 32;
+        if (!vm && vs2 == 0) vs2 = (vd + 31) % 32;
+        from_zero = 1'b1;
+        word      = enc_opv(6'b010100, vm, 5'(vs2), 5'($urandom_range(3, 1)), F3_OPMVV, 5'(vd));
+      end
+      11: begin
+        count = 1 << $urandom_range(3);
+        word  = enc_opv(6'b100111, 1'b1, 5'(pick_group(count, 1'b0)), 5'(count - 1), F3_OPIVI,
+                        5'(pick_group(count, 1'b0)));
+      end
+      default: begin
+        if (sew != 16 || fp_percent == 0) return 0;
+        case ($urandom_range(3))
+          0:       word = enc_opv(6'b010000, 1'b1, 5'(vs2), 5'd0, F3_OPFVV, 5'($urandom()));
+          1:       word = enc_opv(6'b010000, 1'b1, 5'd0, 5'($urandom()), F3_OPFVF, 5'(vd));
+          2:       word = enc_opv(($urandom_range(1) == 0) ? 6'b001110 : 6'b001111, vm, 5'(vs2), 5'($urandom()),
+                                  F3_OPFVF, 5'(vd));
+          default: word = enc_opv(6'b010111, 1'b0, 5'(vs2), 5'($urandom()), F3_OPFVF,
+                                  5'(pick_apart(regs, vs2, regs, 1'b1, 1'b0)));
+        endcase
+      end
+    endcase
+
+    if (!release_model.supported(word)) return 0;
+    maybe_vstart(!arith_vstart || from_zero);
+    emit(word);
+    return 1;
   endfunction
 
   // ===========================================================================
@@ -575,6 +816,8 @@ class chv_rand_prog;
     int unsigned vd;
     bit          vm;
     bit [2:0]    width;
+
+    if ($urandom_range(99) < modes_percent && emit_memory_mode(store)) return;
 
     case ($urandom_range(9))
       0, 1: begin
@@ -606,6 +849,89 @@ class chv_rand_prog;
                    : enc_load(3'd0, vm, 5'b00000, REG_ADDR, width, vd));
       end
     endcase
+  endfunction
+
+  // Strided, indexed and fault-only-first accesses. Returns 0 when the drawn
+  // mode is not in the release.
+  protected function bit emit_memory_mode(bit store);
+    int unsigned eew_log2;
+    int          emul_log2;
+    int unsigned regs;
+    int unsigned index_regs;
+    int unsigned vd;
+    int unsigned index;
+    int          stride;
+    int unsigned bytes;
+    int unsigned span;
+    int unsigned base;
+    bit          vm = ($urandom_range(99) < mask_percent) ? 1'b0 : 1'b1;
+    bit [2:0]    width;
+    bit [31:0]   word;
+    int unsigned mode = $urandom_range(2);
+
+    // Fault-only-first exists for loads only
+    if (mode == 2 && store) mode = 0;
+
+    if (mode == 1) begin
+      // Data EEW is SEW, indices are bytes or SEW wide
+      eew_log2  = ($urandom_range(1) == 0) ? 3 : $clog2(sew);
+      emul_log2 = int'(eew_log2) - $clog2(sew) + lmul_log2;
+      if (emul_log2 < -3) return 0;
+      index_regs = regs_of(emul_log2);
+      regs       = regs_of(lmul_log2);
+      index      = pick_group(index_regs, 1'b0);
+      vd         = pick_apart(regs, index, index_regs, !vm && !store, 1'b0);
+      width      = (eew_log2 == 3) ? 3'b000 : (eew_log2 == 4) ? 3'b101 : 3'b110;
+      word       = store ? {3'd0, 1'b0, ($urandom_range(1) == 0) ? 2'b01 : 2'b11, vm, 5'(index), 5'(REG_ADDR),
+                            width, 5'(vd), 7'h27}
+                         : {3'd0, 1'b0, ($urandom_range(1) == 0) ? 2'b01 : 2'b11, vm, 5'(index), 5'(REG_ADDR),
+                            width, 5'(vd), 7'h07};
+      if (!release_model.supported(word)) return 0;
+
+      // Byte indices need no bound, wider ones are masked to aligned word offsets
+      if (eew_log2 > 3) begin
+        emit_li(REG_TEMP, 32'h3fc);
+        emit(enc_opv(6'b001001, 1'b1, 5'(index), 5'(REG_TEMP), F3_OPIVX, 5'(index)));
+      end
+      emit_li(REG_ADDR, GEN_DATA_BASE + ($urandom_range(16) * 256));
+      emit(word);
+      return 1;
+    end
+
+    do begin
+      eew_log2  = $urandom_range(5, 3);
+      emul_log2 = int'(eew_log2) - $clog2(sew) + lmul_log2;
+    end while (emul_log2 < -3 || emul_log2 > 3);
+    regs  = regs_of(emul_log2);
+    vd    = pick_group(regs, !vm && !store);
+    width = (eew_log2 == 3) ? 3'b000 : (eew_log2 == 4) ? 3'b101 : 3'b110;
+    bytes = 1 << (eew_log2 - 3);
+
+    if (mode == 2) begin
+      word = enc_load(3'd0, vm, 5'b10000, REG_ADDR, width, vd);
+      if (!release_model.supported(word)) return 0;
+      maybe_vstart(1'b0);
+      emit_address(regs * 16, bytes);
+      emit(word);
+      return 1;
+    end
+
+    // Stride of zero, one element, a negative or a wider multiple of the element
+    case ($urandom_range(3))
+      0:       stride = 0;
+      1:       stride = int'(bytes);
+      2:       stride = -int'(bytes) * int'($urandom_range(4, 1));
+      default: stride = int'(bytes) * int'($urandom_range(16, 2));
+    endcase
+    word = {3'd0, 1'b0, 2'b10, vm, 5'(REG_TEMP), 5'(REG_ADDR), width, 5'(vd), store ? 7'h27 : 7'h07};
+    if (!release_model.supported(word)) return 0;
+    span = ((stride < 0) ? -stride : stride) * 128 + bytes;
+    base = GEN_DATA_BASE + ((stride < 0) ? span : 0) + ($urandom_range(1024) & ~(bytes - 1));
+    maybe_vstart(1'b0);
+    emit_li(REG_TEMP, 32'(stride));
+    emit_li(REG_ADDR, base);
+    emit(word);
+    return 1;
   endfunction
 
   // ===========================================================================
