@@ -17,14 +17,20 @@ SCRATCH = "build/mutants"
 # =============================================================================
 
 UNITS = {
-    "decode": (["rtl/chv_decode.sv", "rtl/chv_decode_table.sv"], 3, "test-top-illegal_random_state"),
-    "issue":  (["rtl/chv_issue.sv"], 4, "test-top-add_basic_random_state"),
-    "seq":    (["rtl/chv_sequencer.sv"], 4, "test-unit-seq"),
-    "vrf":    (["rtl/chv_vrf.sv", "rtl/chv_vrf_bank.sv", "rtl/chv_ram_2r1w.sv"], 2, "test-unit-vrf"),
-    "lsu":    (["rtl/chv_lsu.sv", "rtl/chv_lsu_addr.sv", "rtl/chv_lsu_data.sv", "rtl/chv_fifo.sv"], 4,
+    "decode": (["rtl/chv_decode.sv", "rtl/chv_decode_table.sv"], 3, 2, "test-top-illegal_random_state"),
+    "issue":  (["rtl/chv_issue.sv"], 4, 2, "test-top-add_basic_random_state"),
+    "seq":    (["rtl/chv_sequencer.sv"], 4, 2, "test-unit-seq"),
+    "vrf":    (["rtl/chv_vrf.sv", "rtl/chv_vrf_bank.sv", "rtl/chv_ram_2r1w.sv"], 2, 1, "test-unit-vrf"),
+    "lsu":    (["rtl/chv_lsu.sv", "rtl/chv_lsu_addr.sv", "rtl/chv_lsu_data.sv", "rtl/chv_fifo.sv"], 4, 2,
                "test-unit-lsu"),
     "alu":    (["rtl/chv_alu.sv", "rtl/chv_alu_pkg.sv", "rtl/chv_alu_slice.sv", "rtl/chv_alu_shift.sv",
-               "rtl/chv_alu_red.sv"], 4, "test-unit-alu"),
+               "rtl/chv_alu_red.sv"], 4, 2, "test-unit-alu"),
+    "mul":    (["rtl/chv_mul.sv", "rtl/chv_mul_pkg.sv", "rtl/chv_mul_slice.sv", "rtl/chv_mul_acc.sv",
+               "rtl/chv_mul_round.sv", "rtl/chv_div.sv"], 3, 1, "test-unit-mul"),
+    "fpu":    (["rtl/chv_fpu.sv", "rtl/chv_fpu_pkg.sv", "rtl/chv_fpu_cmp.sv", "rtl/chv_fpu_cvt.sv",
+               "rtl/chv_fpu_red.sv", "rtl/chv_fma16.sv"], 3, 1, "test-unit-fpu"),
+    "perm":   (["rtl/chv_permute.sv", "rtl/chv_permute_pkg.sv", "rtl/chv_permute_exec.sv",
+               "rtl/chv_trap_ctrl.sv"], 3, 2, "test-unit-perm"),
 }
 
 # =============================================================================
@@ -158,10 +164,10 @@ def main(units):
 
     added = []
     for unit in units:
-        files, share, test = UNITS[unit]
+        files, share, control_share, test = UNITS[unit]
         have = [row for row in rows if row[1] == unit]
         pool = [row for path in files for row in candidates(path) if (row[0], str(row[1])) not in taken]
-        for kind, count in (("control", (share + 1) // 2), ("datapath", share // 2)):
+        for kind, count in (("control", control_share), ("datapath", share - control_share)):
             count -= sum(row[4] == kind for row in have)
             for path, number, klass, old, new in shuffled([r for r in pool if r[2] == kind], unit)[:max(count, 0)]:
                 added.append([str(next_id), unit, path, str(number), klass, old.strip(), new.strip(), test, ""])
