@@ -639,6 +639,12 @@ module chv_lsu_tb;
     end
   endtask
 
+  logic halt_before;
+
+  always @(posedge clk) begin
+    halt_before <= halt;
+  end
+
   always @(posedge clk) begin
     logic flushing;
     flushing = 1'b0;
@@ -668,6 +674,11 @@ module chv_lsu_tb;
         check_completion(entry);
         finished[entry] = 1'b1;
         if (halt && halt_entry == entry) begin
+          // The event left the unit a cycle after its cause, under the previous halt input
+          if (evt.trap && halt_before) begin
+            $error("instruction %0d: trap reported while it is being halted", prog_index[entry]);
+            errors++;
+          end
           halt <= 1'b0;
           count_halt_done++;
         end
@@ -1098,6 +1109,7 @@ module chv_lsu_tb;
     flush_mask = '0;
     halt       = 1'b0;
     halt_entry = '0;
+    halt_before = 1'b0;
     rst_n      = 1'b0;
     gnt_pct    = 100;
     lat_max    = 0;
