@@ -5,6 +5,8 @@
 GEN_SEEDS       ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
 GEN_TRAP_SEEDS  ?= 21 22 23 24 25 26 27 28 29 30
 GEN_SPIKE_SEEDS ?= 101 102 103 104 105
+GEN_STOP_SEEDS  ?= 1 2 3 4 5 6 7 8
+GEN_LATENCY_SEEDS ?= 41 42 43 44 45 46
 GEN_BUILD       := $(BUILD)/gen
 SPIKE_BUILD     := $(BUILD)/spike
 SPIKE_CHECK     := python3 dv/spike/chv_spike.py
@@ -23,13 +25,21 @@ GEN_NEED_RUN = $(if $(value TB_RUN),,$(error the simulator include defines no TB
 # Random programs through the testbench
 # =============================================================================
 
+# Stops after 4 % of the accepted instructions, with the default memory and
+# with one-cycle memory for the latency bound
+GEN_STOP_ARGS   := +STOP_PCT=4
+GEN_ONE_CYCLE   := +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1
+
+# A run with stops must end with the memory of the same program run without
+# them, which the stop seeds take from the legal runs of the same seed
 test-random:
 	$(GEN_NEED_RUN)
 	@mkdir -p $(GEN_BUILD)
 	@passed=0; failed=0; known=0; \
 	for seed in $(GEN_SEEDS); do \
 	  log=$(GEN_BUILD)/random-$$seed.log; ok=0; \
-	  if $(call TB_RUN,+GEN_SEED=$$seed) > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then ok=1; fi; \
+	  if $(call TB_RUN,+GEN_SEED=$$seed +IMAGE_OUT=$(GEN_BUILD)/random-$$seed.image) > $$log 2>&1 && \
+	     grep -q '^TEST PASSED' $$log; then ok=1; fi; \
 	  $(call verdict,random-$$seed) \
 	done; \
 	for seed in $(GEN_TRAP_SEEDS); do \
@@ -37,6 +47,22 @@ test-random:
 	  if $(call TB_RUN,+GEN_SEED=$$seed +GEN_ILLEGAL=10) > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then ok=1; fi; \
 	  $(call verdict,random-trap-$$seed) \
 	done; \
+	for seed in $(GEN_STOP_SEEDS); do \
+	  log=$(GEN_BUILD)/random-stop-$$seed.log; image=$(GEN_BUILD)/random-stop-$$seed.image; ok=0; \
+	  if $(call TB_RUN,+GEN_SEED=$$seed $(GEN_STOP_ARGS) +IMAGE_OUT=$$image) > $$log 2>&1 && \
+	     grep -q '^TEST PASSED' $$log && cmp -s $$image $(GEN_BUILD)/random-$$seed.image; then ok=1; fi; \
+	  $(call verdict,random-stop-$$seed) \
+	done; \
+	worst=0; \
+	for seed in $(GEN_LATENCY_SEEDS); do \
+	  log=$(GEN_BUILD)/random-latency-$$seed.log; ok=0; \
+	  if $(call TB_RUN,+GEN_SEED=$$seed $(GEN_STOP_ARGS) $(GEN_ONE_CYCLE)) > $$log 2>&1 && \
+	     grep -q '^TEST PASSED' $$log; then ok=1; fi; \
+	  latency=$$(sed -n 's/^FIGURE stop: .* worst latency \([0-9]*\) .*/\1/p' $$log); \
+	  if [ -n "$$latency" ] && [ $$latency -gt $$worst ]; then worst=$$latency; fi; \
+	  $(call verdict,random-latency-$$seed) \
+	done; \
+	echo "FIGURE stop: worst latency $$worst cycles over seeds $(GEN_LATENCY_SEEDS) with one-cycle grants"; \
 	$(summary)
 
 # =============================================================================

@@ -484,7 +484,13 @@ class chv_tb_core;
     end else if (window.size() != 0) begin
       fail($sformatf("stop done without restart, %0d unacknowledged, oldest pc %h %h tag %0d accepted at cycle %0d",
                      window.size(), window[0].pc, window[0].instr, window[0].tag, window[0].accept_cycle));
+
+      // Fetch again from the oldest one, so that one error does not cascade
+      entry = window[0];
       drop_from(0);
+      pc                = entry.pc;
+      wrong_path        = entry.wrong_path;
+      wrong_path_closed = 0;
     end
     presenting = 0;
     meter.on_stop(latency, restart, partial, vif.stop_vstart);
