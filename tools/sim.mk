@@ -11,8 +11,8 @@ SIM_CACHE ?= $(BUILD)/sim-cache
 TOP_SIM_CMD = poppy sim --cache $(SIM_CACHE) -f $(1) --top chv_tb_top --timescale 1ns/1ps --seed $(2) $(3)
 
 # Testbench run with the settings of the includer (TB_FILE_LIST, TB_RUN_SEED,
-# TB_RUN_ARGS) and the extra plusargs $(1)
-TB_RUN = $(call TOP_SIM_CMD,$(TB_FILE_LIST),$(TB_RUN_SEED),$(TB_RUN_ARGS) $(1))
+# TB_RUN_ARGS) and the extra plusargs $(1), which take precedence
+TB_RUN = $(call TOP_SIM_CMD,$(TB_FILE_LIST),$(TB_RUN_SEED),$(1) $(TB_RUN_ARGS))
 
 # Random start state of the design under test, seeded by $(1)
 TOP_SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module chv_top
