@@ -19,7 +19,7 @@ Part                     Source                     Function
 Top                      ``chv_tb_top.sv``          Clock, reset, block instance, program load, port assertions
 Signal bundle            ``chv_tb_if.sv``           Port signals and the same-cycle PMP answer
 Settings                 ``chv_tb_cfg.svh``         Plusargs of a run
-Core model               ``chv_tb_core.svh``        RV32IM interpreter, vector issue, resolves, traps, end of test
+Core model               ``chv_tb_core.svh``        RV32IM interpreter, vector issue, resolves, traps, stops, end of test
 Memory responder         ``chv_tb_mem.svh``         Grants, in-order responses, error region, bus-error check
 PMP model                ``chv_tb_pmp.svh``         Deny regions
 Scoreboard               ``chv_tb_scoreboard.svh``  Reference-model comparison, memory comparison
@@ -39,7 +39,7 @@ the drive point can therefore arrive in the request cycle.
 
 The core model executes the program from the shared 64 KiB memory. It presents vector instructions (OP-V,
 LOAD-FP and STORE-FP with a vector width, and CSR instructions on the vector CSRs) with a tag and the values of
-x[rs1] and x[rs2], back to back, up to a window of 12 unacknowledged instructions. A scalar instruction executes
+x[rs1], x[rs2] and f[rs1], back to back, up to a window of 12 unacknowledged instructions. A scalar instruction executes
 only after every older vector instruction is acknowledged. A vector instruction that reads an x register written
 by an unacknowledged vector instruction waits for that acknowledge. A scalar load is held while
 ``o_vstore_pending`` is high, and a scalar store while ``o_vaccess_pending`` is high. Every scalar load is compared
@@ -51,6 +51,12 @@ again from the killed instruction. The core model presents nothing in a kill cyc
 trap report it drops every younger instruction, sets mepc, mcause and mtval, and jumps to mtvec. A trap with mtvec
 at 0 is an error.
 
+The core model holds 32 F registers of 32 bits and executes ``flw``, ``flh``, ``fsw``, ``fsh``, ``fmv.w.x``,
+``fmv.x.w``, ``fmv.h.x`` and ``fmv.x.h`` as scalar instructions. ``flh`` and ``fmv.h.x`` NaN-box the value, and
+``vfmv.f.s`` writes f[rd] from its acknowledge. Every scalar FP instruction compares ``o_frm`` with the reference
+model's frm, because the core's scalar FPU rounds with it. A scalar flag strobe is a retiring scalar FP instruction,
+so it waits for the retire rule and is accrued into the reference model at the strobe.
+
 At ``ecall`` the core model waits for every acknowledge and for ``o_idle``, then issues the end-of-test sequence:
 CSR reads of vl, vtype, vstart, vxrm and vxsat, and ``vs8r.v`` of v0, v8, v16 and v24 to 0xF000, 0xF080, 0xF100
 and 0xF180. The whole memory is then compared with the reference model's memory.
@@ -61,16 +67,48 @@ and 0xF180. The whole memory is then compared with the reference model's memory.
 Directed programs control the core model with hint instructions (``slti x0, x0, N``), which it treats as its own
 no-ops without a retire wait. The hints are listed in the table below.
 
-====  =================  ================================================================================
-N     Name               Effect
-====  =================  ================================================================================
-1     ``TB_KILL_BEGIN``  The following vector instructions are a wrong path
-2     ``TB_KILL_END``    The first wrong-path instruction is resolved with a kill, and fetch resumes here
-3     ``TB_RESET``       A reset is asserted 5 to 40 cycles later, once per run
-4     ``TB_MARK``        The acknowledge cycle of the next vector instruction is recorded
-====  =================  ================================================================================
+===========  ===========================  =======================================================================
+N            Name                         Effect
+===========  ===========================  =======================================================================
+1            ``TB_KILL_BEGIN``            The following vector instructions are a wrong path
+2            ``TB_KILL_END``              The first wrong-path instruction is resolved with a kill, and fetch
+                                          resumes here
+3            ``TB_RESET``                 A reset is asserted 5 to 40 cycles later, once per run
+4            ``TB_MARK``                  The acknowledge cycle of the next vector instruction is recorded
+5            ``TB_SPAN_BEGIN``            The measured span begins in this cycle
+6            ``TB_SPAN_END``              The span ends once every instruction is acknowledged and ``o_idle``
+                                          is high
+0x100 + d    ``TB_STOP(d)``               A stop is requested d cycles after the next vector instruction is
+                                          accepted, once per hint, and after the previous stop
+0x200 + f    ``TB_FFLAGS(f)``             A scalar FP instruction retires with flags f
+0x240 + f    ``TB_FFLAGS_ON_ACK(f)``      Flags f are strobed in the acknowledge cycle of the next vector
+                                          instruction
+===========  ===========================  =======================================================================
 
-1.4 Memory and PMP
+1.4 Interrupt stops
+-------------------
+
+The core model raises ``i_stop_req`` after a random delay of 0 to ``STOP_DELAY`` cycles behind a ``STOP_PCT`` %
+share of the accepted instructions, or at the cycle that a ``TB_STOP`` hint names, and holds it until
+``o_stop_done``. While the request is high it fetches nothing new, keeps presenting the instruction it presents,
+and sends resolves but no kills. At the stop done the core model checks the outcome in the order below.
+
+1. With ``o_stop_restart`` low, no instruction may be unacknowledged.
+2. With ``o_stop_restart`` high, ``o_stop_tag`` must name the oldest unacknowledged instruction. Every older one has
+   been executed by the reference model at its acknowledge.
+3. A restart vstart above the instruction's issue vstart makes the reference model run ``execute_partial`` up to
+   it, and an equal one discards the instruction. A restart vstart below the issue vstart is accepted only for an
+   instruction that has no element to run (issue vstart not below vl).
+4. The latency from the request to the stop done must be at most 24 cycles with one-cycle grants
+   (``GNT_MAX=0``). The worst latency of a run is printed as a figure.
+
+The core model then drops every unacknowledged instruction and checks the architectural state. It reads vl,
+vtype, vstart, vxrm, vxsat and fcsr, clears vstart, stores v0 to v31 to the dump area with ``vs8r.v``, writes vstart
+back with the restart value, waits for ``o_idle`` and compares the whole memory with the reference model's. Fetch
+then resumes at the restart instruction, which is presented again with the vstart that the block left. A run with
+stops must end with the same memory as a run of the same program without them.
+
+1.5 Memory and PMP
 ------------------
 
 The memory responder grants a request after 0 to ``GNT_MAX`` cycles (0 with probability ``GNT_ZERO_PCT``) and
@@ -79,7 +117,7 @@ answer with ``i_mem_err``, leave memory unchanged, and must be followed by ``o_b
 address. The responder reports an error when more than two requests are outstanding. The PMP denies every range
 that touches a deny region. The reference model is given the same regions.
 
-1.5 Reset
+1.6 Reset
 ---------
 
 A reset in mid-traffic lowers ``i_rst_n`` for 3 cycles. The memory responder drops its outstanding responses, the
@@ -87,7 +125,7 @@ shared memory and the reference model's memory return to the loaded image, the r
 values, and the core model restarts the program at address 0. The start-up code begins with a vector instruction,
 so an instruction is presented in the first cycle after every reset.
 
-1.6 Port assertions
+1.7 Port assertions
 -------------------
 
 The top carries the concurrent assertions listed in the table below.
@@ -99,6 +137,7 @@ Label                       Property
 ``chv_tb_store_is_access``  ``o_vstore_pending`` implies ``o_vaccess_pending``
 ``chv_tb_idle_no_access``   ``o_idle`` implies no vector access pending
 ``chv_tb_trap_not_ready``   ``o_issue_ready`` is low in a trap-report cycle
+``chv_tb_stop_not_ready``   ``o_issue_ready`` is low in a stop-done cycle
 ``chv_tb_pmp_length``       A PMP check has a nonzero length
 ``chv_tb_outputs_known``    Control outputs are known outside reset
 ``chv_tb_reset_quiet``      From the second reset cycle, no ready, acknowledge, memory request or PMP check
@@ -107,7 +146,8 @@ Label                       Property
 2. Programs
 ===========
 
-Programs are assembled from ``dv/tests/cases`` with the RISC-V GCC for ``rv32im_zve32x_zvfh`` and converted to
+Programs are assembled from ``dv/tests/cases`` with the RISC-V GCC for ``rv32im_zve32x_zvfh`` (which implies F and
+Zfhmin) and converted to
 Verilog hex, which the testbench loads with ``+PROG=``. Code starts at 0, data at 0x8000, and the end-of-test dump
 area is 0xF000 to 0xFFFF. The start-up code loads all 32 vector registers from 0xE000 to 0xE1FF, which the
 testbench fills with a seed-dependent pattern, because the register file is not reset. It also provides
@@ -123,6 +163,29 @@ like the start-up code, and draws vsetvl changes, integer and fixed-point arithm
 and mask accesses, vstart writes and CSR accesses. ``+GEN_ILLEGAL=n`` makes n % of the arithmetic instructions
 illegal in a way every RVV implementation rejects, and ``+GEN_LENGTH=n`` cuts the program after n instructions
 with the same prefix, which narrows a failure down to one instruction.
+
+The generator also draws the instruction classes listed in the table below, but only those that the reference
+model's ``supported()`` accepts, so a class appears in the programs once its unit is in the release. A drawn
+instruction outside the release is replaced by an integer one.
+
+=====================  =============  ==========================================================================
+Class                  Share          Instructions
+=====================  =============  ==========================================================================
+Multiply and divide    ``GEN_MUL``    vmul, vmulh*, vmacc, vnmsac, vmadd, vnmsub, vdiv*, vrem*, vsmul and the
+                                      widening multiplies and multiply-adds
+FP16                   ``GEN_FP``     Arithmetic, multiply-adds, min and max, sign injection, compares,
+                                      classify, same-width conversions and reductions, at SEW 16 (a vsetvli to
+                                      SEW 16 is placed first), .vf forms with any f register
+Permutation and scans  ``GEN_PERM``   vmv.v.*, vmerge, slides, vrgather, vcompress, vmv.x.s, vmv.s.x, vid,
+                                      viota, vcpop, vfirst, vmsbf, vmsif, vmsof, vmv<nr>r.v and the FP16 moves
+Access modes           ``GEN_MODES``  Strided (stride 0, one element, negative or wider), indexed with byte or
+                                      SEW-wide indices masked to word offsets below 1 KiB, fault-only-first
+=====================  =============  ==========================================================================
+
+The shares are percentages of the arithmetic instructions (of the memory instructions for ``GEN_MODES``), by
+default 15, 15, 10 and 30. With FP16 in the release the prologue sets f0 to f31 with ``fmv.h.x``, and CSR
+accesses include frm writes of 0 to 4 and fflags and fcsr accesses. ``+GEN_SPIKE`` leaves FP16 out, because the
+reference simulator runs without F.
 
 3. Tests
 ========
@@ -160,11 +223,46 @@ Test                        Checks                                              
 ``trap_younger``            In-place LMUL-8 instructions right behind illegal instructions leave no      one-cycle memory
                             trace of their removal and run once after the handler
 ``add_basic_random_state``  ``add_basic`` from a random start state of the block                         random state
+``fcsr_flags``              frm written by ``csrwi``, ``csrw`` and ``csrrwi`` and seen on ``o_frm``,     default
+                            scalar flag strobes read back through fflags and fcsr, strobes in the
+                            acknowledge cycle of fflags and fcsr writes, a killed frm write, FP16
+                            arithmetic under two rounding modes with its flags
+``resolve_removed``         Resolves sent in trap-report cycles for younger instructions that the trap   removed resolves
+                            removes, with vl, vtype and vxrm changes behind the trap
+``resolve_removed_kill``    The same with the removed instruction resolved by a kill                     removed kills
+``work_war``                A vle32 into the vs1 register of a long vredsum, then a vse32 of it          one-cycle memory
+                            (figure)
+``kill_store``              Kills of younger instructions while an LMUL-8 vse32 has requests             slow responses
+                            outstanding, and a kill behind a masked store
+``fof_trim``                Fault-only-first loads faulting on element 0 (trap) and on a later element   deny 0xA040-0xA07F
+                            (vl trimmed), followed by csrr vl, a vl-keeping vsetvli and arithmetic, a
+                            killed vxrm write after the trim, a masked trim at SEW 8
+``stop_masked``             Stops during masked, tail-agnostic LMUL-8 arithmetic, from vstart 7, in      one-cycle memory
+                            narrowing and widening instructions, resumed at nonzero vstart (figure)
+``stop_reduce``             Stops during integer and widening reductions, which restart from element 0   one-cycle memory
+``stop_indexed``            Stops during indexed stores and loads and strided accesses with requests     long delays
+                            outstanding
+``stop_vxsat``              Stops during saturating adds and a narrowing clip, with vxsat compared at    one-cycle memory,
+                            the stop and after the restart                                               width toggling
+``fir``                     Q15 FIR filter with vwmul, vwmacc and vnclip over strips with a tail         default
+``decimate``                Polyphase decimation by two, splitting sample pairs with vnsra               default
+``gemm_fwd``                FP16 forward GEMM of a 24 to 32 layer on a batch of 32, with bias (figure)   one-cycle memory
+``gemm_bwd``                FP16 transposed backward GEMM of the same layer (figure)                     one-cycle memory
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
 cycles (half of them 0) and a latency of 1 to 4 cycles. One-cycle memory grants every request in its request cycle,
-answers one cycle later, and has no kills. Long delays are grants of 0 to 6 cycles and latencies of 1 to 8 cycles.
+answers one cycle later, and has no kills. Long delays are grants of 0 to 6 cycles and latencies of 1 to 8 cycles,
+and slow responses are grants of 0 to 2 cycles and latencies of 4 to 8 cycles, both without random kills. Removed
+resolves and kills use a resolve delay of up to 12 cycles, so that younger instructions are still unresolved at a
+trap.
+
+The GEMM kernels hold four LMUL-4 accumulators (four output rows) while rows of the streamed operand are loaded
+with ``vle16`` and multiplied into them with ``vfmacc.vf``. The sixteen ``flh`` of the next four rows form one
+group, because every scalar instruction waits for the acknowledge of all older vector instructions, and each
+row of the next group is loaded behind the last multiply-add that reads its register. The forward kernel streams
+the weight rows with the inputs as scalars and starts every block from the bias, and the backward kernel streams
+the feature-major output gradient with the weights as scalars and starts every block with ``vfmul.vf``.
 
 3.1 Random regression
 ---------------------
@@ -172,12 +270,18 @@ answers one cycle later, and has no kills. Long delays are grants of 0 to 6 cycl
 ``make test-random`` runs random programs with the default settings and random toggling of ``i_half_req``. The
 runs are listed in the table below.
 
-====================  =============================  ==========================================================
-Run                   Seeds                          Program
-====================  =============================  ==========================================================
-``random-N``          1 to 20 (``GEN_SEEDS``)        Legal programs
-``random-trap-N``     21 to 30 (``GEN_TRAP_SEEDS``)  10 % illegal arithmetic, so traps fall inside the traffic
-====================  =============================  ==========================================================
+=====================  ================================  ======================================================
+Run                    Seeds                             Program and settings
+=====================  ================================  ======================================================
+``random-N``           1 to 20 (``GEN_SEEDS``)           Legal programs
+``random-trap-N``      21 to 30 (``GEN_TRAP_SEEDS``)     10 % illegal arithmetic, so traps fall inside the
+                                                         traffic
+``random-stop-N``      1 to 8 (``GEN_STOP_SEEDS``)       Legal programs with stops (``STOP_PCT=4``), whose final
+                                                         memory must equal that of ``random-N``
+``random-latency-N``   41 to 46 (``GEN_LATENCY_SEEDS``)  Stops with one-cycle memory, latency at most 24 cycles
+=====================  ================================  ======================================================
+
+The runner prints the worst stop latency of the ``random-latency-N`` runs as a figure.
 
 3.2 Reference-simulator comparison
 ----------------------------------
@@ -190,8 +294,8 @@ vector registers, memory bytes and vector CSRs of every commit. Testbench hints 
 and an x value that is a code address is compared after the move.
 
 The directed programs that run unchanged on Spike are compared, which leaves out programs with kills, resets, PMP
-or error regions, arithmetic from a nonzero vstart (which Spike refuses) and instructions that Spike executes and
-this release traps (multiply, divide, segment accesses). Random programs are compared for seeds 101 to 105
+or error regions, arithmetic from a nonzero vstart (which Spike refuses), FP16 (Spike runs without F) and
+segment accesses, which Spike executes and this release traps. ``fir`` and ``decimate`` are compared. Random programs are compared for seeds 101 to 105
 (``GEN_SPIKE_SEEDS``), generated with ``+GEN_SPIKE``, which keeps nonzero vstart to loads and stores. The check
 passes only if the testbench run itself passes as well.
 
@@ -217,6 +321,13 @@ Chain port  Acknowledge of the marked vadd.vv against the last load response of 
             producer, and the first store request after that response
 Stream      Longest run of read grants in consecutive cycles, and read grants per cycle     Run of at least 24 words
             from the first to the last read grant
+Work        First store request of the vse32 after the acknowledge of the marked vle32      At most 20 cycles (work
+            in ``work_war``                                                                 bound 16, store read and
+                                                                                            request 4)
+Stop        Latency from ``i_stop_req`` to ``o_stop_done``, worst of a run                  At most 24 cycles with
+                                                                                            one-cycle grants
+FMA         FP16 multiply-adds and multiplies (elements from vstart to vl) acknowledged     At least 1.6 per cycle
+            between the span hints, divided by the cycles of the span                       (peak 2)
 ==========  ==============================================================================  ==========================
 
 The figures measured on the current design are listed in the table below.
@@ -227,6 +338,9 @@ Figure      Result (seed 1)
 Chain       First consumer read at cycle 197, last producer write at 226, lead 29 cycles
 Chain port  Acknowledge 27 cycles after the last load response, first store request 30 cycles after it
 Stream      128 read grants in 128 cycles, longest run 128 words
+Work        8 cycles
+Stop        16 cycles in ``stop_masked``, 39 cycles in ``random-latency-44``
+FMA         1.38 per cycle in ``gemm_fwd`` (24576 in 17814 cycles), 1.43 in ``gemm_bwd`` (24576 in 17172 cycles)
 ==========  ====================================================================================================
 
 5. Cover points
@@ -249,6 +363,14 @@ PMP checks, denied                 PMP checks, and checks answered with a deny
 scalar loads held, stores held     Scalar accesses held by the status outputs
 width changes                      Changes of ``o_half_active``
 traps by cause                     Trap reports with cause 2, 4, 5, 6 and 7
+stops                              Stops, with no restart, discarded and partial restart
+restart-vstart-nonzero             Stops with a restart vstart above 0
+state checks                       Architectural-state checks completed after a stop
+resolves-of-removed                Resolves in a trap-report or stop-done cycle for a removed
+                                   instruction
+flag strobes, strobe-on-write      Scalar flag strobes, and strobes in the acknowledge cycle of an
+                                   fflags or fcsr write
+kills-with-request                 Kills while a vector store has a memory request outstanding
 =================================  ================================================================
 
 6. Known failures
@@ -260,15 +382,25 @@ listed test that fails and ``PASS name`` with a remark for a listed test that pa
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
 run. The listed failures are given in the table below.
 
-==================  ====================================================================================
-Test                Failure
-==================  ====================================================================================
-``trap_younger``    ``vadd.vi v16, v16, 1`` behind the illegal ``vadd.vv v3, v4, v8`` writes v16 in the
-                    trap-report cycle and runs again after the handler (v16[0] ends 0x000203cd, expected
-                    0x000203cb)
-``random-trap-30``  ``vsbc.vxm v16, v16, a3, v0`` behind the illegal instruction at pc 0x2D8 is applied
-                    twice (v16[0] ends 0x45a52599, expected 0x25a50598)
-==================  ====================================================================================
+=====================  =================================================================================
+Test                   Failure
+=====================  =================================================================================
+``stop_masked``        A stop 4 cycles after ``vadd.vv v8, v16, v24, v0.t`` is accepted ends with
+                       ``o_stop_restart`` low and tag 7 while the vadd is unacknowledged, and the vadd is
+                       never acknowledged
+``stop_indexed``       A stop before the trap report of the illegal ``vsuxei32.v`` ends with
+                       ``o_stop_restart`` low and two instructions unacknowledged
+``random-stop-N``      Stops end with ``o_stop_restart`` low while instructions are unacknowledged, with a
+(1 to 3, 5 to 8)       vsetvli, a ``csrwi vstart`` or arithmetic as the oldest
+``random-latency-N``   The same, and in seeds 44 and 45 stops of ``vwsub.vv`` and ``vwmaccsu.vx`` take 39
+(42 to 46)             and 29 cycles with one-cycle grants
+``gemm_fwd``,          1.38 and 1.43 FMAs per cycle. A multiply-add is acknowledged only at its last write,
+``gemm_bwd``           so every scalar group drains the FP16 unit, and a row load behind a multiply-add
+                       holds the younger multiply-adds for about 14 cycles until it commits
+``random-16``          ``vfmv.s.f v3, f31`` at vstart 5 and vl 8: the reference model writes element 0, the
+                       block keeps it as an element below vstart, as section 11.2 of the interface
+                       specification requires
+=====================  =================================================================================
 
 7. Running
 ==========
@@ -293,6 +425,14 @@ Plusarg                                Meaning
 ``+COMMIT_LOG=file``                   Commit log and start image for the Spike comparison
 ``+VRF_TRACE``                         Print every register-file grant of every unit
 ``+MAX_CYCLES=n``                      Watchdog limit, 200000 by default
+``+STOP_PCT=n``, ``+STOP_DELAY=n``     Stop after n % of the accepted instructions, delay limit (8)
+``+STOP_CHECK=0``                      No architectural-state check after a stop
+``+RESOLVE_REMOVED=n``                 Resolve (1) or kill (2) of a removed instruction in trap cycles
+``+CHECK_WORK=n``, ``+CHECK_FMA=n``    Work figure limit in cycles, FMA figure minimum in hundredths
+``+IMAGE_OUT=file``                    Final memory, one word per line
+``+GEN_MUL=n``, ``+GEN_FP=n``          Shares of multiply and FP16 instructions in random programs
+``+GEN_PERM=n``, ``+GEN_MODES=n``      Shares of permutation instructions and of strided, indexed and
+                                       fault-only-first accesses
 ``+RESOLVE_MAX=n``, ``+KILL_PCT=n``    Resolve delay limit and kill probability
 ``+BUBBLE_PCT=n``, ``+WINDOW=n``       Issue bubble probability and window of unacknowledged instructions
 ``+HALF=n``                            0 full width, 1 half width, 2 random toggling of ``i_half_req``
