@@ -59,14 +59,14 @@ module chv_div
   // Element operands
   // ===========================================================================
 
-  logic [     5:0] width;
-  logic [     1:0] last_elem;
-  logic [EG_W-1:0] elem_a;
-  logic [EG_W-1:0] elem_b;
-  logic            a_neg;
-  logic            b_neg;
-  logic [EG_W-1:0] abs_a;
-  logic [EG_W-1:0] abs_b;
+  logic       [     5:0] width;
+  logic       [     1:0] last_elem;
+  logic       [EG_W-1:0] elem_a;
+  logic       [EG_W-1:0] elem_b;
+  logic                  a_neg;
+  logic                  b_neg;
+  logic       [EG_W-1:0] abs_a;
+  logic       [EG_W-1:0] abs_b;
 
   assign width     = 6'd8 << sew_lg_r;
   assign last_elem = 2'(3'd4 >> sew_lg_r) - 2'd1;
@@ -79,7 +79,9 @@ module chv_div
       end
       2'd1: begin
         elem_a = {{16{signed_r & dividend_r[elem_r[0]*16+15]}}, dividend_r[elem_r[0]*16+:16]};
-        elem_b = {{16{signed_r & divisor_word_r[elem_r[0]*16+15]}}, divisor_word_r[elem_r[0]*16+:16]};
+        elem_b = {
+          {16{signed_r & divisor_word_r[elem_r[0]*16+15]}}, divisor_word_r[elem_r[0]*16+:16]
+        };
       end
       default: begin
         elem_a = dividend_r;
@@ -97,9 +99,9 @@ module chv_div
   // Iteration
   // ===========================================================================
 
-  logic [EG_W:0] shifted;
+  logic [  EG_W:0] shifted;
   logic [EG_W+1:0] trial;
-  logic          fits;
+  logic            fits;
 
   assign shifted = {part_r, quot_r[EG_W-1]};
   assign trial   = {1'b0, shifted} - {2'b00, divisor_r};
@@ -239,8 +241,7 @@ module chv_div
     i_start |-> state_r == DIV_IDLE || i_abort);
 
   chv_div_ack_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ack |-> state_r == DIV_DONE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack |-> state_r == DIV_DONE);
 
   chv_div_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

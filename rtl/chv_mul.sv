@@ -55,33 +55,33 @@ module chv_mul
     logic    [VL_W-1:0] vl_minus;
     logic    [     1:0] elem_shift;
 
-    op       = mul_op_e'(i_disp_uop.op);
-    sew_lg   = i_disp_uop.vtype.vsew[1:0];
+    op = mul_op_e'(i_disp_uop.op);
+    sew_lg = i_disp_uop.vtype.vsew[1:0];
     vl_minus = i_disp_uop.vl - VL_W'(1'b1);
 
-    disp_instr            = '0;
-    disp_instr.entry      = i_disp_entry;
-    disp_instr.sew_lg     = sew_lg;
+    disp_instr = '0;
+    disp_instr.entry = i_disp_entry;
+    disp_instr.sew_lg = sew_lg;
     disp_instr.three      = op inside {MUL_MACC, MUL_NMSAC, MUL_MADD, MUL_NMSUB,
                                        MUL_WMACC, MUL_WMACCU, MUL_WMACCSU, MUL_WMACCUS};
-    disp_instr.vd_mult    = op inside {MUL_MADD, MUL_NMSUB};
-    disp_instr.sub        = op inside {MUL_NMSAC, MUL_NMSUB};
-    disp_instr.high       = op inside {MUL_MULH, MUL_MULHU, MUL_MULHSU};
-    disp_instr.smul       = op == MUL_SMUL;
-    disp_instr.a_signed   = !(op inside {MUL_MULHU, MUL_WMULU, MUL_WMACCU, MUL_WMACCSU});
+    disp_instr.vd_mult = op inside {MUL_MADD, MUL_NMSUB};
+    disp_instr.sub = op inside {MUL_NMSAC, MUL_NMSUB};
+    disp_instr.high = op inside {MUL_MULH, MUL_MULHU, MUL_MULHSU};
+    disp_instr.smul = op == MUL_SMUL;
+    disp_instr.a_signed = !(op inside {MUL_MULHU, MUL_WMULU, MUL_WMACCU, MUL_WMACCSU});
     disp_instr.b_signed   = !(op inside {MUL_MULHU, MUL_MULHSU, MUL_WMULU, MUL_WMULSU,
                                          MUL_WMACCU, MUL_WMACCUS});
     disp_instr.div_signed = op inside {MUL_DIV, MUL_REM};
-    disp_instr.rem        = op inside {MUL_REMU, MUL_REM};
-    disp_instr.src1_vec   = i_disp_uop.src1_kind == SRC_VEC;
-    disp_instr.vm         = i_disp_uop.vm;
-    disp_instr.vxrm       = i_disp_uop.vxrm;
-    disp_instr.sword      = replicate(i_disp_uop.scalar, sew_lg);
-    disp_instr.vstart     = i_disp_uop.vstart;
-    disp_instr.vl         = i_disp_uop.vl;
-    disp_instr.vs1_lo     = i_disp_uop.src[OPND_VS1].lo;
-    disp_instr.vs2_lo     = i_disp_uop.src[OPND_VS2].lo;
-    disp_instr.dst_lo     = i_disp_uop.dst.lo;
+    disp_instr.rem = op inside {MUL_REMU, MUL_REM};
+    disp_instr.src1_vec = i_disp_uop.src1_kind == SRC_VEC;
+    disp_instr.vm = i_disp_uop.vm;
+    disp_instr.vxrm = i_disp_uop.vxrm;
+    disp_instr.sword = replicate(i_disp_uop.scalar, sew_lg);
+    disp_instr.vstart = i_disp_uop.vstart;
+    disp_instr.vl = i_disp_uop.vl;
+    disp_instr.vs1_lo = i_disp_uop.src[OPND_VS1].lo;
+    disp_instr.vs2_lo = i_disp_uop.src[OPND_VS2].lo;
+    disp_instr.dst_lo = i_disp_uop.dst.lo;
 
     if (i_disp_uop.vl <= VL_W'(i_disp_uop.vstart)) begin
       disp_instr.kind = MKIND_NONE;
@@ -103,36 +103,36 @@ module chv_mul
   // Read walk
   // ===========================================================================
 
-  mul_instr_t                 cur_r;
-  logic                       cur_valid_r;
-  logic                       pro_r;
-  logic       [   STEP_W-1:0] walk_r;
+  mul_instr_t                               cur_r;
+  logic                                     cur_valid_r;
+  logic                                     pro_r;
+  logic       [  STEP_W-1:0]                walk_r;
 
-  logic       [   STEP_W-1:0] src_step;
-  logic                       walk_even;
-  logic                       walk_first;
-  logic                       walk_last;
-  logic       [RD_SLOTS-1:0] slots;
-  logic [RD_SLOTS-1:0][EG_ADDR_W-1:0] slot_addr;
-  logic                       step_start;
-  logic       [     ELEM_W-1:0] elem_base;
-  logic                       use_v0;
-  logic                       limits_ok;
-  logic                       credit_ok;
-  logic                       pipe_ok;
-  logic                       halting;
-  logic                       can_go;
-  logic                       issue;
-  logic                       final_issue;
-  logic                       none_go;
-  logic                       div_final;
-  logic                       unit_empty;
-  logic                       mul_pipe_empty;
-  logic                       div_free;
-  logic                       beat_block;
-  logic       [  OUT_CNT_W:0] occupancy;
-  logic       [  OUT_CNT_W:0] step_cost;
-  mul_step_t                  step;
+  logic       [  STEP_W-1:0]                src_step;
+  logic                                     walk_even;
+  logic                                     walk_first;
+  logic                                     walk_last;
+  logic       [RD_SLOTS-1:0]                slots;
+  logic       [RD_SLOTS-1:0][EG_ADDR_W-1:0] slot_addr;
+  logic                                     step_start;
+  logic       [  ELEM_W-1:0]                elem_base;
+  logic                                     use_v0;
+  logic                                     limits_ok;
+  logic                                     credit_ok;
+  logic                                     pipe_ok;
+  logic                                     halting;
+  logic                                     can_go;
+  logic                                     issue;
+  logic                                     final_issue;
+  logic                                     none_go;
+  logic                                     div_final;
+  logic                                     unit_empty;
+  logic                                     mul_pipe_empty;
+  logic                                     div_free;
+  logic                                     beat_block;
+  logic       [ OUT_CNT_W:0]                occupancy;
+  logic       [ OUT_CNT_W:0]                step_cost;
+  mul_step_t                                step;
 
   assign src_step   = (cur_r.kind == MKIND_WIDE) ? (walk_r >> 1) : walk_r;
   assign walk_even  = !walk_r[0];
@@ -191,13 +191,13 @@ module chv_mul
   // Room for the step's writes and a free multiplier or divider
   assign step_cost = (cur_r.kind == MKIND_WIDE) ? (OUT_CNT_W + 1)'(2) : (OUT_CNT_W + 1)'(1);
   assign credit_ok = (occupancy + step_cost) <= (OUT_CNT_W + 1)'(OUT_DEPTH);
-  assign pipe_ok   = (cur_r.kind == MKIND_DIV) ? div_free : !beat_block;
+  assign pipe_ok = (cur_r.kind == MKIND_DIV) ? div_free : !beat_block;
 
   assign halting = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
   assign can_go  = cur_valid_r && !halting && !i_flush_mask[cur_r.entry] &&
                    (cur_r.kind != MKIND_NONE) && limits_ok &&
                    (!step_start || (credit_ok && pipe_ok));
-  assign issue   = can_go && ((slots == '0) || i_rd_gnt);
+  assign issue = can_go && ((slots == '0) || i_rd_gnt);
 
   assign final_issue = issue && !pro_r && walk_last && (cur_r.kind != MKIND_DIV);
   assign none_go     = cur_valid_r && (cur_r.kind == MKIND_NONE) && unit_empty &&
@@ -280,32 +280,11 @@ module chv_mul
   // Operand arrival
   // ===========================================================================
 
-  typedef struct packed {
-    logic                valid;
-    logic                start;
-    logic [RD_SLOTS-1:0] slots;
-    logic                div;
-    logic                vd_mult;
-    logic                three;
-    logic                src1_vec;
-    logic                div_signed;
-    logic                rem;
-    logic [EG_W-1:0]     sword;
-    mul_step_t           step;
-  } mul_arrival_t;
-
-  mul_arrival_t                           arr_r;
-  logic                                   arr_ok;
-  logic                                   arr_mul;
-  logic                                   arr_div;
-  logic         [          EG_W-1:0]      vs1_hold_r;
-  logic         [VDQ_DEPTH-1:0][EG_W-1:0] vdq_r;
-  logic         [               1:0]      vdq_cnt_r;
-  logic         [               1:0]      vdq_pop;
-  logic                                   vdq_clear;
-  logic         [          EG_W-1:0]      word_a;
-  logic         [          EG_W-1:0]      word_b;
-  logic         [         ACC_W-1:0]      addend;
+  mul_arrival_t            arr_r;
+  logic                    arr_ok;
+  logic                    arr_div;
+  logic                    vdq_clear;
+  logic         [EG_W-1:0] word_b;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -326,218 +305,43 @@ module chv_mul
     end
   end
 
-  assign arr_ok  = arr_r.valid && !i_flush_mask[arr_r.step.entry];
-  assign arr_mul = arr_ok && arr_r.start && !arr_r.div;
+  assign arr_ok = arr_r.valid && !i_flush_mask[arr_r.step.entry];
   assign arr_div = arr_ok && arr_r.start && arr_r.div;
-
-  // Multiplier operands of a step
-  always_comb begin
-    word_b = arr_r.sword;
-    if (arr_r.src1_vec) begin
-      word_b = arr_r.slots[0] ? i_rd_data[0] : vs1_hold_r;
-    end
-    word_a = arr_r.vd_mult ? vdq_r[0] : i_rd_data[1];
-
-    addend  = '0;
-    vdq_pop = '0;
-    if (arr_r.three) begin
-      if (arr_r.step.wide) begin
-        unique case ({arr_r.step.wr_hi, arr_r.step.wr_lo})
-          2'b11:   addend = {vdq_r[1], vdq_r[0]};
-          2'b10:   addend = {vdq_r[0], {EG_W{1'b0}}};
-          default: addend = {{EG_W{1'b0}}, vdq_r[0]};
-        endcase
-        vdq_pop = 2'(arr_r.step.wr_hi) + 2'(arr_r.step.wr_lo);
-      end else begin
-        addend = place_addend(arr_r.vd_mult ? i_rd_data[1] : vdq_r[0], arr_r.step.sew_lg);
-        vdq_pop = 2'd1;
-      end
-    end
-  end
-
-  // Addend element e goes to the low bits of product lane e
-  function automatic logic [ACC_W-1:0] place_addend(logic [EG_W-1:0] word, logic [1:0] sew_lg);
-    logic [ACC_W-1:0] lanes;
-    lanes = '0;
-    unique case (sew_lg)
-      2'd0: begin
-        for (int unsigned e = 0; e < 4; e++) begin
-          lanes[e*16+:8] = word[e*8+:8];
-        end
-      end
-      2'd1: begin
-        lanes[15:0]  = word[15:0];
-        lanes[47:32] = word[31:16];
-      end
-      default: lanes[31:0] = word;
-    endcase
-    return lanes;
-  endfunction
 
   // A flushed arrival can leave accumulator words of an instruction that has
   // already issued its last read, so the queue is cleared on it as well.
   assign vdq_clear = (arr_r.valid && i_flush_mask[arr_r.step.entry]) ||
                      (cur_valid_r && (i_flush_mask[cur_r.entry] || halt_release));
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      vs1_hold_r <= '0;
-      vdq_r      <= '0;
-      vdq_cnt_r  <= '0;
-    end else begin
-      logic [VDQ_DEPTH-1:0][EG_W-1:0] queue;
-      logic [1:0]                     count;
-      if (arr_ok && arr_r.slots[0] && !arr_r.start) begin
-        vs1_hold_r <= i_rd_data[0];
-      end
-      queue = vdq_r;
-      count = vdq_cnt_r;
-      if (arr_mul) begin
-        for (int unsigned n = 0; n < 2; n++) begin
-          if (n < vdq_pop) begin
-            queue = {{EG_W{1'b0}}, queue[VDQ_DEPTH-1:1]};
-            count = count - 2'd1;
-          end
-        end
-      end
-      if (arr_ok && arr_r.slots[2]) begin
-        queue[count] = i_rd_data[2];
-        count        = count + 2'd1;
-      end
-      if (vdq_clear) begin
-        count = '0;
-      end
-      vdq_r     <= queue;
-      vdq_cnt_r <= count;
-    end
-  end
-
   // ===========================================================================
   // Beats and slices
   // ===========================================================================
 
-  mul_step_t                    pstep_r;
-  logic                         pbusy_r;
-  logic      [             3:0] t_r;
-  logic      [        EG_W-1:0] hold_a_r;
-  logic      [        EG_W-1:0] hold_b_r;
-  logic                         beat_valid;
-  logic      [             3:0] beat_t;
-  logic                         beat_half;
-  logic      [             4:0] beat_end;
-  logic      [             4:0] beat_total;
-  logic                         beat_last;
-  mul_step_t                    beat_step;
-  logic      [        EG_W-1:0] beat_a;
-  logic      [        EG_W-1:0] beat_b;
-  mul_beat_t                    pbeat_r;
-  logic      [NUM_SLICES-1:0]   slice_en;
-  logic      [NUM_SLICES-1:0][SLICE_W-1:0] slice_a;
-  logic      [NUM_SLICES-1:0][SLICE_W-1:0] slice_b;
-  logic      [NUM_SLICES-1:0]   slice_a_signed;
-  logic      [NUM_SLICES-1:0]   slice_b_signed;
+  logic                                   pbusy_r;
+  // Only the entry and width of the step in the beat stage are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  mul_step_t                              pstep_r;
+  mul_beat_t                              sbeat_r;
+  mul_beat_t                              pbeat_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [NUM_SLICES-1:0][PROD_W-1:0] product;
 
-  assign beat_valid = (pbusy_r && !i_flush_mask[pstep_r.entry]) || arr_mul;
-  assign beat_t     = pbusy_r ? t_r : 4'd0;
-  assign beat_step  = pbusy_r ? pstep_r : arr_r.step;
-  assign beat_a     = pbusy_r ? hold_a_r : word_a;
-  assign beat_b     = pbusy_r ? hold_b_r : word_b;
-
-  // A full-width beat starts only on a pass boundary, so a switch to full
-  // width in mid-pass finishes the pass at half width.
-  assign beat_half  = i_half || beat_t[1];
-  assign beat_end   = {1'b0, beat_t} + (beat_half ? 5'd2 : 5'd4);
-  assign beat_total = 5'd4 << beat_step.sew_lg;
-  assign beat_last  = (beat_end == beat_total);
-  assign beat_block = beat_valid && !beat_last;
-
-  // Slot q of pass p to slice operands
-  always_comb begin
-    logic [1:0] pass;
-    pass           = beat_t[3:2];
-    slice_en       = '0;
-    slice_a        = '0;
-    slice_b        = '0;
-    slice_a_signed = '0;
-    slice_b_signed = '0;
-    for (int unsigned k = 0; k < NUM_SLICES; k++) begin
-      logic [1:0] slot;
-      logic [1:0] a_byte;
-      logic [1:0] b_byte;
-      logic       a_top;
-      logic       b_top;
-      slot = beat_t[1:0] + 2'(k);
-      unique case (beat_step.sew_lg)
-        2'd0: begin
-          a_byte = slot;
-          b_byte = slot;
-          a_top  = 1'b1;
-          b_top  = 1'b1;
-        end
-        2'd1: begin
-          a_byte = {pass[0], slot[0]};
-          b_byte = {pass[0], slot[1]};
-          a_top  = slot[0];
-          b_top  = slot[1];
-        end
-        default: begin
-          a_byte = {pass[0], slot[0]};
-          b_byte = {pass[1], slot[1]};
-          a_top  = pass[0] & slot[0];
-          b_top  = pass[1] & slot[1];
-        end
-      endcase
-      if (beat_valid && (!beat_half || k < 2)) begin
-        slice_en[k]       = 1'b1;
-        slice_a[k]        = beat_a[a_byte*8+:8];
-        slice_b[k]        = beat_b[b_byte*8+:8];
-        slice_a_signed[k] = beat_step.a_signed & a_top;
-        slice_b_signed[k] = beat_step.b_signed & b_top;
-      end
-    end
-  end
-
-  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
-    chv_mul_slice u_slice (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_enable  (slice_en[k]),
-        .i_a       (slice_a[k]),
-        .i_a_signed(slice_a_signed[k]),
-        .i_b       (slice_b[k]),
-        .i_b_signed(slice_b_signed[k]),
-        .o_product (product[k])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pbusy_r  <= 1'b0;
-      pstep_r  <= '0;
-      t_r      <= '0;
-      hold_a_r <= '0;
-      hold_b_r <= '0;
-      pbeat_r  <= '0;
-    end else begin
-      pbusy_r <= beat_valid && !beat_last;
-      t_r     <= beat_end[3:0];
-      if (!pbusy_r && arr_mul) begin
-        pstep_r  <= arr_r.step;
-        hold_a_r <= word_a;
-        hold_b_r <= word_b;
-      end
-
-      pbeat_r        <= '0;
-      pbeat_r.valid  <= beat_valid;
-      pbeat_r.first  <= beat_t == 4'd0;
-      pbeat_r.last   <= beat_last;
-      pbeat_r.pass   <= beat_t[3:2];
-      pbeat_r.slots  <= beat_half ? (4'b0011 << beat_t[1:0]) : 4'b1111;
-      pbeat_r.addend <= addend;
-      pbeat_r.step   <= beat_step;
-    end
-  end
+  chv_mul_beat u_beat (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_half       (i_half),
+      .i_flush_mask (i_flush_mask),
+      .i_arrival    (arr_r),
+      .i_rd_data    (i_rd_data),
+      .i_vdq_clear  (vdq_clear),
+      .o_divisor    (word_b),
+      .o_block      (beat_block),
+      .o_busy       (pbusy_r),
+      .o_step       (pstep_r),
+      .o_select_beat(sbeat_r),
+      .o_beat       (pbeat_r),
+      .o_product    (product)
+  );
 
   // ===========================================================================
   // Combine, accumulate and round
@@ -623,38 +427,39 @@ module chv_mul
   // A halted group writes its finished elements and reports the first
   // abandoned one as its end.
   always_comb begin
-    logic [3:0]        written;
+    logic [       3:0] written;
     logic [ELEM_W-1:0] stop_elem;
     logic              found;
-    written      = div_finished & dstep_r.active;
+    written = div_finished & dstep_r.active;
     div_complete = (dstep_r.active & ~div_finished) == '0;
-    stop_elem    = clip_vl((ELEM_W + 1)'(dstep_r.elem_base) + (ELEM_W + 1)'(3'd4 >> dstep_r.sew_lg),
-                           dstep_r.vl);
-    found        = 1'b0;
+    stop_elem = clip_vl((ELEM_W + 1)'(dstep_r.elem_base) + (ELEM_W + 1)'(3'd4 >> dstep_r.sew_lg),
+                        dstep_r.vl);
+    found = 1'b0;
     for (int unsigned i = 0; i < 4; i++) begin
       if (!found && dstep_r.active[i] && !div_finished[i]) begin
         stop_elem = dstep_r.elem_base + ELEM_W'(i);
         found     = 1'b1;
       end
     end
-    r_div          = '0;
+    r_div = '0;
     // A group is written once some element at or above vstart lies below the end
     r_div.valid    = div_complete || ((stop_elem > dstep_r.elem_base) &&
                                       (stop_elem > ELEM_W'(cur_r.vstart)));
-    r_div.wr       = 1'b1;
-    r_div.done     = dstep_r.last && div_complete;
-    r_div.entry    = dstep_r.entry;
-    r_div.addr     = dstep_r.addr;
-    r_div.data     = div_result;
-    r_div.bit_en   = EG_W'(expand(written, dstep_r.sew_lg));
+    r_div.wr = 1'b1;
+    r_div.done = dstep_r.last && div_complete;
+    r_div.entry = dstep_r.entry;
+    r_div.addr = dstep_r.addr;
+    r_div.data = div_result;
+    r_div.bit_en = EG_W'(expand(written, dstep_r.sew_lg));
     r_div.end_elem = stop_elem;
   end
 
   // Divider results wait for the multiplier pipeline to drain, to keep the
   // writes of the unit in program order.
-  assign mul_pipe_empty = !(arr_r.valid && !arr_r.div) && !pbusy_r && !pbeat_r.valid &&
+  assign mul_pipe_empty = !(arr_r.valid && !arr_r.div) && !pbusy_r && !sbeat_r.valid &&
+                          !pbeat_r.valid &&
                           !cbeat_r.valid && !abeat_r.valid;
-  assign div_push  = div_done && mul_pipe_empty && !i_flush_mask[dstep_r.entry];
+  assign div_push = div_done && mul_pipe_empty && !i_flush_mask[dstep_r.entry];
   assign div_final = div_push && div_complete && dstep_r.last && cur_valid_r &&
                      (cur_r.entry == dstep_r.entry);
 
@@ -662,90 +467,59 @@ module chv_mul
   // Write-back queue
   // ===========================================================================
 
-  mul_out_t [OUT_DEPTH-1:0] out_r;
+  // Completion takes the entry, end and done flag of the head
+  /* verilator lint_off UNUSEDSIGNAL */
   mul_out_t                 head;
-  logic                     pop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     retire;
   logic     [  OUT_CNT_W:0] queued;
+  logic     [WIN_DEPTH-1:0] queue_holds;
   logic     [  OUT_CNT_W:0] in_flight;
 
-  assign head = out_r[0];
+  chv_mul_queue u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush_mask(i_flush_mask),
+      .i_div       (div_push ? r_div : mul_out_t'('0)),
+      .i_lo        (r_lo),
+      .i_hi        (r_hi),
+      .i_wr_limit  (i_wr_limit),
+      .i_may_write (i_may_write),
+      .o_wr_req    (o_wr_req),
+      .i_wr_gnt    (i_wr_gnt),
+      .o_head      (head),
+      .o_retire    (retire),
+      .o_used      (queued),
+      .o_holds     (queue_holds)
+  );
 
   function automatic logic [OUT_CNT_W:0] cost(logic present, logic wide);
     return present ? (wide ? (OUT_CNT_W + 1)'(2) : (OUT_CNT_W + 1)'(1)) : '0;
   endfunction
 
+  // Widening steps hold two places
   always_comb begin
-    queued = '0;
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      queued = queued + (OUT_CNT_W + 1)'(out_r[i].valid);
-    end
-    // Widening steps hold two places
     in_flight = cost(arr_r.valid && arr_r.start, arr_r.step.wide) + cost(pbusy_r, pstep_r.wide) +
-                cost(pbeat_r.valid && pbeat_r.last, pbeat_r.step.wide) +
-                cost(cbeat_r.valid && cbeat_r.last, cbeat_r.step.wide) +
-                cost(abeat_r.valid && abeat_r.last, abeat_r.step.wide) + cost(div_busy, 1'b0);
+        cost(sbeat_r.valid && sbeat_r.last, sbeat_r.step.wide) +
+        cost(pbeat_r.valid && pbeat_r.last, pbeat_r.step.wide) +
+        cost(cbeat_r.valid && cbeat_r.last, cbeat_r.step.wide) +
+        cost(abeat_r.valid && abeat_r.last, abeat_r.step.wide) + cost(div_busy, 1'b0);
     occupancy = queued + in_flight;
-  end
-
-  always_comb begin
-    o_wr_req        = '0;
-    o_wr_req.valid  = head.valid && head.wr && i_may_write[head.entry] &&
-                      ({1'b0, head.addr} < i_wr_limit[head.entry]);
-    o_wr_req.entry  = head.entry;
-    o_wr_req.addr   = head.addr;
-    o_wr_req.data   = head.data;
-    o_wr_req.bit_en = head.bit_en;
-    o_wr_req.vxsat  = head.vxsat;
-  end
-
-  assign pop = head.valid && (!head.wr || (o_wr_req.valid && i_wr_gnt));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_r <= '0;
-    end else begin
-      mul_out_t [OUT_DEPTH-1:0] queue;
-      mul_out_t [          2:0] incoming;
-      queue = out_r;
-      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-        if (i_flush_mask[queue[i].entry]) begin
-          queue[i].valid = 1'b0;
-        end
-      end
-      if (pop) begin
-        for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
-          queue[i] = queue[i+1];
-        end
-        queue[OUT_DEPTH-1] = '0;
-      end
-      incoming    = {r_hi, r_lo, div_push ? r_div : mul_out_t'('0)};
-      for (int unsigned n = 0; n < 3; n++) begin
-        logic placed;
-        placed = !incoming[n].valid;
-        for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-          if (!placed && !queue[i].valid) begin
-            queue[i] = incoming[n];
-            placed   = 1'b1;
-          end
-        end
-      end
-      out_r <= queue;
-    end
   end
 
   // ===========================================================================
   // Completion and halt
   // ===========================================================================
 
-  logic                                  done_r;
-  logic [WIN_IDX_W-1:0]                  done_entry_r;
-  logic [WIN_DEPTH-1:0]                  wrote_r;
-  logic [WIN_DEPTH-1:0][ELEM_W-1:0]      written_end_r;
-  logic                                  entry_busy;
-  logic                                  halted_r;
-  logic [WIN_IDX_W-1:0]                  halted_entry_r;
-  logic                                  halted_wrote_r;
-  logic [VSTART_W-1:0]                   halted_vstart_r;
+  logic                             done_r;
+  logic [WIN_IDX_W-1:0]             done_entry_r;
+  logic [WIN_DEPTH-1:0]             wrote_r;
+  logic [WIN_DEPTH-1:0][ELEM_W-1:0] written_end_r;
+  logic                             entry_busy;
+  logic                             halted_r;
+  logic [WIN_IDX_W-1:0]             halted_entry_r;
+  logic                             halted_wrote_r;
+  logic [ VSTART_W-1:0]             halted_vstart_r;
 
   assign unit_empty = mul_pipe_empty && !div_busy && !(arr_r.valid && arr_r.div) &&
                       (queued == '0) && !done_r;
@@ -753,15 +527,11 @@ module chv_mul
   always_comb begin
     entry_busy = (arr_r.valid && arr_r.step.entry == cur_r.entry) ||
                  (pbusy_r && pstep_r.entry == cur_r.entry) ||
+                 (sbeat_r.valid && sbeat_r.step.entry == cur_r.entry) ||
                  (pbeat_r.valid && pbeat_r.step.entry == cur_r.entry) ||
                  (cbeat_r.valid && cbeat_r.step.entry == cur_r.entry) ||
                  (abeat_r.valid && abeat_r.step.entry == cur_r.entry) ||
-                 (div_busy && dstep_r.entry == cur_r.entry);
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (out_r[i].valid && out_r[i].entry == cur_r.entry) begin
-        entry_busy = 1'b1;
-      end
-    end
+                 (div_busy && dstep_r.entry == cur_r.entry) || queue_holds[cur_r.entry];
   end
 
   // An instruction without elements completes instead of halting
@@ -779,7 +549,7 @@ module chv_mul
       halted_wrote_r  <= 1'b0;
       halted_vstart_r <= '0;
     end else begin
-      done_r       <= (pop && head.done && !i_flush_mask[head.entry]) || none_go;
+      done_r       <= (retire && head.done && !i_flush_mask[head.entry]) || none_go;
       done_entry_r <= none_go ? cur_r.entry : head.entry;
 
       if (o_wr_req.valid && i_wr_gnt) begin
@@ -790,9 +560,9 @@ module chv_mul
         wrote_r[i_disp_entry] <= 1'b0;
       end
 
-      halted_r        <= halt_release;
-      halted_entry_r  <= cur_r.entry;
-      halted_wrote_r  <= wrote_r[cur_r.entry];
+      halted_r <= halt_release;
+      halted_entry_r <= cur_r.entry;
+      halted_wrote_r <= wrote_r[cur_r.entry];
       halted_vstart_r <= wrote_r[cur_r.entry] ? VSTART_W'(written_end_r[cur_r.entry]) :
                                                 cur_r.vstart;
     end
@@ -872,22 +642,6 @@ module chv_mul
     o_rd_req.valid && (o_rd_req.slot_valid == 3'b111) |->
       !((o_rd_req.addr[0][1:0] == o_rd_req.addr[1][1:0]) &&
         (o_rd_req.addr[1][1:0] == o_rd_req.addr[2][1:0])));
-
-  chv_mul_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    queued <= (OUT_CNT_W + 1)'(OUT_DEPTH));
-
-  chv_mul_vdq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    vdq_cnt_r != 2'd3);
-
-  chv_mul_vdq_addend :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    arr_mul && arr_r.three |-> vdq_cnt_r >= vdq_pop);
-
-  chv_mul_beat_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pbusy_r |-> !t_r[0]);
 
   chv_mul_halt_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,7 +11,7 @@ module chv_mul_acc
     input logic [WIN_DEPTH-1:0] i_flush_mask,
 
     // Slice products of a beat
-    input mul_beat_t                             i_beat,
+    input mul_beat_t                              i_beat,
     input logic      [NUM_SLICES-1:0][PROD_W-1:0] i_product,
 
     // Stages
@@ -27,8 +27,13 @@ module chv_mul_acc
   // Combine
   // ===========================================================================
 
-  logic      [ACC_W-1:0]   cvec_r;
-  logic      [ACC_W-1:0]   combined;
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned NUM_CHUNKS = ACC_W / CHUNK_W;
+
+  logic [     ACC_W-1:0]             term_r;
+  logic [NUM_CHUNKS-1:0]             chain_r;
+  logic [NUM_CHUNKS-1:0]             carry_in_r;
+  logic [     ACC_W-1:0]             combined;
   logic [NUM_SLICES-1:0][PROD_W-1:0] slot_product;
 
   // Slots 2 and 3 of a half-width beat come from slices 0 and 1
@@ -42,11 +47,12 @@ module chv_mul_acc
 
   always_comb begin
     logic signed [PROD_W+16:0] pass_sum;
-    logic        [ACC_W-1:0]  wide_sum;
+    logic        [  ACC_W-1:0] wide_sum;
     pass_sum = '0;
     for (int unsigned q = 0; q < NUM_SLICES; q++) begin
       if (i_beat.slots[q]) begin
-        pass_sum = pass_sum + ((PROD_W + 17)'($signed(slot_product[q])) <<< (8 * ((q & 1) + (q >> 1))));
+        pass_sum = pass_sum +
+            ((PROD_W + 17)'($signed(slot_product[q])) <<< (8 * ((q & 1) + (q >> 1))));
       end
     end
     wide_sum = ACC_W'(pass_sum);
@@ -66,14 +72,24 @@ module chv_mul_acc
     endcase
   end
 
+  // Subtraction is folded into the combine register as the inverted term
+  // and the carry into each lane, so the accumulate loop sees no decode.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_combine_beat <= '0;
-      cvec_r  <= '0;
+      term_r         <= '0;
+      chain_r        <= '0;
+      carry_in_r     <= '0;
     end else begin
       o_combine_beat       <= i_beat;
       o_combine_beat.valid <= i_beat.valid && !i_flush_mask[i_beat.step.entry];
-      cvec_r        <= combined;
+      term_r               <= i_beat.step.sub ? ~combined : combined;
+      for (int unsigned k = 0; k < NUM_CHUNKS; k++) begin
+        logic lane_start;
+        lane_start = (k & ((1 << i_beat.step.sew_lg) - 1)) == 0;
+        chain_r[k]    <= !lane_start;
+        carry_in_r[k] <= lane_start && i_beat.step.sub;
+      end
     end
   end
 
@@ -81,31 +97,32 @@ module chv_mul_acc
   // Accumulate
   // ===========================================================================
 
-  logic      [ACC_W-1:0] acc_r;
-  logic      [ACC_W-1:0] acc_nxt;
+  logic [ACC_W-1:0] acc_r;
+  logic [ACC_W-1:0] acc_nxt;
 
-  // Lanes of 16, 32 or 64 bits, carries stopped at lane edges
+  // Carry select over 16-bit chunks, carries stopped at the lane edges of 16,
+  // 32 or 64 bits
   always_comb begin
     logic [ACC_W-1:0] base;
-    logic [ACC_W-1:0] term;
     logic             carry;
     base  = o_combine_beat.first ? o_combine_beat.addend : acc_r;
-    term  = o_combine_beat.step.sub ? ~cvec_r : cvec_r;
     carry = 1'b0;
-    for (int unsigned k = 0; k < 4; k++) begin
-      logic lane_start;
-      lane_start = (k & ((1 << o_combine_beat.step.sew_lg) - 1)) == 0;
-      if (lane_start) begin
-        carry = o_combine_beat.step.sub;
-      end
-      {carry, acc_nxt[k*16+:16]} = {1'b0, base[k*16+:16]} + {1'b0, term[k*16+:16]} + 17'(carry);
+    for (int unsigned k = 0; k < NUM_CHUNKS; k++) begin
+      logic [CHUNK_W:0] sum_zero;
+      logic [CHUNK_W:0] sum_one;
+      logic             carry_in;
+      sum_zero = {1'b0, base[k*CHUNK_W+:CHUNK_W]} + {1'b0, term_r[k*CHUNK_W+:CHUNK_W]};
+      sum_one  = {1'b0, base[k*CHUNK_W+:CHUNK_W]} + {1'b0, term_r[k*CHUNK_W+:CHUNK_W]} +
+                 {{CHUNK_W{1'b0}}, 1'b1};
+      carry_in = chain_r[k] ? carry : carry_in_r[k];
+      {carry, acc_nxt[k*CHUNK_W+:CHUNK_W]} = carry_in ? sum_one : sum_zero;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_beat <= '0;
-      acc_r   <= '0;
+      acc_r  <= '0;
     end else begin
       o_beat       <= o_combine_beat;
       o_beat.valid <= o_combine_beat.valid && !i_flush_mask[o_combine_beat.step.entry];
@@ -114,7 +131,6 @@ module chv_mul_acc
       end
     end
   end
-
 
   assign o_acc = acc_r;
 

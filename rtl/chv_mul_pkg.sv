@@ -10,13 +10,14 @@ package chv_mul_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned STEP_W    = 5;
+  localparam int unsigned STEP_W = 5;
   localparam int unsigned OUT_DEPTH = 6;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned ACC_W     = 2 * EG_W;
-  localparam int unsigned PROD_W    = 2 * SLICE_W + 1;
+  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int unsigned ACC_W = 2 * EG_W;
+  localparam int unsigned PROD_W = 2 * SLICE_W + 1;
   localparam int unsigned VDQ_DEPTH = 3;
-  localparam int unsigned ELEM_W    = ELEM_IDX_W + 1;
+  localparam int unsigned ELEM_W = ELEM_IDX_W + 1;
 
   // ===========================================================================
   // Instruction, step, beat and write records
@@ -74,6 +75,21 @@ package chv_mul_pkg;
     logic [VL_W-1:0]      vl;
     logic                 last;
   } mul_step_t;
+
+  // Read bundle one cycle after its grant
+  typedef struct packed {
+    logic                valid;
+    logic                start;
+    logic [RD_SLOTS-1:0] slots;
+    logic                div;
+    logic                vd_mult;
+    logic                three;
+    logic                src1_vec;
+    logic                div_signed;
+    logic                rem;
+    logic [EG_W-1:0]     sword;
+    mul_step_t           step;
+  } mul_arrival_t;
 
   typedef struct packed {
     logic             valid;

@@ -6,14 +6,14 @@ module chv_mul_round
   import chv_pkg::*;
   import chv_mul_pkg::*;
 (
-    input logic [WIN_DEPTH-1:0] i_flush_mask,
+    input  logic      [WIN_DEPTH-1:0] i_flush_mask,
     // Only the step record of the beat is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input mul_beat_t            i_beat,
+    input  mul_beat_t                 i_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [ACC_W-1:0]     i_acc,
-    output mul_out_t            o_lo,
-    output mul_out_t            o_hi
+    input  logic      [    ACC_W-1:0] i_acc,
+    output mul_out_t                  o_lo,
+    output mul_out_t                  o_hi
 );
 
   // Round and place
@@ -21,12 +21,12 @@ module chv_mul_round
 
   // Operand signs and the subtract flag are not needed after the accumulator
   /* verilator lint_off UNUSEDSIGNAL */
-  mul_step_t            rstep;
+  mul_step_t             rstep;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 r_valid;
-  logic      [EG_W-1:0] narrow;
-  logic      [     3:0] sat;
-  logic      [EG_W-1:0] narrow_en;
+  logic                  r_valid;
+  logic      [ EG_W-1:0] narrow;
+  logic      [      3:0] sat;
+  logic      [ EG_W-1:0] narrow_en;
   logic      [ACC_W-1:0] wide_en;
 
   assign rstep   = i_beat.step;
@@ -42,8 +42,8 @@ module chv_mul_round
           lane = i_acc[e*16+:16];
           if (rstep.smul) begin
             sat[e] = !lane[15] && lane[14];
-            narrow[e*8+:8] = sat[e] ? 8'h7F : lane[14:7] + 8'(round_bit(lane[7], lane[6],
-                                                                         |lane[5:0], rstep.vxrm));
+            narrow[e*8+:8] = sat[e] ? 8'h7F :
+                lane[14:7] + 8'(round_bit(lane[7], lane[6], |lane[5:0], rstep.vxrm));
           end else begin
             narrow[e*8+:8] = rstep.high ? lane[15:8] : lane[7:0];
           end
@@ -56,8 +56,7 @@ module chv_mul_round
           if (rstep.smul) begin
             sat[e] = !lane[31] && lane[30];
             narrow[e*16+:16] = sat[e] ? 16'h7FFF :
-                               lane[30:15] + 16'(round_bit(lane[15], lane[14], |lane[13:0],
-                                                           rstep.vxrm));
+                lane[30:15] + 16'(round_bit(lane[15], lane[14], |lane[13:0], rstep.vxrm));
           end else begin
             narrow[e*16+:16] = rstep.high ? lane[31:16] : lane[15:0];
           end
@@ -67,7 +66,7 @@ module chv_mul_round
         if (rstep.smul) begin
           sat[0] = !i_acc[63] && i_acc[62];
           narrow = sat[0] ? 32'h7FFF_FFFF :
-                   i_acc[62:31] + 32'(round_bit(i_acc[31], i_acc[30], |i_acc[29:0], rstep.vxrm));
+              i_acc[62:31] + 32'(round_bit(i_acc[31], i_acc[30], |i_acc[29:0], rstep.vxrm));
         end else begin
           narrow = rstep.high ? i_acc[63:32] : i_acc[31:0];
         end

@@ -16,21 +16,36 @@ module chv_mul_slice
     output logic [ PROD_W-1:0] o_product
 );
 
-  logic signed [  SLICE_W:0] a_ext;
-  logic signed [  SLICE_W:0] b_ext;
-  logic signed [   PROD_W-1:0] product;
-  logic        [ PROD_W-1:0] product_r;
+  logic                     enable_r;
+  logic signed [ SLICE_W:0] a_r;
+  logic signed [ SLICE_W:0] b_r;
+  logic signed [PROD_W-1:0] product;
+  logic        [PROD_W-1:0] product_r;
 
+  // Operand register
   // Nine-bit operands cover both signed and unsigned bytes
-  assign a_ext   = {i_a_signed & i_a[SLICE_W-1], i_a};
-  assign b_ext   = {i_b_signed & i_b[SLICE_W-1], i_b};
-  assign product = PROD_W'(a_ext * b_ext);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      a_r      <= '0;
+      b_r      <= '0;
+    end else begin
+      enable_r <= i_enable;
+      if (i_enable) begin
+        a_r <= $signed({i_a_signed & i_a[SLICE_W-1], i_a});
+        b_r <= $signed({i_b_signed & i_b[SLICE_W-1], i_b});
+      end
+    end
+  end
+
+  // Product register
+  assign product = PROD_W'(a_r * b_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       product_r <= '0;
-    end else if (i_enable) begin
-      product_r <= product[PROD_W-1:0];
+    end else if (enable_r) begin
+      product_r <= $unsigned(product);
     end
   end
 
