@@ -1,5 +1,5 @@
 // =============================================================================
-// chv_lsu_data.sv : load-store word stream and realignment
+// chv_lsu_data.sv : load-store walkers, token stage and memory port
 // =============================================================================
 
 module chv_lsu_data
