@@ -46,6 +46,7 @@ module chv_fma16
   localparam int unsigned ADD_TOP    = GUARD_BITS + 24;
   localparam int unsigned EXP_W      = 8;
   localparam int unsigned SHIFT_W    = 6;
+  localparam int unsigned LZC_W      = 1 << SHIFT_W;
 
   typedef struct packed {
     logic                 valid;
@@ -220,6 +221,7 @@ module chv_fma16
 
   logic [FRAME_W-1:0] sum;
   logic               sum_sign;
+  logic [FRAME_W-1:0] limit_mark;
 
   always_comb begin
     logic [FRAME_W:0] diff;
@@ -239,9 +241,21 @@ module chv_fma16
     end
   end
 
+  // Bit at which the leading-zero count of stage 3 must stop, so that the
+  // shift never takes the exponent below the smallest normal one
+  always_comb begin
+    logic [EXP_W-1:0] limit;
+    limit      = s1_r.exp_ref - EXP_W'(1);
+    limit_mark = '0;
+    if (limit < EXP_W'(FRAME_W)) begin
+      limit_mark[FRAME_W-1-int'(limit)] = 1'b1;
+    end
+  end
+
   stage_ctl_t         s2_r;
   logic [FRAME_W-1:0] s2_sum_r;
   logic               s2_sign_r;
+  logic [FRAME_W-1:0] s2_limit_mark_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -256,8 +270,9 @@ module chv_fma16
 
   always_ff @(posedge i_clk) begin
     if (i_adv && s1_r.valid) begin
-      s2_sum_r  <= sum;
-      s2_sign_r <= sum_sign;
+      s2_sum_r        <= sum;
+      s2_sign_r       <= sum_sign;
+      s2_limit_mark_r <= limit_mark;
     end
   end
 
@@ -265,28 +280,31 @@ module chv_fma16
   // Stage 3: normalize and round
   // ===========================================================================
 
-  logic [SHIFT_W-1:0] lead_zeros;
   logic [SHIFT_W-1:0] norm_shift;
   logic [FRAME_W-1:0] norm;
   logic [   15:0] rounded;
   logic [    4:0] round_flags;
 
+  // Leading zeros as a tree of pairs, limited by the stop bit. The frame is
+  // padded to 64 bits with a one just below it, so a zero sum counts FRAME_W.
   always_comb begin
-    lead_zeros = SHIFT_W'(FRAME_W);
-    for (int i = 0; i < FRAME_W; i++) begin
-      if (s2_sum_r[i]) begin
-        lead_zeros = SHIFT_W'(FRAME_W - 1 - i);
+    logic [LZC_W-1:0]                 found;
+    logic [LZC_W-1:0][SHIFT_W-1:0]    zeros;
+    logic [LZC_W-1:0]                 found_up;
+    logic [LZC_W-1:0][SHIFT_W-1:0]    zeros_up;
+    found = {s2_sum_r | s2_limit_mark_r, 1'b1, (LZC_W - FRAME_W - 1)'(0)};
+    zeros = '0;
+    for (int level = 0; level < SHIFT_W; level++) begin
+      found_up = '0;
+      zeros_up = '0;
+      for (int i = 0; i < (LZC_W >> (level + 1)); i++) begin
+        found_up[i] = found[2*i+1] | found[2*i];
+        zeros_up[i] = found[2*i+1] ? zeros[2*i+1] : (zeros[2*i] | SHIFT_W'(1 << level));
       end
+      found = found_up;
+      zeros = zeros_up;
     end
-  end
-
-  // Stop the shift at the smallest normal exponent, which leaves subnormals
-  always_comb begin
-    if (EXP_W'(lead_zeros) > s2_r.exp_ref - EXP_W'(1)) begin
-      norm_shift = SHIFT_W'(s2_r.exp_ref - EXP_W'(1));
-    end else begin
-      norm_shift = lead_zeros;
-    end
+    norm_shift = zeros[0];
   end
 
   assign norm = s2_sum_r << norm_shift;

@@ -13,10 +13,7 @@ module chv_fpu
     // Dispatch
     input  logic                 i_disp_valid,
     input  logic [WIN_IDX_W-1:0] i_disp_entry,
-    // The uop carries fields of other units.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  uop_t                 i_disp_uop,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                 o_disp_ready,
 
     // Sequencer state
@@ -45,83 +42,7 @@ module chv_fpu
 
   fpu_instr_t disp_instr;
 
-  always_comb begin
-    fpu_op_e           op;
-    logic              none;
-    logic [VL_W-1:0]   vl_minus;
-
-    op       = fpu_op_e'(i_disp_uop.op);
-    none     = i_disp_uop.vl <= VL_W'(i_disp_uop.vstart);
-    vl_minus = i_disp_uop.vl - VL_W'(1'b1);
-
-    disp_instr          = '0;
-    disp_instr.entry    = i_disp_entry;
-    disp_instr.op       = op;
-    disp_instr.rm       = i_disp_uop.frm;
-    disp_instr.vm       = i_disp_uop.vm;
-    disp_instr.src1_vec = i_disp_uop.src1_kind == SRC_VEC;
-    disp_instr.scalar   = i_disp_uop.scalar[15:0];
-    disp_instr.vstart   = i_disp_uop.vstart;
-    disp_instr.vl       = i_disp_uop.vl;
-    disp_instr.vs1_lo   = i_disp_uop.src[OPND_VS1].lo;
-    disp_instr.vs2_lo   = i_disp_uop.src[OPND_VS2].lo;
-    disp_instr.dst_lo   = i_disp_uop.dst.lo;
-    disp_instr.elem_lg  = 1'b1;
-    disp_instr.src_size = SIZE_16;
-    disp_instr.dst_size = SIZE_16;
-
-    // Kind and path
-    if (op inside {FPU_REDOSUM, FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX}) begin
-      disp_instr.kind = KIND_RED;
-    end else if (op inside {FPU_MACC, FPU_NMACC, FPU_MSAC, FPU_NMSAC,
-                            FPU_MADD, FPU_NMADD, FPU_MSUB, FPU_NMSUB}) begin
-      disp_instr.kind = KIND_MACC;
-    end else if (i_disp_uop.mask_dst) begin
-      disp_instr.kind     = KIND_MASK;
-      disp_instr.dst_size = SIZE_BIT;
-      disp_instr.dst_shift = 3'd4;
-    end else if (op inside {FPU_WCVT_F_F, FPU_WCVT_XU_F, FPU_WCVT_X_F, FPU_WCVT_RTZ_XU_F,
-                            FPU_WCVT_RTZ_X_F}) begin
-      disp_instr.kind      = KIND_WIDEN;
-      disp_instr.elem_lg   = 1'b0;
-      disp_instr.vs2_shift = 1'b1;
-      disp_instr.dst_size  = SIZE_32;
-    end else if (op inside {FPU_WCVT_F_XU, FPU_WCVT_F_X}) begin
-      disp_instr.kind      = KIND_WIDEN;
-      disp_instr.vs2_shift = 1'b1;
-      disp_instr.src_size  = SIZE_8;
-    end else if (op inside {FPU_NCVT_F_F, FPU_NCVT_ROD_F_F, FPU_NCVT_F_XU, FPU_NCVT_F_X}) begin
-      disp_instr.kind      = KIND_NARROW;
-      disp_instr.elem_lg   = 1'b0;
-      disp_instr.dst_shift = 3'd1;
-      disp_instr.src_size  = SIZE_32;
-    end else if (op inside {FPU_NCVT_XU_F, FPU_NCVT_X_F, FPU_NCVT_RTZ_XU_F,
-                            FPU_NCVT_RTZ_X_F}) begin
-      disp_instr.kind      = KIND_NARROW;
-      disp_instr.dst_shift = 3'd1;
-      disp_instr.dst_size  = SIZE_8;
-    end else begin
-      disp_instr.kind = KIND_ELEM;
-    end
-    if (none) begin
-      disp_instr.kind = KIND_NONE;
-    end
-
-    if (op inside {FPU_ADD, FPU_SUB, FPU_RSUB, FPU_MUL, FPU_MACC, FPU_NMACC, FPU_MSAC, FPU_NMSAC,
-                   FPU_MADD, FPU_NMADD, FPU_MSUB, FPU_NMSUB}) begin
-      disp_instr.path = PATH_FMA;
-    end else if (op inside {FPU_MIN, FPU_MAX, FPU_SGNJ, FPU_SGNJN, FPU_SGNJX, FPU_MFEQ, FPU_MFNE,
-                            FPU_MFLT, FPU_MFLE, FPU_MFGT, FPU_MFGE, FPU_CLASS}) begin
-      disp_instr.path = PATH_CMP;
-    end else begin
-      disp_instr.path = PATH_CVT;
-    end
-
-    // Step range
-    disp_instr.first = (disp_instr.kind == KIND_RED) ? '0 :
-                       STEP_W'(i_disp_uop.vstart >> disp_instr.elem_lg);
-    disp_instr.last  = STEP_W'(vl_minus >> disp_instr.elem_lg);
-  end
+  assign disp_instr = fpu_decode(i_disp_uop, i_disp_entry);
 
   // ===========================================================================
   // Read sequencer
@@ -141,10 +62,9 @@ module chv_fpu
   logic                       d_beat_r;
   logic                       d_finish;
 
-  fpu_slot_t  [    SLOTS-1:0] slots_r;
-  logic       [     SLOT_W:0] head_r;
-  logic       [     SLOT_W:0] tail_r;
-  logic       [     SLOT_W:0] count;
+  logic       [   SLOT_W-1:0] wb_tail;
+  logic                       wb_empty;
+  logic                       wb_holds_cur;
 
   logic                       pipe1_busy;
   logic                       halting;
@@ -176,8 +96,6 @@ module chv_fpu
   logic       [     PEND_W-1:0] active_count;
   fpu_step_t                  step;
 
-  assign count     = tail_r - head_r;
-  assign slot_free = count < (SLOT_W + 1)'(SLOTS);
   assign halting   = i_halt && cur_valid_r && (cur_r.entry == i_halt_entry);
 
   assign elem_base  = (ELEM_IDX_W + 1)'(step_r) << cur_r.elem_lg;
@@ -290,13 +208,13 @@ module chv_fpu
     step.active    = preload ? '0 : active;
     step.src_size  = cur_r.src_size;
     step.dst_size  = cur_r.dst_size;
-    step.slot      = grp_first ? tail_r[SLOT_W-1:0] : tail_r[SLOT_W-1:0] - SLOT_W'(1);
+    step.slot      = grp_first ? wb_tail : wb_tail - SLOT_W'(1);
     for (int unsigned j = 0; j < LANES; j++) begin
       logic [2:0] sub;
       step.elem[j] = ELEM_IDX_W'(elem_base + (ELEM_IDX_W + 1)'(j));
       sub = {1'b0, (step_r[0] & cur_r.vs2_shift), 1'b0} >> !cur_r.elem_lg;
       sub = sub | 3'(j);
-      step.src_pos[j] = 5'(sub << (3 + cur_r.src_size));
+      step.src_byte[j] = 2'(sub << cur_r.src_size);
       if (cur_r.kind == KIND_MASK) begin
         step.dst_pos[j] = step.elem[j][4:0];
       end else if (cur_r.kind == KIND_NARROW) begin
@@ -437,52 +355,25 @@ module chv_fpu
   logic     [LANES-1:0][15:0] opnd_b;
   logic     [LANES-1:0][15:0] opnd_c;
   logic     [LANES-1:0][31:0] opnd_src;
+  logic     [LANES-1:0]       lane_pick;
   fpu_tag_t [LANES-1:0]       lane_tag;
+
+  // Element taken by each lane. The choice is made on the byte select rather
+  // than on the operands, to keep the read data path into stage 1 short.
+  assign lane_pick = {1'b1, beat_lane};
 
   always_comb begin
     for (int unsigned j = 0; j < LANES; j++) begin
-      opnd_src[j] = (vs2_data >> d_r.src_pos[j]) & size_mask(d_r.src_size);
+      opnd_src[j] = (vs2_data >> {d_r.src_byte[lane_pick[j]], 3'b000}) & size_mask(d_r.src_size);
       opnd_a[j]   = opnd_src[j][15:0];
-      opnd_b[j]   = d_r.src1_vec ? vs1_data[j*16+:16] : d_r.scalar;
-      opnd_c[j]   = vd_data[j*16+:16];
+      opnd_b[j]   = d_r.src1_vec ? vs1_data[lane_pick[j]*16+:16] : d_r.scalar;
+      opnd_c[j]   = vd_data[lane_pick[j]*16+:16];
       lane_tag[j]       = '0;
       lane_tag[j].slot  = d_r.slot;
       lane_tag[j].pos   = d_r.dst_pos[j];
       lane_tag[j].size  = d_r.dst_size;
     end
   end
-
-  // FMA operands: x * y + z with sign controls
-  typedef struct packed {
-    logic [15:0] x;
-    logic [15:0] y;
-    logic [15:0] z;
-    logic        neg_prod;
-    logic        neg_add;
-    logic        mul_only;
-  } fma_in_t;
-
-  function automatic fma_in_t fma_operands(fpu_op_e op, logic [15:0] a, logic [15:0] b,
-                                           logic [15:0] c);
-    fma_in_t f;
-    f = '0;
-    unique case (op)
-      FPU_ADD:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
-      FPU_SUB:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
-      FPU_RSUB: f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
-      FPU_MUL:  f = '{x: a, y: b, z: 16'h0000, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b1};
-      FPU_MACC: f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
-      FPU_NMACC: f = '{x: b, y: a, z: c, neg_prod: 1'b1, neg_add: 1'b1, mul_only: 1'b0};
-      FPU_MSAC: f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
-      FPU_NMSAC: f = '{x: b, y: a, z: c, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
-      FPU_MADD: f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
-      FPU_NMADD: f = '{x: b, y: c, z: a, neg_prod: 1'b1, neg_add: 1'b1, mul_only: 1'b0};
-      FPU_MSUB: f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
-      FPU_NMSUB: f = '{x: b, y: c, z: a, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
-      default:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
-    endcase
-    return f;
-  endfunction
 
   // ===========================================================================
   // Pipes
@@ -536,8 +427,7 @@ module chv_fpu
 
   always_comb begin
     for (int unsigned p = 0; p < LANES; p++) begin
-      fma_in[p]       = fma_operands(d_r.op, opnd_a[lane_src[p]], opnd_b[lane_src[p]],
-                                     opnd_c[lane_src[p]]);
+      fma_in[p]       = fma_operands(d_r.op, opnd_a[p], opnd_b[p], opnd_c[p]);
       fma_tag_in[p]   = lane_tag[lane_src[p]];
       fma_valid_in[p] = lane_enter[p] && (d_r.path == PATH_FMA);
       in_entry[p]     = d_r.entry;
@@ -602,8 +492,8 @@ module chv_fpu
         .i_entry     (d_r.entry),
         .i_tag       (lane_tag[lane_src[p]]),
         .i_op        (d_r.op),
-        .i_a         (opnd_a[lane_src[p]]),
-        .i_b         (opnd_b[lane_src[p]]),
+        .i_a         (opnd_a[p]),
+        .i_b         (opnd_b[p]),
         .o_valid     (cmp_out_valid[p]),
         .o_tag       (cmp_out_tag[p]),
         .o_result    (cmp_out_result[p]),
@@ -621,7 +511,7 @@ module chv_fpu
         .i_tag       (lane_tag[lane_src[p]]),
         .i_op        (d_r.op),
         .i_rm        (d_r.rm),
-        .i_src       (opnd_src[lane_src[p]]),
+        .i_src       (opnd_src[p]),
         .o_valid     (cvt_out_valid[p]),
         .o_tag       (cvt_out_tag[p]),
         .o_result    (cvt_out_result[p]),
@@ -661,7 +551,7 @@ module chv_fpu
       .i_elem_valid  (red_elem_valid),
       .i_elem_active (red_elem_active),
       .i_elem_index  (d_r.elem[beat_lane][2:0]),
-      .i_elem        (opnd_a[beat_lane]),
+      .i_elem        (opnd_a[0]),
       .o_elem_ready  (red_elem_ready),
       .i_finish      (red_elem_valid && d_finish && d_r.red_last),
       .o_fma_req     (red_fma_req),
@@ -694,11 +584,7 @@ module chv_fpu
     if (cur_r.kind == KIND_RED) begin
       cur_in_flight = cur_in_flight || red_busy || red_fma_req;
     end else begin
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        if (slots_r[i].valid && (slots_r[i].entry == cur_r.entry)) begin
-          cur_in_flight = 1'b1;
-        end
-      end
+      cur_in_flight = cur_in_flight || wb_holds_cur;
     end
   end
 
@@ -729,46 +615,27 @@ module chv_fpu
   end
 
   // ===========================================================================
-  // Write-back slots
+  // Write-back queue
   // ===========================================================================
 
-  fpu_slot_t head;
-  logic      head_complete;
-  logic      pop;
-  logic      done_r;
-  logic [WIN_IDX_W-1:0] done_entry_r;
-
-  assign head          = slots_r[head_r[SLOT_W-1:0]];
-  assign head_complete = head.valid && head.closed && (head.pending == '0);
-
-  always_comb begin
-    o_wr_req        = '0;
-    o_wr_req.valid  = (count != '0) && head_complete && head.wr && i_may_write[head.entry] &&
-                      ({1'b0, head.addr} < i_wr_limit[head.entry]);
-    o_wr_req.entry  = head.entry;
-    o_wr_req.addr   = head.addr;
-    o_wr_req.data   = head.data;
-    o_wr_req.bit_en = head.bit_en;
-    o_wr_req.fflags = head.fflags;
-  end
-
-  assign pop = (count != '0) &&
-               (!head.valid || (head_complete && (!head.wr || (o_wr_req.valid && i_wr_gnt))));
-
-  // Results of the lanes, four ports
   localparam int unsigned PORTS = 2 * LANES;
 
-  logic [PORTS-1:0]        port_valid;
-  fpu_tag_t [PORTS-1:0]    port_tag;
-  logic [PORTS-1:0][31:0]  port_value;
-  logic [PORTS-1:0][4:0]   port_fflags;
+  logic      [PORTS-1:0]       port_valid;
+  fpu_tag_t  [PORTS-1:0]       port_tag;
+  logic      [PORTS-1:0][31:0] port_value;
+  logic      [PORTS-1:0][ 4:0] port_fflags;
+  fpu_slot_t                   fresh;
+  logic                        fresh_valid;
+  logic                        done;
+  logic      [WIN_IDX_W-1:0]   done_entry;
 
+  // Pipe results on ports 0-1, side path on ports 2-3
   always_comb begin
     for (int unsigned p = 0; p < LANES; p++) begin
-      port_valid[p]  = fma_out_valid[p] && !fma_out_tag[p].to_red;
-      port_tag[p]    = fma_out_tag[p];
-      port_value[p]  = {16'd0, fma_out_result[p]};
-      port_fflags[p] = fma_out_fflags[p];
+      port_valid[p]        = fma_out_valid[p] && !fma_out_tag[p].to_red;
+      port_tag[p]          = fma_out_tag[p];
+      port_value[p]        = {16'd0, fma_out_result[p]};
+      port_fflags[p]       = fma_out_fflags[p];
       port_valid[LANES+p]  = cmp_out_valid[p] || cvt_out_valid[p];
       port_tag[LANES+p]    = cmp_out_valid[p] ? cmp_out_tag[p] : cvt_out_tag[p];
       port_value[LANES+p]  = cmp_out_valid[p] ? {16'd0, cmp_out_result[p]} : cvt_out_result[p];
@@ -776,91 +643,60 @@ module chv_fpu
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slots_r <= '0;
-      head_r  <= '0;
-      tail_r  <= '0;
-    end else begin
-      fpu_slot_t [SLOTS-1:0] next;
-      logic      [SLOT_W-1:0] open;
-      next = slots_r;
-      open = tail_r[SLOT_W-1:0] - SLOT_W'(1);
+  // New slot for a step opening a group, an empty instruction or a reduction result
+  assign fresh_valid = (issue && !preload && (cur_r.kind != KIND_RED) && grp_first) ||
+                       none_push || red_push;
 
-      // Lane results
-      for (int unsigned p = 0; p < PORTS; p++) begin
-        if (port_valid[p]) begin
-          next[port_tag[p].slot].data    = next[port_tag[p].slot].data |
-              ((port_value[p] & size_mask(port_tag[p].size)) << port_tag[p].pos);
-          next[port_tag[p].slot].bit_en  = next[port_tag[p].slot].bit_en |
-              (size_mask(port_tag[p].size) << port_tag[p].pos);
-          next[port_tag[p].slot].fflags  = next[port_tag[p].slot].fflags | port_fflags[p];
-          next[port_tag[p].slot].pending = next[port_tag[p].slot].pending - PEND_W'(1);
-        end
-      end
-
-      // Steps joining an open group
-      if (issue && !preload && (cur_r.kind != KIND_RED) && !grp_first) begin
-        next[open].pending = next[open].pending + active_count;
-        next[open].closed  = grp_last;
-        next[open].done    = last_step;
-      end
-
-      // A halt closes the open group so that its started elements are written
-      if (halting && group_open_r) begin
-        next[open].closed = 1'b1;
-      end
-
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        if (i_flush_mask[next[i].entry]) begin
-          next[i].valid = 1'b0;
-        end
-      end
-
-      if (pop) begin
-        next[head_r[SLOT_W-1:0]].valid = 1'b0;
-        head_r <= head_r + (SLOT_W + 1)'(1);
-      end
-
-      // New slots
-      if ((issue && !preload && (cur_r.kind != KIND_RED) && grp_first) || none_push || red_push) begin
-        fpu_slot_t fresh;
-        fresh         = '0;
-        fresh.valid   = !i_flush_mask[cur_r.entry];
-        fresh.wr      = !none_push;
-        fresh.done    = none_push || red_push || last_step;
-        fresh.closed  = none_push || red_push || grp_last;
-        fresh.pending = (none_push || red_push) ? '0 : active_count;
-        fresh.entry   = cur_r.entry;
-        fresh.addr    = dst_addr;
-        if (red_push) begin
-          fresh.data   = {16'd0, red_result};
-          fresh.bit_en = 32'h0000_FFFF;
-          fresh.fflags = red_fflags;
-        end
-        next[tail_r[SLOT_W-1:0]] = fresh;
-        tail_r <= tail_r + (SLOT_W + 1)'(1);
-      end
-
-      slots_r <= next;
+  always_comb begin
+    fresh         = '0;
+    fresh.valid   = !i_flush_mask[cur_r.entry];
+    fresh.wr      = !none_push;
+    fresh.done    = none_push || red_push || last_step;
+    fresh.closed  = none_push || red_push || grp_last;
+    fresh.pending = (none_push || red_push) ? '0 : active_count;
+    fresh.entry   = cur_r.entry;
+    fresh.addr    = dst_addr;
+    if (red_push) begin
+      fresh.data   = {16'd0, red_result};
+      fresh.bit_en = 32'h0000_FFFF;
+      fresh.fflags = red_fflags;
     end
   end
 
-  // Completion
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_r       <= 1'b0;
-      done_entry_r <= '0;
-    end else begin
-      done_r       <= pop && head.valid && head.done && !i_flush_mask[head.entry];
-      done_entry_r <= head.entry;
-    end
-  end
+  chv_fpu_wb #(
+      .PORTS(PORTS)
+  ) u_wb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_limit   (i_wr_limit),
+      .i_may_write  (i_may_write),
+      .i_flush_mask (i_flush_mask),
+      .i_push       (fresh),
+      .i_push_valid (fresh_valid),
+      .i_join_valid (issue && !preload && (cur_r.kind != KIND_RED) && !grp_first),
+      .i_join_count (active_count),
+      .i_join_closed(grp_last),
+      .i_join_done  (last_step),
+      .i_close_open (halting && group_open_r),
+      .o_tail       (wb_tail),
+      .o_slot_free  (slot_free),
+      .o_empty      (wb_empty),
+      .i_port_valid (port_valid),
+      .i_port_tag   (port_tag),
+      .i_port_value (port_value),
+      .i_port_fflags(port_fflags),
+      .i_query_entry(cur_r.entry),
+      .o_query_hit  (wb_holds_cur),
+      .o_wr_req     (o_wr_req),
+      .i_wr_gnt     (i_wr_gnt),
+      .o_done       (done),
+      .o_done_entry (done_entry)
+  );
 
   always_comb begin
     o_evt               = '0;
-    o_evt.done          = done_r;
-    o_evt.done_entry    = done_entry_r;
+    o_evt.done          = done;
+    o_evt.done_entry    = done_entry;
     o_evt.halted        = halted_r;
     o_evt.halted_entry  = halted_entry_r;
     o_evt.halted_wrote  = halted_wrote_r;
@@ -872,14 +708,6 @@ module chv_fpu
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  chv_fpu_wr_may_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
-
-  chv_fpu_wr_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
-
   chv_fpu_rd_vs1_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req.valid && o_rd_req.slot_valid[0] |->
@@ -902,18 +730,9 @@ module chv_fpu
       (o_rd_req.addr[2][1:0] != o_rd_req.addr[1][1:0]) &&
       (o_rd_req.addr[2][1:0] != o_rd_req.addr[0][1:0]));
 
-  chv_fpu_slot_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count <= (SLOT_W + 1)'(SLOTS));
-
   chv_fpu_half_one_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_half && !pair_enter && pipe1_busy |-> !(adv[0] && adv[1]));
-
-  chv_fpu_wr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_wr_gnt && !i_flush_mask[o_wr_req.entry] |=>
-      !o_wr_req.valid || $stable(o_wr_req));
 
   // Reductions use pipe 0 only
   chv_fpu_pipe1_no_red :
@@ -923,7 +742,7 @@ module chv_fpu
   // Every lane element belongs to a slot or to the current reduction
   chv_fpu_pipe0_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fma_busy[0] || cmp_busy[0] || cvt_busy[0]) |-> (count != '0) || cur_valid_r);
+    (fma_busy[0] || cmp_busy[0] || cvt_busy[0]) |-> !wb_empty || cur_valid_r);
 
   chv_fpu_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -92,7 +92,7 @@ package chv_fpu_pkg;
     logic                 red_last;
     logic [LANES-1:0]     active;
     logic [LANES-1:0][ELEM_IDX_W-1:0] elem;
-    logic [LANES-1:0][4:0] src_pos;
+    logic [LANES-1:0][1:0] src_byte;
     logic [LANES-1:0][4:0] dst_pos;
     fpu_size_e            src_size;
     fpu_size_e            dst_size;
@@ -121,6 +121,93 @@ package chv_fpu_pkg;
     logic [EG_W-1:0]      bit_en;
     logic [4:0]           fflags;
   } fpu_slot_t;
+
+  // ===========================================================================
+  // Dispatch decode
+  // ===========================================================================
+
+  // The uop carries fields of other units.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fpu_instr_t fpu_decode(uop_t uop, logic [WIN_IDX_W-1:0] entry);
+    fpu_instr_t      instr;
+    fpu_op_e         op;
+    logic            none;
+    logic [VL_W-1:0] vl_minus;
+
+    op       = fpu_op_e'(uop.op);
+    none     = uop.vl <= VL_W'(uop.vstart);
+    vl_minus = uop.vl - VL_W'(1'b1);
+
+    instr          = '0;
+    instr.entry    = entry;
+    instr.op       = op;
+    instr.rm       = uop.frm;
+    instr.vm       = uop.vm;
+    instr.src1_vec = uop.src1_kind == SRC_VEC;
+    instr.scalar   = uop.scalar[15:0];
+    instr.vstart   = uop.vstart;
+    instr.vl       = uop.vl;
+    instr.vs1_lo   = uop.src[OPND_VS1].lo;
+    instr.vs2_lo   = uop.src[OPND_VS2].lo;
+    instr.dst_lo   = uop.dst.lo;
+    instr.elem_lg  = 1'b1;
+    instr.src_size = SIZE_16;
+    instr.dst_size = SIZE_16;
+
+    // Kind and path
+    if (op inside {FPU_REDOSUM, FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX}) begin
+      instr.kind = KIND_RED;
+    end else if (op inside {FPU_MACC, FPU_NMACC, FPU_MSAC, FPU_NMSAC,
+                            FPU_MADD, FPU_NMADD, FPU_MSUB, FPU_NMSUB}) begin
+      instr.kind = KIND_MACC;
+    end else if (uop.mask_dst) begin
+      instr.kind      = KIND_MASK;
+      instr.dst_size  = SIZE_BIT;
+      instr.dst_shift = 3'd4;
+    end else if (op inside {FPU_WCVT_F_F, FPU_WCVT_XU_F, FPU_WCVT_X_F, FPU_WCVT_RTZ_XU_F,
+                            FPU_WCVT_RTZ_X_F}) begin
+      instr.kind      = KIND_WIDEN;
+      instr.elem_lg   = 1'b0;
+      instr.vs2_shift = 1'b1;
+      instr.dst_size  = SIZE_32;
+    end else if (op inside {FPU_WCVT_F_XU, FPU_WCVT_F_X}) begin
+      instr.kind      = KIND_WIDEN;
+      instr.vs2_shift = 1'b1;
+      instr.src_size  = SIZE_8;
+    end else if (op inside {FPU_NCVT_F_F, FPU_NCVT_ROD_F_F, FPU_NCVT_F_XU, FPU_NCVT_F_X}) begin
+      instr.kind      = KIND_NARROW;
+      instr.elem_lg   = 1'b0;
+      instr.dst_shift = 3'd1;
+      instr.src_size  = SIZE_32;
+    end else if (op inside {FPU_NCVT_XU_F, FPU_NCVT_X_F, FPU_NCVT_RTZ_XU_F,
+                            FPU_NCVT_RTZ_X_F}) begin
+      instr.kind      = KIND_NARROW;
+      instr.dst_shift = 3'd1;
+      instr.dst_size  = SIZE_8;
+    end else begin
+      instr.kind = KIND_ELEM;
+    end
+    if (none) begin
+      instr.kind = KIND_NONE;
+    end
+
+    if (op inside {FPU_ADD, FPU_SUB, FPU_RSUB, FPU_MUL, FPU_MACC, FPU_NMACC, FPU_MSAC, FPU_NMSAC,
+                   FPU_MADD, FPU_NMADD, FPU_MSUB, FPU_NMSUB}) begin
+      instr.path = PATH_FMA;
+    end else if (op inside {FPU_MIN, FPU_MAX, FPU_SGNJ, FPU_SGNJN, FPU_SGNJX, FPU_MFEQ, FPU_MFNE,
+                            FPU_MFLT, FPU_MFLE, FPU_MFGT, FPU_MFGE, FPU_CLASS}) begin
+      instr.path = PATH_CMP;
+    end else begin
+      instr.path = PATH_CVT;
+    end
+
+    // Step range
+    instr.first = (instr.kind == KIND_RED) ? '0 :
+                       STEP_W'(uop.vstart >> instr.elem_lg);
+    instr.last  = STEP_W'(vl_minus >> instr.elem_lg);
+    return instr;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Helpers
@@ -166,4 +253,38 @@ package chv_fpu_pkg;
     return to_inf ? {sign, 15'h7C00} : {sign, 15'h7BFF};
   endfunction
 
+  // ===========================================================================
+  // Pipe operands
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [15:0] x;
+    logic [15:0] y;
+    logic [15:0] z;
+    logic        neg_prod;
+    logic        neg_add;
+    logic        mul_only;
+  } fma_in_t;
+
+  function automatic fma_in_t fma_operands(fpu_op_e op, logic [15:0] a, logic [15:0] b,
+                                           logic [15:0] c);
+    fma_in_t f;
+    f = '0;
+    unique case (op)
+      FPU_ADD:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_SUB:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_RSUB: f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_MUL:  f = '{x: a, y: b, z: 16'h0000, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b1};
+      FPU_MACC: f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_NMACC: f = '{x: b, y: a, z: c, neg_prod: 1'b1, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_MSAC: f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_NMSAC: f = '{x: b, y: a, z: c, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_MADD: f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_NMADD: f = '{x: b, y: c, z: a, neg_prod: 1'b1, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_MSUB: f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_NMSUB: f = '{x: b, y: c, z: a, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
+      default:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+    endcase
+    return f;
+  endfunction
 endpackage
