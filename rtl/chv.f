@@ -18,6 +18,9 @@ chv_alu_shift.sv
 chv_alu_red.sv
 chv_alu_exec.sv
 chv_alu.sv
+chv_lsu_pkg.sv
+chv_lsu_elem.sv
+chv_lsu_write.sv
 chv_lsu_addr.sv
 chv_lsu_data.sv
 chv_lsu.sv

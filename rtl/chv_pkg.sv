@@ -222,7 +222,7 @@ package chv_pkg;
   } lsu_op_e;
 
   // Load-store addressing modes in the build
-  localparam logic [6:0] LSU_MODES_BUILT = 7'b1100001;
+  localparam logic [6:0] LSU_MODES_BUILT = 7'b1111111;
 
   // Permutation unit
   typedef enum logic [OP_W-1:0] {

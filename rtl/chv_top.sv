@@ -436,6 +436,8 @@ module chv_top
     .i_wr_limit           (wr_limit),
     .i_may_write          (may_write),
     .i_flush_mask         (flush_mask),
+    .i_halt               (halt),
+    .i_halt_entry         (halt_entry),
     .o_rd_req             (rd_req[UNIT_LSU]),
     .i_rd_gnt             (rd_gnt[UNIT_LSU]),
     .i_rd_data            (rd_data[UNIT_LSU]),
