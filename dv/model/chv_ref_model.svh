@@ -23,9 +23,9 @@ class chv_ref_model;
   bit           fpu_built        = 1'b1;
   bit           perm_built       = 1'b1;
   bit           unit_built       = 1'b1;
-  bit           unit_ff_built    = 1'b0;
-  bit           strided_built    = 1'b0;
-  bit           indexed_built    = 1'b0;
+  bit           unit_ff_built    = 1'b1;
+  bit           strided_built    = 1'b1;
+  bit           indexed_built    = 1'b1;
   bit           whole_built      = 1'b1;
   bit           mask_built       = 1'b1;
 
