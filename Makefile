@@ -108,13 +108,13 @@ mutants:
 	     END { exit failed }' $(BUILD)/mutants.log
 
 MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_mul_pkg.sv chv_mul_slice.sv chv_mul_acc.sv chv_mul_round.sv \
-             chv_div.sv chv_mul.sv)
+             chv_div.sv chv_mul_beat.sv chv_mul_queue.sv chv_mul.sv)
 
 test-unit-mul:
 	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) dv/unit/chv_mul_tb.sv))
 
 FPU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fpu_pkg.sv chv_fma16.sv chv_fpu_cmp.sv chv_fpu_cvt.sv \
-             chv_fpu_red.sv chv_fpu.sv)
+             chv_fpu_red.sv chv_fpu_wb.sv chv_fpu.sv)
 FPU_VECTORS := $(BUILD)/unit/fp16_vectors.txt
 
 $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py

@@ -28,6 +28,7 @@ chv_fma16.sv
 chv_fpu_cmp.sv
 chv_fpu_cvt.sv
 chv_fpu_red.sv
+chv_fpu_wb.sv
 chv_fpu.sv
 chv_permute_exec.sv
 chv_permute.sv
@@ -35,5 +36,7 @@ chv_mul_slice.sv
 chv_mul_acc.sv
 chv_mul_round.sv
 chv_div.sv
+chv_mul_beat.sv
+chv_mul_queue.sv
 chv_mul.sv
 chv_top.sv
