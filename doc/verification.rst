@@ -339,7 +339,7 @@ Chain       First consumer read at cycle 197, last producer write at 226, lead 2
 Chain port  Acknowledge 27 cycles after the last load response, first store request 30 cycles after it
 Stream      128 read grants in 128 cycles, longest run 128 words
 Work        8 cycles
-Stop        16 cycles in ``stop_masked``, 39 cycles in ``random-latency-44``
+Stop        16 cycles in ``stop_masked``, 46 cycles in ``random-latency-45``
 FMA         1.38 per cycle in ``gemm_fwd`` (24576 in 17814 cycles), 1.43 in ``gemm_bwd`` (24576 in 17172 cycles)
 ==========  ====================================================================================================
 
@@ -391,15 +391,12 @@ Test                   Failure
 ``stop_indexed``       A stop before the trap report of the illegal ``vsuxei32.v`` ends with
                        ``o_stop_restart`` low and two instructions unacknowledged
 ``random-stop-N``      Stops end with ``o_stop_restart`` low while instructions are unacknowledged, with a
-(1 to 3, 5 to 8)       vsetvli, a ``csrwi vstart`` or arithmetic as the oldest
-``random-latency-N``   The same, and in seeds 44 and 45 stops of ``vwsub.vv`` and ``vwmaccsu.vx`` take 39
-(42 to 46)             and 29 cycles with one-cycle grants
+(3, 4, 6 to 8)         vsetvli, a ``csrwi vstart`` or arithmetic as the oldest
+``random-latency-N``   The same, and in seeds 42 and 45 stops take 37, 46 and 42 cycles with one-cycle
+(42, 43, 45, 46)       grants, with ``vxor.vv``, ``vdivu.vx`` and ``vwsubu.vx`` as the oldest
 ``gemm_fwd``,          1.38 and 1.43 FMAs per cycle. A multiply-add is acknowledged only at its last write,
 ``gemm_bwd``           so every scalar group drains the FP16 unit, and a row load behind a multiply-add
                        holds the younger multiply-adds for about 14 cycles until it commits
-``random-16``          ``vfmv.s.f v3, f31`` at vstart 5 and vl 8: the reference model writes element 0, the
-                       block keeps it as an element below vstart, as section 11.2 of the interface
-                       specification requires
 =====================  =================================================================================
 
 7. Running

@@ -367,7 +367,6 @@ class chv_rand_prog;
     pick -= weight_scalar;
 
     if (pick < weight_memory) begin
-      maybe_vstart(1'b0);
       emit_memory();
       return;
     end
@@ -724,8 +723,11 @@ class chv_rand_prog;
     vd  = pick_apart(regs, vs2, regs, !vm, 1'b0);
     case ($urandom_range(12))
       0: begin
-        bit [2:0] f3 = ($urandom_range(2) == 0) ? F3_OPIVV : ($urandom_range(1) == 0) ? F3_OPIVX : F3_OPIVI;
-        word = enc_opv(6'b010111, 1'b1, 5'd0, 5'($urandom_range(REG_LAST)), f3, 5'(vd));
+        case ($urandom_range(2))
+          0:       word = enc_opv(6'b010111, 1'b1, 5'd0, 5'(vs2), F3_OPIVV, 5'(vd));
+          1:       word = enc_opv(6'b010111, 1'b1, 5'd0, 5'($urandom_range(REG_LAST)), F3_OPIVX, 5'(vd));
+          default: word = enc_opv(6'b010111, 1'b1, 5'd0, 5'($urandom()), F3_OPIVI, 5'(vd));
+        endcase
       end
       1: begin
         vd   = pick_apart(regs, vs2, regs, 1'b1, 1'b0);
@@ -739,10 +741,13 @@ class chv_rand_prog;
       4: word = enc_opv(($urandom_range(1) == 0) ? 6'b001110 : 6'b001111, vm, 5'(vs2),
                         5'($urandom_range(REG_LAST)), F3_OPMVX, 5'(vd));
       5: begin
-        vs1  = pick_apart(regs, vd, regs, 1'b0, 1'b0);
-        word = enc_opv(6'b001100, vm, 5'(vs2), ($urandom_range(1) == 0) ? 5'(vs1) : 5'($urandom_range(31)),
-                       ($urandom_range(1) == 0) ? F3_OPIVV : F3_OPIVI, 5'(vd));
-        if (word[14:12] == F3_OPIVV && overlaps(vs1, regs, vd, regs)) return 0;
+        vs1 = pick_apart(regs, vd, regs, 1'b0, 1'b0);
+        if (overlaps(vs1, regs, vd, regs)) return 0;
+        case ($urandom_range(2))
+          0:       word = enc_opv(6'b001100, vm, 5'(vs2), 5'(vs1), F3_OPIVV, 5'(vd));
+          1:       word = enc_opv(6'b001100, vm, 5'(vs2), 5'($urandom_range(REG_LAST)), F3_OPIVX, 5'(vd));
+          default: word = enc_opv(6'b001100, vm, 5'(vs2), 5'($urandom()), F3_OPIVI, 5'(vd));
+        endcase
       end
       6: begin
         vs1       = pick_apart(1, vd, regs, 1'b0, 1'b0);
@@ -818,6 +823,7 @@ class chv_rand_prog;
     bit [2:0]    width;
 
     if ($urandom_range(99) < modes_percent && emit_memory_mode(store)) return;
+    maybe_vstart(1'b0);
 
     case ($urandom_range(9))
       0, 1: begin
@@ -873,8 +879,8 @@ class chv_rand_prog;
     if (mode == 2 && store) mode = 0;
 
     if (mode == 1) begin
-      // Data EEW is SEW, indices are bytes or SEW wide
-      eew_log2  = ($urandom_range(1) == 0) ? 3 : $clog2(sew);
+      // Data and index EEW are SEW, so that masked indices keep elements aligned
+      eew_log2  = $clog2(sew);
       emul_log2 = int'(eew_log2) - $clog2(sew) + lmul_log2;
       if (emul_log2 < -3) return 0;
       index_regs = regs_of(emul_log2);
@@ -888,11 +894,10 @@ class chv_rand_prog;
                             width, 5'(vd), 7'h07};
       if (!release_model.supported(word)) return 0;
 
-      // Byte indices need no bound, wider ones are masked to aligned word offsets
-      if (eew_log2 > 3) begin
-        emit_li(REG_TEMP, 32'h3fc);
-        emit(enc_opv(6'b001001, 1'b1, 5'(index), 5'(REG_TEMP), F3_OPIVX, 5'(index)));
-      end
+      // Indices are masked to word offsets below 1 KiB
+      emit_li(REG_TEMP, 32'h3fc);
+      emit(enc_opv(6'b001001, 1'b1, 5'(index), 5'(REG_TEMP), F3_OPIVX, 5'(index)));
+      maybe_vstart(1'b0);
       emit_li(REG_ADDR, GEN_DATA_BASE + ($urandom_range(16) * 256));
       emit(word);
       return 1;
