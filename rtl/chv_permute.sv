@@ -60,6 +60,7 @@ module chv_permute
     logic                       up;
     logic                       none;
     logic signed [OFFSET_W-1:0] lo_eg;
+    logic [VSTART_W-1:0]        vstart;
 
     op         = perm_op_e'(i_disp_uop.op);
     sew_lg     = i_disp_uop.eew[1:0];
@@ -68,13 +69,15 @@ module chv_permute
     dst_egs    = (EG_ADDR_W + 1)'(i_disp_uop.dst.hi) - (EG_ADDR_W + 1)'(i_disp_uop.dst.lo) +
                  (EG_ADDR_W + 1)'(1);
 
-    // Element count
+    // Element count. A scalar move writes element 0 whenever vstart is below
+    // vl, even though element 0 is then below vstart.
+    vstart = (op == PERM_MV_S_X) ? '0 : i_disp_uop.vstart;
     unique case (op)
       PERM_MVNR:   vl = VL_W'(dst_egs << sh);
-      PERM_MV_S_X: vl = (i_disp_uop.vl != '0) ? VL_W'(1) : '0;
+      PERM_MV_S_X: vl = (i_disp_uop.vl > VL_W'(i_disp_uop.vstart)) ? VL_W'(1) : '0;
       default:     vl = i_disp_uop.vl;
     endcase
-    none = vl <= VL_W'(i_disp_uop.vstart);
+    none = vl <= VL_W'(vstart);
 
     disp_instr          = '0;
     disp_instr.entry    = i_disp_entry;
@@ -89,13 +92,13 @@ module chv_permute
     disp_instr.restart  = op inside {PERM_COMPRESS, PERM_IOTA, PERM_MSBF, PERM_MSIF, PERM_MSOF,
                                      PERM_CPOP, PERM_FIRST};
     disp_instr.sword    = replicate(i_disp_uop.scalar, sew_lg);
-    disp_instr.vstart   = i_disp_uop.vstart;
+    disp_instr.vstart   = vstart;
     disp_instr.vl       = vl;
     disp_instr.vlmax    = vmax;
     disp_instr.vs1_lo   = i_disp_uop.src[OPND_VS1].lo;
     disp_instr.vs2_lo   = i_disp_uop.src[OPND_VS2].lo;
     disp_instr.dst_lo   = i_disp_uop.dst.lo;
-    disp_first    = STEP_W'(i_disp_uop.vstart >> sh);
+    disp_first    = STEP_W'(vstart >> sh);
     disp_instr.last     = STEP_W'((vl - VL_W'(1)) >> sh);
     disp_instr.src_last = STEP_W'((vmax - VL_W'(1)) >> sh);
 
