@@ -92,7 +92,7 @@ module chv_permute
     disp_instr.restart  = op inside {PERM_COMPRESS, PERM_IOTA, PERM_MSBF, PERM_MSIF, PERM_MSOF,
                                      PERM_CPOP, PERM_FIRST};
     disp_instr.sword    = replicate(i_disp_uop.scalar, sew_lg);
-    disp_instr.vstart   = vstart;
+    disp_instr.vstart   = i_disp_uop.vstart;
     disp_instr.vl       = vl;
     disp_instr.vlmax    = vmax;
     disp_instr.vs1_lo   = i_disp_uop.src[OPND_VS1].lo;
@@ -249,7 +249,8 @@ module chv_permute
     // Element lanes of the step
     for (int unsigned j = 0; j < LANES; j++) begin
       elem    = elem_base + ELEM_W'(j);
-      body[j] = (j <= 32'(lane_count)) && (elem >= ELEM_W'(cur_r.vstart)) &&
+      body[j] = (j <= 32'(lane_count)) &&
+                ((elem >= ELEM_W'(cur_r.vstart)) || (cur_r.op == PERM_MV_S_X)) &&
                 (elem < ELEM_W'(cur_r.vl));
       mask[j] = cur_r.vm || i_v0[elem[ELEM_IDX_W-1:0]];
     end

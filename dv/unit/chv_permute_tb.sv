@@ -116,7 +116,7 @@ module chv_permute_tb;
     case (op)
       PERM_MV_X_S, PERM_CPOP, PERM_FIRST: writes = 0;
       PERM_MSBF, PERM_MSIF, PERM_MSOF: writes = (vl > 0) ? (vl - 1) / 32 + 1 : 0;
-      PERM_MV_S_X: writes = (vl > 0 && vstart == 0) ? 1 : 0;
+      PERM_MV_S_X: writes = (vstart < vl) ? 1 : 0;
       default: if (vl > vstart) writes = (vl - 1) / epeg - vstart / epeg + 1;
     endcase
 
@@ -189,7 +189,7 @@ module chv_permute_tb;
         else result = 32'(longint'(e << (64 - sew)) >>> (64 - sew));
       end
       PERM_MV_S_X: begin
-        if (vstart < vl && vstart == 0) set_elem(uop.vd, 0, sew, x);
+        if (vstart < vl) set_elem(uop.vd, 0, sew, x);
       end
       PERM_CPOP, PERM_FIRST, PERM_MSBF, PERM_MSIF, PERM_MSOF: begin
         found = 1'b0;
@@ -660,6 +660,9 @@ module chv_permute_tb;
     model_exec(uop, result, writes);
     if (!uop.dst.valid) return;
     sew = 8 << uop.eew;
+    // A scalar move halted before its write leaves element 0, which lies
+    // below vstart, unwritten
+    if (perm_op_e'(uop.op) == PERM_MV_S_X && resume <= int'(uop.vstart)) resume = 0;
     for (int i = resume; i < VLEN * 8 / sew; i++) begin
       if (uop.vd * VLEN + i * sew < (int'(uop.dst.hi) + 1) * 32) begin
         set_elem(uop.vd, i, sew, elem_of(old_regs, uop.vd, i, sew));
