@@ -136,11 +136,32 @@ module chv_issue
   logic [XLEN-1:0]        d_rs1_r;
   logic [XLEN-1:0]        d_rs2_r;
   logic [XLEN-1:0]        d_frs1_r;
+  logic                   d_access_r;
+  logic                   d_store_r;
+
+  // Skid register S in front of D
+  logic                   s_valid_r;
+  logic [TAG_W-1:0]       s_tag_r;
+  logic [31:0]            s_instr_r;
+  logic [XLEN-1:0]        s_rs1_r;
+  logic [XLEN-1:0]        s_rs2_r;
+  logic [XLEN-1:0]        s_frs1_r;
+  logic                   s_access_r;
+  logic                   s_store_r;
+  logic                   ready_r;
+
+  // Registered resolve
+  logic                   resolve_valid_r;
+  logic [TAG_W-1:0]       resolve_tag_r;
+  logic                   resolve_kill_r;
 
   // Report queue pointers
   rq_ptr_t                head_r;
   rq_ptr_t                tail_r;
   rq_ptr_t                resolve_r;
+  rq_ptr_t                head_nxt;
+  rq_ptr_t                tail_nxt;
+  rq_ptr_t                resolve_nxt;
 
   // Report queue slots
   slot_kind_e             slot_kind_r      [RQ_DEPTH];
@@ -364,16 +385,21 @@ module chv_issue
   // ===========================================================================
 
   rq_ptr_t                rq_count;
+  rq_ptr_t                unresolved;
+  rq_ptr_t                unissued;
   logic                   rq_empty;
   logic                   rq_full;
   rq_idx_t                d_slot;
   rq_idx_t                head_slot;
   rq_idx_t                resolve_slot;
 
+  // D and S hold the youngest slots, S the youngest of all
   assign rq_count     = tail_r - head_r;
+  assign unresolved   = tail_r - resolve_r;
+  assign unissued     = rq_ptr_t'(d_valid_r) + rq_ptr_t'(s_valid_r);
   assign rq_empty     = head_r == tail_r;
   assign rq_full      = rq_count == rq_ptr_t'(RQ_DEPTH);
-  assign d_slot       = rq_idx_t'(tail_r - rq_ptr_t'(1));
+  assign d_slot       = rq_idx_t'(tail_r - rq_ptr_t'(1) - rq_ptr_t'(s_valid_r));
   assign head_slot    = head_r[RQ_IDX_W-1:0];
   assign resolve_slot = resolve_r[RQ_IDX_W-1:0];
 
@@ -393,11 +419,10 @@ module chv_issue
   logic                   report_fire;
   logic                   serial_report;
 
-  // The head has left D unless it is the only slot and D is occupied. Reports
-  // are frozen while a stop is taken.
+  // Reports are frozen while a stop is taken
   assign head_kind    = slot_kind_r[head_slot];
   assign head_entry   = slot_seq_ptr_r[head_slot][WIN_IDX_W-1:0];
-  assign head_issued  = !(d_valid_r && rq_count == rq_ptr_t'(1));
+  assign head_issued  = rq_count > unissued;
   assign head_ready   = !rq_empty && head_r != resolve_r && head_issued && (!stop_hold || stop_ack);
   assign head_vec     = head_ready && head_kind == KIND_VEC;
   assign head_illegal = head_ready && head_kind == KIND_ILLEGAL;
@@ -443,34 +468,59 @@ module chv_issue
   // Resolve and kill
   // ===========================================================================
 
+  logic                   resolve_tag_match;
   logic                   resolve_hit;
   logic                   resolve_pass;
   logic                   kill_hit;
+  logic                   resolve_unissued;
   logic                   resolve_in_d;
+  logic                   resolve_in_s;
   logic                   kill_restore;
   logic                   direct_resolve;
   logic                   d_resolved;
+  logic                   head_killed;
   logic                   stop_trim;
   logic                   stop_trim_flush;
   logic                   stop_remove_flush;
+
+  // The resolve port is registered, so kill, flush and restore start from
+  // flip-flops. A resolve takes effect one cycle after the core sends it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resolve_valid_r <= 1'b0;
+    end else begin
+      resolve_valid_r <= i_resolve_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    resolve_tag_r  <= i_resolve_tag;
+    resolve_kill_r <= i_resolve_kill;
+  end
 
   // Every unresolved slot is younger than a trapping head, so a resolve in a
   // trap-report cycle names a removed instruction and is dropped. During a
   // stop only the oldest slot survives, and a resolve in the stop-done cycle
   // names an instruction removed by it.
-  assign resolve_hit  = i_resolve_valid && resolve_r != tail_r && !trap_report && !stop_done
-                     && (!stop_hold || resolve_r == head_r)
-                     && slot_tag_r[resolve_slot] == i_resolve_tag;
-  assign resolve_pass = resolve_hit && !i_resolve_kill;
-  assign kill_hit     = resolve_hit && i_resolve_kill;
-  assign resolve_in_d = d_valid_r && resolve_slot == d_slot;
-  assign kill_restore = kill_hit && !resolve_in_d;
+  assign resolve_tag_match = slot_tag_r[resolve_slot] == resolve_tag_r;
+  assign resolve_hit       = resolve_valid_r && resolve_r != tail_r && !trap_report && !stop_done
+                          && (!stop_hold || resolve_r == head_r) && resolve_tag_match;
+  assign resolve_pass      = resolve_hit && !resolve_kill_r;
+  assign kill_hit          = resolve_hit && resolve_kill_r;
+  assign resolve_unissued  = unresolved <= unissued;
+  assign resolve_in_s      = s_valid_r && unresolved == rq_ptr_t'(1);
+  assign resolve_in_d      = d_valid_r && unresolved == rq_ptr_t'(1) + rq_ptr_t'(s_valid_r);
+  assign kill_restore      = kill_hit && !resolve_unissued;
 
-  // D always holds the youngest slot, so a kill that hits anything while D is
-  // occupied removes D as well.
-  assign direct_resolve = resolve_pass && !resolve_in_d
+  // A kill sent just before stop done reaches the oldest slot in the
+  // stop-done cycle. The slot goes with the stop either way, but the core
+  // must not be told to reissue an instruction that it killed.
+  assign head_killed = resolve_valid_r && resolve_kill_r && !rq_empty && resolve_r == head_r
+                    && resolve_tag_match;
+
+  assign direct_resolve = resolve_pass && !resolve_unissued
                        && slot_kind_r[resolve_slot] == KIND_VEC;
-  assign d_resolved     = resolve_r == tail_r || (resolve_pass && resolve_in_d);
+  assign d_resolved     = unresolved <= rq_ptr_t'(s_valid_r) || (resolve_pass && resolve_in_d);
 
   // Stop: younger slots go when the stop is taken, the oldest at stop done.
   // Its sequencer entry, if any, is flushed once the halt is answered.
@@ -485,17 +535,41 @@ module chv_issue
   assign o_resolve_entry = late_resolve_r ? late_entry_r
                                           : slot_seq_ptr_r[resolve_slot][WIN_IDX_W-1:0];
 
-  assign o_flush = i_rst_n && (trap_report || kill_restore || stop_trim_flush || stop_remove_flush);
+  // The flush leaves a register one cycle after the removal. In between no
+  // removed entry can write or send a memory request, because it is
+  // unresolved or younger than an uncommitted entry, and nothing is allocated
+  // because D and S are empty.
+  logic                   flush_nxt;
+  logic [WIN_PTR_W-1:0]   flush_ptr_nxt;
+  logic                   flush_r;
+  logic [WIN_PTR_W-1:0]   flush_ptr_r;
+
+  assign flush_nxt = trap_report || kill_restore || stop_trim_flush || stop_remove_flush;
 
   always_comb begin
     if (trap_report || stop_remove_flush) begin
-      o_flush_ptr = slot_seq_ptr_r[head_slot];
+      flush_ptr_nxt = slot_seq_ptr_r[head_slot];
     end else if (kill_restore) begin
-      o_flush_ptr = slot_seq_ptr_r[resolve_slot];
+      flush_ptr_nxt = slot_seq_ptr_r[resolve_slot];
     end else begin
-      o_flush_ptr = slot_seq_ptr_r[head_slot] + WIN_PTR_W'(head_kind == KIND_VEC);
+      flush_ptr_nxt = slot_seq_ptr_r[head_slot] + WIN_PTR_W'(head_kind == KIND_VEC);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= flush_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flush_ptr_r <= flush_ptr_nxt;
+  end
+
+  assign o_flush     = i_rst_n && flush_r;
+  assign o_flush_ptr = flush_ptr_r;
 
   // ===========================================================================
   // Issue handshake and leaving D
@@ -504,18 +578,40 @@ module chv_issue
   logic                   d_hold;
   logic                   d_can_leave;
   logic                   d_remove;
+  logic                   s_remove;
   logic                   d_leave;
+  logic                   s_to_d;
   logic                   accept;
+  logic                   accept_to_d;
+  logic                   accept_to_s;
+  logic                   issue_access;
+  logic                   issue_store;
+  logic                   d_valid_nxt;
+  logic                   s_valid_nxt;
+  logic                   ready_nxt;
+  logic                   accept_block;
 
   assign d_hold      = ff_wait_r || serial_wait_r || illegal_wait_r || (d_serial && !i_seq_empty)
                     || stop_hold;
   assign d_can_leave = d_valid_r && !d_hold && (!d_vec || i_alloc_ready);
-  assign d_remove    = kill_hit || trap_report || stop_done || (stop_trim && d_valid_r && head_issued);
-  assign d_leave     = i_rst_n && d_can_leave && !d_remove;
 
-  assign o_issue_ready = i_rst_n && !rq_full && (!d_valid_r || d_can_leave) && !trap_report
-                      && !stop_hold;
+  // S is never the head, so a stop removes it when taken. A kill that names
+  // the instruction in S leaves D in place.
+  assign s_remove = kill_hit || trap_report || stop_done || stop_trim;
+  assign d_remove = (kill_hit && !resolve_in_s) || trap_report || stop_done
+                 || (stop_trim && head_issued);
+  assign d_leave  = i_rst_n && d_can_leave && !d_remove;
+  assign s_to_d   = s_valid_r && d_leave;
+
+  // Ready is registered and only gated here by flip-flop state. A trap can
+  // only be reported while an illegal instruction waits or an entry is
+  // trapped, and a registered kill is processed in this cycle.
+  assign accept_block  = stop_hold || illegal_wait_r || (|i_trapped)
+                      || (resolve_valid_r && resolve_kill_r);
+  assign o_issue_ready = i_rst_n && ready_r && !accept_block;
   assign accept        = i_issue_valid && o_issue_ready;
+  assign accept_to_d   = accept && !s_valid_r && (!d_valid_r || d_leave);
+  assign accept_to_s   = accept && d_valid_r && !d_leave;
 
   assign o_alloc_valid = i_rst_n && d_valid_r && d_vec && !d_hold && !d_remove;
 
@@ -524,64 +620,108 @@ module chv_issue
     o_alloc_uop.tag = d_tag_r;
   end
 
+  // Vector memory access from the major opcode alone
+  assign issue_access = (i_issue_instr[6:0] == OPC_LOAD_FP || i_issue_instr[6:0] == OPC_STORE_FP)
+                     && (i_issue_instr[14:12] == 3'b000
+                         || (i_issue_instr[14] && i_issue_instr[13:12] != 2'b00));
+  assign issue_store  = issue_access && i_issue_instr[5];
+
+  assign d_valid_nxt = !d_remove && ((d_valid_r && !d_leave) || s_to_d || accept_to_d);
+  assign s_valid_nxt = !s_remove && ((s_valid_r && !d_leave) || accept_to_s);
+  assign ready_nxt   = !s_valid_nxt && (tail_nxt - head_nxt) < rq_ptr_t'(RQ_DEPTH);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d_valid_r <= 1'b0;
-    end else if (d_remove) begin
-      d_valid_r <= 1'b0;
-    end else if (accept) begin
-      d_valid_r <= 1'b1;
-    end else if (d_leave) begin
-      d_valid_r <= 1'b0;
+      s_valid_r <= 1'b0;
+      ready_r   <= 1'b0;
+    end else begin
+      d_valid_r <= d_valid_nxt;
+      s_valid_r <= s_valid_nxt;
+      ready_r   <= ready_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      d_tag_r   <= i_issue_tag;
-      d_instr_r <= i_issue_instr;
-      d_rs1_r   <= i_issue_rs1;
-      d_rs2_r   <= i_issue_rs2;
-      d_frs1_r  <= i_issue_frs1;
+    if (s_to_d) begin
+      d_tag_r    <= s_tag_r;
+      d_instr_r  <= s_instr_r;
+      d_rs1_r    <= s_rs1_r;
+      d_rs2_r    <= s_rs2_r;
+      d_frs1_r   <= s_frs1_r;
+      d_access_r <= s_access_r;
+      d_store_r  <= s_store_r;
+    end else if (accept_to_d) begin
+      d_tag_r    <= i_issue_tag;
+      d_instr_r  <= i_issue_instr;
+      d_rs1_r    <= i_issue_rs1;
+      d_rs2_r    <= i_issue_rs2;
+      d_frs1_r   <= i_issue_frs1;
+      d_access_r <= issue_access;
+      d_store_r  <= issue_store;
     end
   end
 
-  assign o_store_pending  = d_valid_r && dec_store;
-  assign o_access_pending = d_valid_r && dec_mem;
+  always_ff @(posedge i_clk) begin
+    if (accept_to_s) begin
+      s_tag_r    <= i_issue_tag;
+      s_instr_r  <= i_issue_instr;
+      s_rs1_r    <= i_issue_rs1;
+      s_rs2_r    <= i_issue_rs2;
+      s_frs1_r   <= i_issue_frs1;
+      s_access_r <= issue_access;
+      s_store_r  <= issue_store;
+    end
+  end
+
+  // An illegal access counts as pending until its trap is reported
+  assign o_store_pending  = (d_valid_r && d_store_r) || (s_valid_r && s_store_r);
+  assign o_access_pending = (d_valid_r && d_access_r) || (s_valid_r && s_access_r);
   assign o_empty          = rq_empty;
 
   // ===========================================================================
   // Report queue
   // ===========================================================================
 
+  always_comb begin
+    head_nxt    = head_r;
+    tail_nxt    = tail_r;
+    resolve_nxt = resolve_r;
+    if (trap_report) begin
+      head_nxt    = head_r + rq_ptr_t'(1);
+      tail_nxt    = head_r + rq_ptr_t'(1);
+      resolve_nxt = head_r + rq_ptr_t'(1);
+    end else if (stop_done) begin
+      head_nxt    = tail_r;
+      resolve_nxt = tail_r;
+    end else begin
+      if (report_fire) begin
+        head_nxt = head_r + rq_ptr_t'(1);
+      end
+      if (kill_hit) begin
+        tail_nxt = resolve_r;
+      end else if (stop_trim) begin
+        tail_nxt = head_r + rq_ptr_t'(1);
+      end else if (accept) begin
+        tail_nxt = tail_r + rq_ptr_t'(1);
+      end
+      if (stop_trim && (resolve_r != head_r || resolve_pass)) begin
+        resolve_nxt = head_r + rq_ptr_t'(1);
+      end else if (resolve_pass) begin
+        resolve_nxt = resolve_r + rq_ptr_t'(1);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r    <= '0;
       tail_r    <= '0;
       resolve_r <= '0;
-    end else if (trap_report) begin
-      head_r    <= head_r + rq_ptr_t'(1);
-      tail_r    <= head_r + rq_ptr_t'(1);
-      resolve_r <= head_r + rq_ptr_t'(1);
-    end else if (stop_done) begin
-      head_r    <= tail_r;
-      resolve_r <= tail_r;
     end else begin
-      if (report_fire) begin
-        head_r <= head_r + rq_ptr_t'(1);
-      end
-      if (kill_hit) begin
-        tail_r <= resolve_r;
-      end else if (stop_trim) begin
-        tail_r <= head_r + rq_ptr_t'(1);
-      end else if (accept) begin
-        tail_r <= tail_r + rq_ptr_t'(1);
-      end
-      if (stop_trim && (resolve_r != head_r || resolve_pass)) begin
-        resolve_r <= head_r + rq_ptr_t'(1);
-      end else if (resolve_pass) begin
-        resolve_r <= resolve_r + rq_ptr_t'(1);
-      end
+      head_r    <= head_nxt;
+      tail_r    <= tail_nxt;
+      resolve_r <= resolve_nxt;
     end
   end
 
@@ -706,7 +846,7 @@ module chv_issue
   logic                   stop_trim_restore;
 
   assign next_slot         = head_slot + rq_idx_t'(1);
-  assign stop_trim_restore = stop_trim && rq_count > rq_ptr_t'(1) && !(d_valid_r && next_slot == d_slot);
+  assign stop_trim_restore = stop_trim && rq_count > unissued + rq_ptr_t'(1);
 
   always_comb begin
     if (trap_report || stop_done) begin
@@ -841,6 +981,7 @@ module chv_issue
     .i_head_tag      (slot_tag_r[head_slot]),
     .i_head_vstart   (stop_head_vstart),
     .i_kill          (kill_hit),
+    .i_head_killed   (head_killed),
     .i_seq_empty     (i_seq_empty),
     .o_halt_req      (o_halt_req),
     .o_halt_entry    (o_halt_entry),
@@ -917,10 +1058,13 @@ module chv_issue
     accept |-> !(o_report_valid && o_report_trap));
 
   chv_issue_no_accept_on_kill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> !kill_hit && !o_flush);
+    accept |-> !kill_hit && !flush_nxt);
 
   chv_issue_no_alloc_on_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc_valid |-> !o_flush);
+    o_alloc_valid |-> !o_flush && !flush_nxt);
+
+  chv_issue_no_leave_before_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_flush |-> !d_valid_r);
 
   chv_issue_resolve_ok_single : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(direct_resolve && late_resolve_r));
@@ -940,6 +1084,12 @@ module chv_issue
 
   chv_issue_stop_trim : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_hold && !stop_take |-> rq_count <= rq_ptr_t'(1));
+
+  chv_issue_skid_behind_d : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s_valid_r |-> d_valid_r && rq_count >= unissued);
+
+  chv_issue_access_predecode : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_valid_r |-> (!dec_mem || d_access_r) && (!dec_store || d_store_r));
 
   chv_issue_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({o_issue_ready, o_report_valid, o_alloc_valid, o_resolve_ok, o_commit,

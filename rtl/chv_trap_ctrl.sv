@@ -25,6 +25,7 @@ module chv_trap_ctrl
   input  logic [TAG_W-1:0]     i_head_tag,
   input  logic [VSTART_W-1:0]  i_head_vstart,
   input  logic                 i_kill,
+  input  logic                 i_head_killed,
   input  logic                 i_seq_empty,
 
   // Halt handshake with the sequencer
@@ -141,11 +142,13 @@ module chv_trap_ctrl
   assign o_hold       = stop_req_r || state_r inside {ST_HALT, ST_ACK, ST_REMOVE, ST_DRAIN};
   assign o_remove     = state_r == ST_REMOVE;
   assign o_ack        = state_r == ST_ACK;
-  assign o_halt_req   = state_r == ST_HALT;
+  // The request stays up while the entry is removed, so that the sequencer
+  // cannot dispatch it before the flush arrives
+  assign o_halt_req   = state_r inside {ST_HALT, ST_REMOVE};
   assign o_halt_entry = i_head_entry;
 
   assign o_stop_done    = i_rst_n && state_r == ST_DRAIN && i_seq_empty;
-  assign o_stop_restart = i_head_valid;
+  assign o_stop_restart = i_head_valid && !i_head_killed;
   assign o_stop_tag     = i_head_tag;
   assign o_stop_vstart  = (i_head_valid && wrote_r) ? halt_vstart_r : i_head_vstart;
 
