@@ -136,9 +136,10 @@ from the instruction word.
 
 An instruction is accepted in a cycle in which ``i_issue_valid`` and ``o_issue_ready`` are both high. The presented
 tag, instruction and operands must stay stable while ``i_issue_valid`` is high and ``o_issue_ready`` is low.
-``o_issue_ready`` depends only on the block's own state, never on the presented instruction. It is low during
-reset, from the cycle after ``i_stop_req`` rises until the stop is over, in any cycle that reports a trap, and while
-the eight-entry report queue is full.
+``o_issue_ready`` depends only on the block's own state, never on the presented instruction, and is driven from
+flip-flops. It is low during reset, from the cycle after ``i_stop_req`` rises until the stop is over, in the cycle
+after a resolve with the kill bit, while a trap is waiting to be reported (including the cycle that reports it), and
+while the eight-entry report queue is full. After a slot is freed it rises in the next cycle.
 
 Every accepted instruction is acknowledged exactly once on the report channel, in program order, unless it is
 removed by a kill, by a trap of an older instruction, or by an interrupt stop.
@@ -148,17 +149,21 @@ removed by a kill, by a trap of an older instruction, or by an interrupt stop.
 
 The core may issue speculatively. It must resolve every accepted instruction exactly once, in acceptance order,
 with ``i_resolve_valid``, the instruction's tag and ``i_resolve_kill``. The earliest resolve of an instruction is
-in the cycle after its acceptance. A resolve with the kill bit removes the named instruction and every younger
+in the cycle after its acceptance. The block registers the resolve channel, so a resolve and a kill take effect in
+the cycle after the core sends them. A resolve with the kill bit removes the named instruction and every younger
 accepted instruction, and the core must not resolve those again. A removed instruction leaves no trace: it writes
 no register, no memory and no CSR, and it sends no memory request. The vl, vtype, vstart, vxrm and frm CSRs are
 restored to their values before the oldest removed instruction. A store of an older instruction that is in
 progress when a younger instruction is killed completes normally.
 
 A resolve whose tag does not name the oldest unresolved instruction in the block is ignored. This covers a resolve
-for an instruction that a trap report or stop done removed in the same cycle. The core sends no resolve for an
+sent in the cycle of a trap report or of ``o_stop_done`` for an instruction that it removed. A kill sent in the
+cycle before ``o_stop_done`` that names the restart candidate is honoured, and ``o_stop_done`` then comes with
+``o_stop_restart`` low. The core sends no resolve for an
 instruction after it has been removed by a trap report or stop done.
 
-The core must not present an instruction in the cycle in which it sends a kill.
+The core must not present an instruction in the cycle in which it sends a kill, and the block does not accept one
+in the cycle after it.
 
 3.4 Acknowledge
 ---------------
@@ -167,7 +172,7 @@ The block acknowledges an instruction with ``o_report_valid`` when the instructi
 older instruction has been acknowledged, and the instruction can no longer trap and will finish within a bounded
 number of cycles (the commit rule of the architecture specification). The acknowledge carries the scalar result of
 the instruction, if it has one, in ``o_report_result``. At most one acknowledge is sent per cycle, and the earliest
-acknowledge of an instruction comes two cycles after its acceptance. The core retires a vector instruction on its
+acknowledge of an instruction comes three cycles after its acceptance. The core retires a vector instruction on its
 acknowledge and never retires a younger instruction of its own before it.
 
 The scalar results are listed in the table below.
@@ -256,7 +261,8 @@ before its last request, the core orders its own accesses with the status output
 * It drains its own stores before presenting a vector load or store.
 
 ``o_vstore_pending`` is high from the cycle after a vector store is accepted until the cycle after its last
-response, and ``o_vaccess_pending`` the same for any vector load or store. ``o_idle`` is high when no accepted
+response, and ``o_vaccess_pending`` the same for any vector load or store. Both also count an illegal vector load or
+store until its trap is reported. ``o_idle`` is high when no accepted
 instruction is unfinished and no memory access is outstanding.
 
 7. Memory port
