@@ -287,10 +287,13 @@ The memory system must be reset with the block, and no response may arrive for a
 
 The block presents a byte range on ``o_pmp_addr`` and ``o_pmp_len`` with ``o_pmp_valid`` and the access type on
 ``o_pmp_write``. The PMP answers in the same cycle with ``i_pmp_allow`` high when every byte of the range is
-allowed. The block drives these outputs from flip-flops and captures the answer in a flip-flop. A unit-stride
-access is checked once over the bytes from its first to its last active element. When that check fails, the block
-checks the active elements one at a time in element order, and the first one that fails traps with an access fault.
-Masked-off elements are never checked and never fault.
+allowed. The block drives these outputs from flip-flops and captures the answer in a flip-flop.
+
+A unit-stride or strided access is checked once over the bytes from its first to its last body element (masked-off
+elements included), from the lower of the two addresses. When that check fails, or the range crosses the top of the
+address space, and for every indexed access, the block checks the active elements one at a time in element order
+with a length of EEW, and the first one that fails traps with an access fault. Masked-off elements are never checked
+and never fault.
 
 9. Width sideband
 =================
@@ -360,6 +363,12 @@ Tail-agnostic and mask-agnostic settings are treated as undisturbed. Masked-off 
 tail elements keep their values, including the tail bits of mask destinations. If vstart is not below vl, no element
 is written. vstart is reset to 0 after every vector instruction, including the vsetvl family. A CSR instruction is
 not a vector instruction and leaves vstart as it is, unless it writes vstart itself.
+
+A strided access uses x[rs2] as a signed byte stride, zero and negative strides included. An indexed access adds the
+zero-extended index element to x[rs1], and its ordered and unordered forms both run in element order. A misaligned
+element (address not a multiple of its EEW) traps with the misaligned cause. A fault-only-first load traps only when
+element 0 faults or is misaligned. When a later element j faults or is misaligned, vl becomes j, the elements below j
+are written and the load completes without a trap, so a fault-only-first load with vstart above 0 never traps.
 
 Whole-register loads and stores ignore vl and vtype, and vstart applies to them. ``vlm.v`` and ``vsm.v`` use EEW 8
 and ceil(vl/8) elements.
