@@ -93,13 +93,17 @@ share of the accepted instructions, or at the cycle that a ``TB_STOP`` hint name
 ``o_stop_done``. While the request is high it fetches nothing new, keeps presenting the instruction it presents,
 and sends resolves but no kills. At the stop done the core model checks the outcome in the order below.
 
-1. With ``o_stop_restart`` low, no instruction may be unacknowledged.
-2. With ``o_stop_restart`` high, ``o_stop_tag`` must name the oldest unacknowledged instruction. Every older one has
-   been executed by the reference model at its acknowledge.
-3. A restart vstart above the instruction's issue vstart makes the reference model run ``execute_partial`` up to
+1. From the cycle after the request, only the restart candidate (the oldest unacknowledged instruction) may be
+   acknowledged, and only when it finished before it could be halted.
+2. With ``o_stop_restart`` low, every instruction left unacknowledged must be younger than a candidate that was
+   acknowledged during the stop. They are removed, and fetch resumes at the first of them.
+3. With ``o_stop_restart`` high, no instruction may have been acknowledged during the stop, and ``o_stop_tag``
+   must name the oldest unacknowledged instruction. Every older one has been executed by the reference model at
+   its acknowledge.
+4. A restart vstart above the instruction's issue vstart makes the reference model run ``execute_partial`` up to
    it, and an equal one discards the instruction. A restart vstart below the issue vstart is accepted only for an
    instruction that has no element to run (issue vstart not below vl).
-4. The latency from the request to the stop done must be at most 24 cycles with one-cycle grants
+5. The latency from the request to the stop done must be at most 24 cycles with one-cycle grants
    (``GNT_MAX=0``). The worst latency of a run is printed as a figure.
 
 The core model then drops every unacknowledged instruction and checks the architectural state. It reads vl,
@@ -339,7 +343,8 @@ Chain       First consumer read at cycle 197, last producer write at 226, lead 2
 Chain port  Acknowledge 27 cycles after the last load response, first store request 30 cycles after it
 Stream      128 read grants in 128 cycles, longest run 128 words
 Work        8 cycles
-Stop        16 cycles in ``stop_masked``, 46 cycles in ``random-latency-45``
+Stop        12 cycles in ``stop_masked``, 12 cycles over the ``random-latency-N`` runs (28 cycles in
+            ``stop_indexed`` with long delays)
 FMA         1.38 per cycle in ``gemm_fwd`` (24576 in 17814 cycles), 1.43 in ``gemm_bwd`` (24576 in 17172 cycles)
 ==========  ====================================================================================================
 
@@ -363,7 +368,8 @@ PMP checks, denied                 PMP checks, and checks answered with a deny
 scalar loads held, stores held     Scalar accesses held by the status outputs
 width changes                      Changes of ``o_half_active``
 traps by cause                     Trap reports with cause 2, 4, 5, 6 and 7
-stops                              Stops, with no restart, discarded and partial restart
+stops                              Stops, with no restart, with the candidate finished during the
+                                   stop, discarded and partial restart
 restart-vstart-nonzero             Stops with a restart vstart above 0
 state checks                       Architectural-state checks completed after a stop
 resolves-of-removed                Resolves in a trap-report or stop-done cycle for a removed
@@ -385,15 +391,6 @@ run. The listed failures are given in the table below.
 =====================  =================================================================================
 Test                   Failure
 =====================  =================================================================================
-``stop_masked``        A stop 4 cycles after ``vadd.vv v8, v16, v24, v0.t`` is accepted ends with
-                       ``o_stop_restart`` low and tag 7 while the vadd is unacknowledged, and the vadd is
-                       never acknowledged
-``stop_indexed``       A stop before the trap report of the illegal ``vsuxei32.v`` ends with
-                       ``o_stop_restart`` low and two instructions unacknowledged
-``random-stop-N``      Stops end with ``o_stop_restart`` low while instructions are unacknowledged, with a
-(3, 4, 6 to 8)         vsetvli, a ``csrwi vstart`` or arithmetic as the oldest
-``random-latency-N``   The same, and in seeds 42 and 45 stops take 37, 46 and 42 cycles with one-cycle
-(42, 43, 45, 46)       grants, with ``vxor.vv``, ``vdivu.vx`` and ``vwsubu.vx`` as the oldest
 ``gemm_fwd``,          1.38 and 1.43 FMAs per cycle. A multiply-add is acknowledged only at its last write,
 ``gemm_bwd``           so every scalar group drains the FP16 unit, and a row load behind a multiply-add
                        holds the younger multiply-adds for about 14 cycles until it commits

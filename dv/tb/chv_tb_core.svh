@@ -124,6 +124,7 @@ class chv_tb_core;
   stop_e     stop_state;
   int        stop_due;
   int        stop_begin;
+  int        stop_acks;
   int        stop_hint_delay;
   bit [31:0] stop_hint_pc;
   bit [31:0] stop_due_pc;
@@ -435,6 +436,7 @@ class chv_tb_core;
     if (stop_state == STOP_IDLE && phase == PHASE_RUN && stop_due >= 0 && cycle >= stop_due) begin
       stop_state = STOP_WAIT;
       stop_begin = cycle;
+      stop_acks  = 0;
       stop_due   = -1;
       if (stop_due_pc != NO_PC) stop_hint_used[stop_due_pc] = 1;
     end
@@ -465,6 +467,11 @@ class chv_tb_core;
     $display("tb: cycle %0d stop done after %0d cycles, restart %0d tag %0d vstart %0d, %0d unacknowledged",
              cycle, latency, restart, vif.stop_tag, vif.stop_vstart, window.size());
 
+    // Only the restart candidate may be acknowledged once the stop is taken
+    if (stop_acks > 1 || (restart && stop_acks > 0)) begin
+      fail($sformatf("%0d acknowledges during the stop, restart %0d", stop_acks, restart));
+    end
+
     if (restart) begin
       if (window.size() == 0) begin
         fail($sformatf("stop restart names tag %0d with nothing unacknowledged", vif.stop_tag));
@@ -482,10 +489,14 @@ class chv_tb_core;
         wrong_path_closed = 0;
       end
     end else if (window.size() != 0) begin
-      fail($sformatf("stop done without restart, %0d unacknowledged, oldest pc %h %h tag %0d accepted at cycle %0d",
-                     window.size(), window[0].pc, window[0].instr, window[0].tag, window[0].accept_cycle));
 
-      // Fetch again from the oldest one, so that one error does not cascade
+      // A restart candidate that finished during the stop is acknowledged,
+      // and every younger instruction is removed
+      if (stop_acks == 0) begin
+        fail($sformatf("stop done without restart, %0d unacknowledged, oldest pc %h %h tag %0d accepted at cycle %0d",
+                       window.size(), window[0].pc, window[0].instr, window[0].tag,
+                       window[0].accept_cycle));
+      end
       entry = window[0];
       drop_from(0);
       pc                = entry.pc;
@@ -493,6 +504,7 @@ class chv_tb_core;
       wrong_path_closed = 0;
     end
     presenting = 0;
+    if (stop_acks > 0) meter.count_stop_finished++;
     meter.on_stop(latency, restart, partial, vif.stop_vstart);
     if (cfg.one_cycle_grant() && latency > meter.STOP_LATENCY_MAX) begin
       fail($sformatf("stop latency %0d cycles with one-cycle grants", latency));
@@ -771,6 +783,7 @@ class chv_tb_core;
     if (is_fma(entry.instr) && meter.in_span(cycle)) meter.span_fmas += elements;
 
     void'(window.pop_front());
+    if (stop_state == STOP_WAIT && cycle > stop_begin) stop_acks++;
     if (entry.marked) meter.marked_ack = cycle;
     if (entry.has_rd) x[entry.rd] = vif.report_result;
     if (entry.has_frd) f[entry.frd] = vif.report_result;

@@ -61,6 +61,7 @@ class chv_tb_meter;
   int unsigned count_stop_partial   = 0;
   int unsigned count_stop_vstart    = 0;
   int unsigned count_stop_checks    = 0;
+  int unsigned count_stop_finished  = 0;
   int          worst_stop_latency   = -1;
 
   // Measured kernel span
@@ -225,9 +226,9 @@ class chv_tb_meter;
              count_pmp_checks, count_pmp_denied, count_load_held, count_store_held, count_half_changes);
     $display("cover: traps illegal %0d load-misaligned %0d load-fault %0d store-misaligned %0d store-fault %0d",
              count_traps[2], count_traps[4], count_traps[5], count_traps[6], count_traps[7]);
-    $display("cover: stops %0d idle %0d discarded %0d partial %0d restart-vstart-nonzero %0d state checks %0d",
-             count_stops, count_stop_idle, count_stop_discard, count_stop_partial, count_stop_vstart,
-             count_stop_checks);
+    $display("cover: stops %0d idle %0d finished %0d discarded %0d partial %0d restart-vstart-nonzero %0d state checks %0d",
+             count_stops, count_stop_idle, count_stop_finished, count_stop_discard, count_stop_partial,
+             count_stop_vstart, count_stop_checks);
     $display("cover: resolves-of-removed %0d flag strobes %0d strobe-on-write %0d kills-with-request %0d",
              count_removed, count_strobes, count_strobe_write, count_kills_request);
   endfunction
