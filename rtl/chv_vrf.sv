@@ -51,9 +51,14 @@ module chv_vrf
 
   // Bundles are taken oldest first and granted whole. A bundle that does not
   // fit in the ports left over does not block younger bundles that do fit.
+  // Every live entry belongs to one unit, so each age names at most one
+  // bundle, and the grant is a four-step chain over ages, not over units.
   count_t [NUM_UNITS-1:0][NUM_BANKS-1:0] rd_need;
   logic   [NUM_UNITS-1:0]                rd_gnt;
-  count_t [NUM_BANKS-1:0]                ports_used;
+  logic   [WIN_DEPTH-1:0][NUM_UNITS-1:0] age_sel;
+  logic   [WIN_DEPTH-1:0]                age_valid;
+  count_t [WIN_DEPTH-1:0][NUM_BANKS-1:0] age_need;
+  logic   [WIN_DEPTH-1:0]                age_gnt;
 
   always_comb begin
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
@@ -66,28 +71,51 @@ module chv_vrf
     end
   end
 
+  // Bundle of each age
   always_comb begin
-    logic fits;
-
-    fits       = 1'b0;
-    rd_gnt     = '0;
-    ports_used = '0;
     for (int age = 0; age < WIN_DEPTH; age++) begin
-      for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      age_sel[age]   = '0;
+      age_valid[age] = 1'b0;
+      age_need[age]  = '0;
+      for (int unit = NUM_UNITS - 1; unit >= 0; unit--) begin
         if (i_rd_req[unit].valid && rd_age[unit] == age_t'(age)) begin
-          fits = 1'b1;
-          for (int bank = 0; bank < NUM_BANKS; bank++) begin
-            if ({1'b0, ports_used[bank]} + {1'b0, rd_need[unit][bank]} > 3'(PORTS)) begin
-              fits = 1'b0;
-            end
-          end
-          if (fits) begin
-            rd_gnt[unit] = 1'b1;
-            for (int bank = 0; bank < NUM_BANKS; bank++) begin
-              ports_used[bank] += rd_need[unit][bank];
-            end
-          end
+          age_sel[age]       = '0;
+          age_sel[age][unit] = 1'b1;
+          age_valid[age]     = 1'b1;
+          age_need[age]      = rd_need[unit];
         end
+      end
+    end
+  end
+
+  // Grant chain over ages
+  always_comb begin
+    logic [NUM_BANKS-1:0][2:0] used;
+    logic                      fits;
+
+    used    = '0;
+    age_gnt = '0;
+    for (int age = 0; age < WIN_DEPTH; age++) begin
+      fits = age_valid[age];
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (used[bank] + {1'b0, age_need[age][bank]} > 3'(PORTS)) begin
+          fits = 1'b0;
+        end
+      end
+      age_gnt[age] = fits;
+      if (fits) begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          used[bank] = used[bank] + {1'b0, age_need[age][bank]};
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rd_gnt = '0;
+    for (int age = 0; age < WIN_DEPTH; age++) begin
+      if (age_gnt[age]) begin
+        rd_gnt = rd_gnt | age_sel[age];
       end
     end
   end

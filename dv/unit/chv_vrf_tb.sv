@@ -101,13 +101,21 @@ module chv_vrf_tb;
 
   task automatic drive_random();
     logic [WIN_IDX_W-1:0] entries [NUM_UNITS];
+    int                   order [NUM_UNITS];
+    int                   idle_unit;
+
     head = WIN_IDX_W'($urandom);
-    // Distinct entries per unit, as the sequencer guarantees
-    for (int unit = 0; unit < NUM_UNITS; unit++) entries[unit] = WIN_IDX_W'($urandom);
+
+    // Distinct entries per unit, as the sequencer guarantees. One unit of
+    // five has no entry, because the window holds four.
+    foreach (order[unit]) order[unit] = unit;
+    order.shuffle();
+    idle_unit = order[NUM_UNITS-1];
+    for (int unit = 0; unit < NUM_UNITS; unit++) entries[order[unit]] = WIN_IDX_W'(unit);
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       rd_req[unit]       = '0;
       wr_req[unit]       = '0;
-      rd_req[unit].valid = ($urandom % 3) != 0;
+      rd_req[unit].valid = (unit != idle_unit) && (($urandom % 3) != 0);
       rd_req[unit].entry = entries[unit];
       for (int slot = 0; slot < RD_SLOTS; slot++) begin
         rd_req[unit].slot_valid[slot] = ($urandom % 2) != 0;
@@ -118,7 +126,7 @@ module chv_vrf_tb;
           && rd_req[unit].addr[2][1:0] == rd_req[unit].addr[1][1:0]) begin
         rd_req[unit].addr[2][1:0] = rd_req[unit].addr[2][1:0] + 2'd1;
       end
-      wr_req[unit].valid  = ($urandom % 2) != 0;
+      wr_req[unit].valid  = (unit != idle_unit) && (($urandom % 2) != 0);
       wr_req[unit].entry  = entries[unit];
       wr_req[unit].addr   = EG_ADDR_W'($urandom);
       wr_req[unit].data   = $urandom;
