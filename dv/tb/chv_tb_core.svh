@@ -75,6 +75,7 @@ class chv_tb_core;
   localparam int        HINT_FFLAGS_ACK   = 'h240;
 
   localparam bit [31:0] DUMP_BASE   = 32'h0000_f000;
+  localparam int        ACK_DELAY_MIN = 3;
   localparam bit [31:0] NO_PC       = 32'hffff_fff0;
 
   // ===========================================================================
@@ -762,6 +763,9 @@ class chv_tb_core;
     end
     if (!entry.resolved || entry.resolve_cycle == cycle) begin
       fail($sformatf("pc %h acknowledged before its resolve", entry.pc));
+    end
+    if (cycle < entry.accept_cycle + ACK_DELAY_MIN) begin
+      fail($sformatf("pc %h acknowledged %0d cycles after its acceptance", entry.pc, cycle - entry.accept_cycle));
     end
     if (vif.resolve_valid && vif.resolve_tag != entry.tag) meter.count_resolve_ack++;
 
