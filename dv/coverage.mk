@@ -1,0 +1,148 @@
+# =============================================================================
+# coverage.mk : line, branch and cover-point coverage under Verilator
+# =============================================================================
+
+BUILD     ?= build
+RTL_LIST  ?= rtl/chv.f
+DV_BUILD  ?= $(BUILD)/dv
+
+COV_BUILD   := $(BUILD)/coverage
+COV_DATA    := $(COV_BUILD)/data
+COV_LOGS    := $(COV_BUILD)/logs
+COV_MERGED  := $(COV_BUILD)/merged.dat
+COV_WAIVERS := dv/coverage_waivers.txt
+COV_REPORT  := python3 dv/coverage_report.py
+COV_GOAL    ?= 90
+COV_JOBS    ?= 8
+
+# Line coverage gives a point per procedural block and per decision arm
+# (if, else, case item, ?:), which the report counts as lines and branches
+COV_OPTIONS := --coverage-line --coverage-user
+
+# =============================================================================
+# Runs
+# =============================================================================
+
+# Top-level directed tests on two seeds, and programs that are not yet in
+# the test list with their own plusargs
+COV_TOP_SEEDS   ?= 1 2
+COV_EXTRA_TESTS := decode_forms
+COV_TOP_TESTS   := $(filter-out %_random_state,$(TOP_TESTS)) \
+                   $(filter-out $(TOP_TESTS),$(COV_EXTRA_TESTS))
+
+COV_ARGS_cov_trap_ctrl := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f
+
+# Random programs, legal and with illegal arithmetic
+COV_GEN_SEEDS      ?= $(shell seq 1 40)
+COV_GEN_TRAP_SEEDS ?= $(shell seq 41 60)
+COV_GEN_ARGS       := $(TOP_ARGS) +HALF=2
+
+# Unit testbenches, each on a few seeds of its random stimulus
+COV_UNITS      := vrf lsu alu sequencer mul fpu permute
+COV_UNIT_SEEDS ?= 1 2 3 4
+COV_FP16_VECTORS := $(COV_BUILD)/fp16_vectors.txt
+
+COV_UNIT_ARGS_fpu := +VECTORS=$(COV_FP16_VECTORS)
+
+# Cover points of the test plan, as the meter prints them with spaces
+# written as underscores
+COV_POINTS := zero-delay_resolves resolve-and-ack kills kills-with-store first-cycle_issues resets \
+              zero-delay two-outstanding error_responses PMP_checks denied scalar_loads_held \
+              scalar_stores_held width_changes traps_illegal load-misaligned load-fault \
+              store-misaligned store-fault
+
+# =============================================================================
+# Builds
+# =============================================================================
+
+COV_TOP_BIN := $(COV_BUILD)/top/chv_tb_top
+
+$(COV_TOP_BIN): $(DV_BUILD)/files.f $(shell sed 's|^|$(dir $(RTL_LIST))|' $(RTL_LIST))
+	@mkdir -p $(COV_BUILD)
+	$(call TOP_VL_BUILD_CMD,$(DV_BUILD)/files.f,$(COV_BUILD)/top,$(COV_OPTIONS)) \
+	  > $(COV_BUILD)/top.build.log 2>&1 || { tail -n 20 $(COV_BUILD)/top.build.log; exit 1; }
+
+# Unit testbench of unit $(1) against the whole RTL list
+define COV_UNIT_BUILD
+$(COV_BUILD)/unit_$(1)/tb: dv/unit/chv_$(1)_tb.sv $(shell sed 's|^|$(dir $(RTL_LIST))|' $(RTL_LIST))
+	@mkdir -p $(COV_BUILD)
+	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 $(COV_OPTIONS) \
+	  --top-module chv_$(1)_tb -F $(RTL_LIST) dv/unit/chv_$(1)_tb.sv -Mdir $(COV_BUILD)/unit_$(1) -o tb \
+	  > $(COV_BUILD)/unit_$(1).build.log 2>&1 || { tail -n 20 $(COV_BUILD)/unit_$(1).build.log; exit 1; }
+endef
+
+$(foreach u,$(COV_UNITS),$(eval $(call COV_UNIT_BUILD,$(u))))
+
+$(COV_FP16_VECTORS): dv/unit/fp16/gen_vectors.py
+	@mkdir -p $(@D)
+	python3 dv/unit/fp16/gen_vectors.py --seed 1 --count 12 --out $@
+
+# =============================================================================
+# Run rules
+# =============================================================================
+
+# One run: $(1) name, $(2) binary, $(3) plusargs, $(4) pass pattern of the log.
+# A run that does not pass still gives its coverage, and its name goes into
+# the status file for the report.
+define COV_RUN
+$(COV_LOGS)/$(1).status: $(2) $(5)
+	@mkdir -p $(COV_DATA) $(COV_LOGS)
+	@rm -f $(COV_DATA)/$(1).dat
+	@if $(2) $(3) +verilator+coverage+file+$(COV_DATA)/$(1).dat > $(COV_LOGS)/$(1).log 2>&1 && \
+	    grep -q -E '$(strip $(4))' $(COV_LOGS)/$(1).log && \
+	    ! grep -q -E '^%Error|FAIL' $(COV_LOGS)/$(1).log; then \
+	  echo pass > $$@; \
+	else \
+	  echo fail > $$@; \
+	fi
+endef
+
+COV_TOP_PASS  := ^TEST PASSED
+COV_UNIT_PASS := PASS|passed
+
+$(foreach t,$(COV_TOP_TESTS),$(foreach s,$(COV_TOP_SEEDS),$(eval $(call COV_RUN,top-$(t)-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(TEST_ARGS_$(t)) $(COV_ARGS_$(t)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(t)).hex,\
+  $(COV_TOP_PASS),$(DV_BUILD)/$(call top_prog,$(t)).hex))))
+
+$(foreach s,$(COV_GEN_SEEDS),$(eval $(call COV_RUN,top-random-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s),$(COV_TOP_PASS))))
+
+$(foreach s,$(COV_GEN_TRAP_SEEDS),$(eval $(call COV_RUN,top-random-trap-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) +GEN_ILLEGAL=10,$(COV_TOP_PASS))))
+
+$(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(eval $(call COV_RUN,unit-$(u)-$(s),\
+  $(COV_BUILD)/unit_$(u)/tb,+verilator+seed+$(s) $(COV_UNIT_ARGS_$(u)),$(COV_UNIT_PASS),\
+  $(if $(COV_UNIT_ARGS_$(u)),$(COV_FP16_VECTORS))))))
+
+COV_STATUS := $(foreach t,$(COV_TOP_TESTS),$(foreach s,$(COV_TOP_SEEDS),$(COV_LOGS)/top-$(t)-$(s).status)) \
+              $(foreach s,$(COV_GEN_SEEDS),$(COV_LOGS)/top-random-$(s).status) \
+              $(foreach s,$(COV_GEN_TRAP_SEEDS),$(COV_LOGS)/top-random-trap-$(s).status) \
+              $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(COV_LOGS)/unit-$(u)-$(s).status))
+
+# =============================================================================
+# Targets
+# =============================================================================
+
+.PHONY: coverage coverage-runs coverage-report coverage-annotate
+
+coverage:
+	@rm -rf $(COV_DATA) $(COV_LOGS)
+	@$(MAKE) --no-print-directory -j $(COV_JOBS) coverage-runs
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-runs: $(COV_STATUS)
+
+coverage-report:
+	@for status in $(COV_LOGS)/*.status; do \
+	  if [ "$$(cat $$status)" != pass ]; then echo "run did not pass: $$(basename $$status .status)"; fi; \
+	done
+	@verilator_coverage --write $(COV_MERGED) $(COV_DATA)/*.dat > $(COV_BUILD)/merge.log 2>&1 || \
+	  { cat $(COV_BUILD)/merge.log; echo "FAIL coverage"; exit 1; }
+	@$(COV_REPORT) --data $(COV_MERGED) --rtl $(dir $(RTL_LIST)) --waivers $(COV_WAIVERS) --goal $(COV_GOAL) \
+	  --missed $(COV_BUILD)/missed.txt $(addprefix --point ,$(COV_POINTS)) $(COV_LOGS)/top-*.log \
+	  > $(COV_BUILD)/report.txt; \
+	status=$$?; cat $(COV_BUILD)/report.txt; exit $$status
+
+# Annotated sources with the count of every point, for finding the gaps
+coverage-annotate:
+	verilator_coverage --annotate $(COV_BUILD)/annotated --annotate-min 1 $(COV_MERGED)
