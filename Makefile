@@ -9,6 +9,7 @@ TOP      := chv_top
 
 include tools/tools.mk
 -include dv/dv.mk
+-include dv/coverage.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test
 
