@@ -27,13 +27,13 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - high
      - Every report-queue slot saves vl, vtype, vstart, vxrm and frm as they were before its instruction. A kill,
        trap or stop restores them from the oldest removed slot.
-     - ``dr1_kill_vset``, random kills in ``test-random``
+     - ``kill_config``, random kills in ``test-random``
    * - DR-2
      - ``vle8ff.v`` with vl 16 faults on element 9. A ``csrr t0,vl`` served at issue returns 16 and a keep-vl
        ``vsetvli x0,x0`` keeps 16, so later instructions process elements never loaded.
      - high
      - After a fault-only-first load, no instruction leaves decode until that load's final vl is known (see DR-12).
-     - Not built yet: fault-only-first loads decode as illegal in this release
+     - ``fof_trim`` (``csrr vl``, keep-vl ``vsetvli`` and a vector op after a trimmed load)
    * - DR-3
      - ``vsadd.vv`` at e8, m8 saturates on element 5 and is halted by a stop at element 40. vxsat is accrued only at
        completion, so it stays 0 and the resumed run never saturates. fflags of a halted FP16 op are lost the same
@@ -41,13 +41,13 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - high
      - vxsat and fflags travel with each element group to its register write and accrue for exactly the groups
        written, at completion or at a halt.
-     - Flag accrual per write in every test, stop cases not built yet
+     - ``stop_vxsat``, stops in ``test-random``
    * - DR-4
      - A half-to-full width request arrives one beat into an SEW 32 multiply element group. The synchronizer
        delivers it at cycle 2, but the next element-group boundary is at cycle 8.
      - high
      - Units switch at the next beat or pass boundary, and the SEW 32 partial sum is kept across the change.
-     - Not built yet: multiplier
+     - ``test-unit-mul`` (width changes between beats), width toggling in ``test-random``
    * - DR-5
      - A committed ``vle32`` with 14 words left is followed by two independent ``vse32`` and a ``vle32``, each with a
        small own bound, so all commit. At a stop the load-store unit must move 34 words in sequence, reporting near
@@ -56,7 +56,7 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - The work bound is a finish time: own remaining work at half-width rates, plus the larger bound of the
        instruction ahead in the same unit, of its producers and of every older instruction overlapping its
        destination (DR-13), plus a port-loss allowance, from registered values.
-     - Stop latency in ``test-random`` once the stop is built
+     - Stop latency figure of ``test-random`` (one-cycle grants)
    * - DR-6
      - ``vse32.v v8,(a0)`` then ``lw t1,0(a0)``: the store is acknowledged before its first request is granted, the
        core retires it and its load reads the old word. The reverse happens for a long ``vle32`` and a younger
@@ -64,21 +64,21 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - high
      - Status outputs for a pending vector store and a pending vector access, and ordering rules for the core in
        the interface specification.
-     - ``dr6_scalar_order``
+     - ``mem_order``
    * - DR-7
      - ``fadd.h`` (inexact) followed by ``frflags`` returns flags without NX if the vector unit holds fflags, and
        ``fsrmi`` in one place leaves the other with a stale frm.
      - high
      - The vector unit is the only owner of fcsr. It drives frm to the core and the core accrues scalar flags
        through a strobe. The core accesses fcsr only after its older FP instructions retire.
-     - ``csr_access``
+     - ``fcsr_flags``
    * - DR-8
      - Instructions removed by a trap report still have resolves pending, and if the core sends them they land on
        the handler's first instructions.
      - medium
      - Issue, resolve and report carry the core's tag. The core sends no resolve for removed instructions, and a
        resolve that does not name the oldest unresolved instruction is ignored.
-     - ``illegal_trap`` with resolves in the trap-report cycle
+     - ``resolve_removed``, ``resolve_removed_kill``
    * - DR-9
      - A GEMM loop with one ``vfmacc.vf`` per ``vle16`` leaves the FP16 unit idle for 8 of every 24 cycles, 1.33 FMAs
        per cycle.
@@ -86,20 +86,20 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - The kernels use register blocking with at least four accumulator groups per streamed row and group the
        scalar loads after the next row's ``vle16``. The load-store unit checks the next access's range while the
        current one streams.
-     - Not built yet: FP16 unit and GEMM kernels
+     - ``gemm_fwd``, ``gemm_bwd`` (FMAs per cycle)
    * - DR-10
      - With a response place reserved per request and two places, requests go out on cycles 0, 1 and 3, so a
        unit-stride stream moves 2/3 of a word per cycle.
      - low
      - A three-entry response buffer with at most two requests outstanding.
-     - ``dr10_stream_rate``
+     - ``stream``
    * - DR-11
      - ``vwmacc.vv`` at SEW 16 reading vd one group ahead puts vs1, vs2 and vd on one bank every eighth wide group,
        three reads on two ports.
      - low
      - Widening multiply-adds read vs1 with the even wide group and vs2 with the odd one. The register file asserts
        that the oldest bundle always fits its banks.
-     - Not built yet: multiplier
+     - ``test-unit-mul``, assertion ``chv_vrf_oldest_read_granted``
    * - DR-12
      - vl is 16. ``vle8ff.v`` is accepted, then ``csrwi vxrm`` behind a predicted branch. The CSR write does not use
        vl, so it does not wait, and its slot saves vl 16. The load faults at element 5 and completes with vl 5.
@@ -108,7 +108,7 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - high
      - After a fault-only-first load, every instruction waits at decode until the final vl is known, not only those
        that read or write vl or vtype.
-     - Not built yet: fault-only-first loads
+     - ``fof_trim``
    * - DR-13
      - ``vrgather.vv v16,v8,v4`` is committed with 16 cycles left and holds its source v8 until it completes. The next
        instruction, ``vlse8.v`` into v8, commits on its own bound, but cannot write v8 before cycle 16 and finishes
@@ -116,7 +116,7 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - high
      - The work bound also takes the maximum over every older instruction whose source or destination range
        overlaps the instruction's destination.
-     - Stop latency in ``test-random`` once the stop is built
+     - Stop latency figure of ``test-random`` (one-cycle grants)
    * - DR-14
      - Both FMA pipes are full and stalled behind an uncommitted older instruction when a half-width request arrives.
        By cycle 4 only one pipe takes new work, but when the stall clears the elements held in both pipes advance
@@ -124,4 +124,4 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - medium
      - After a switch to half width, the two halves of full-width work already in a pipeline advance on alternate
        cycles, and the work bound counts it. The architecture specification states the rule for the FP16 unit.
-     - Not built yet: FP16 unit
+     - ``test-unit-fpu`` with random width changes, assertion ``chv_fpu_half_one_pipe``

@@ -361,7 +361,8 @@ SEW/ELEN (mf8 always, mf4 unless SEW is 8, mf2 at SEW 32), or any of bits 31:8 o
 
 Tail-agnostic and mask-agnostic settings are treated as undisturbed. Masked-off elements, elements below vstart and
 tail elements keep their values, including the tail bits of mask destinations. If vstart is not below vl, no element
-is written. vstart is reset to 0 after every vector instruction, including the vsetvl family. A CSR instruction is
+is written. ``vmv.s.x`` and ``vfmv.s.f`` write element 0 whenever vstart is below vl, as RVV defines them. vstart
+is reset to 0 after every vector instruction, including the vsetvl family. A CSR instruction is
 not a vector instruction and leaves vstart as it is, unless it writes vstart itself.
 
 A strided access uses x[rs2] as a signed byte stride, zero and negative strides included. An indexed access adds the
