@@ -63,6 +63,11 @@ test-random:
 	  $(call verdict,random-latency-$$seed) \
 	done; \
 	echo "FIGURE stop: worst latency $$worst cycles over seeds $(GEN_LATENCY_SEEDS) with one-cycle grants"; \
+	switches=$$(cat $(GEN_BUILD)/random-*.log | sed -n 's/^FIGURE width: \([0-9]*\) switches.*/\1/p' | \
+	  awk '{ n += $$1 } END { print n + 0 }'); \
+	wworst=$$(cat $(GEN_BUILD)/random-*.log | sed -n 's/^FIGURE width: .* worst \([0-9]*\) cycles.*/\1/p' | \
+	  sort -n | tail -n 1); \
+	echo "FIGURE width: $$switches switches under random traffic, worst $${wworst:-none} cycles to take effect"; \
 	$(summary)
 
 # =============================================================================

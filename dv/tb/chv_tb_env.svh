@@ -25,6 +25,7 @@ class chv_tb_env;
   int half_countdown;
   bit was_reset;
   bit last_half;
+  int half_toggle_cycle;
 
   function new(virtual chv_tb_if vif);
     this.vif  = vif;
@@ -67,6 +68,7 @@ class chv_tb_env;
     reset_hold       = RESET_CYCLES;
     reset_countdown  = -1;
     half_countdown   = $urandom_range(300, 20);
+    half_toggle_cycle = -1;
     cfg.print();
   endfunction
 
@@ -137,6 +139,8 @@ class chv_tb_env;
       end
       if (vif.half_active !== last_half) begin
         meter.count_half_changes++;
+        if (half_toggle_cycle >= 0) meter.on_width_change(cycle - half_toggle_cycle);
+        half_toggle_cycle = -1;
         last_half = vif.half_active;
       end
 
@@ -163,8 +167,9 @@ class chv_tb_env;
     if (half_countdown > 0) begin
       half_countdown--;
     end else begin
-      vif.half_req   = !vif.half_req;
-      half_countdown = $urandom_range(300, 20);
+      vif.half_req      = !vif.half_req;
+      half_countdown    = $urandom_range(300, 20);
+      half_toggle_cycle = cycle;
     end
   endfunction
 
@@ -200,6 +205,7 @@ class chv_tb_env;
     if (cfg.check_work > 0) failures += meter.check_work(cfg.check_work);
     if (cfg.check_fma > 0) failures += meter.check_fma(cfg.check_fma);
     failures += meter.check_stops(cfg.one_cycle_grant());
+    failures += meter.check_width();
     if (cfg.image_path != "") write_image(cfg.image_path);
     meter.report(cycle);
     $display("tb: %0d instructions compared, %0d cycles", scoreboard.checked, cycle);

@@ -46,6 +46,10 @@ class chv_tb_meter;
   int unsigned count_load_held      = 0;
   int unsigned count_store_held     = 0;
   int unsigned count_half_changes   = 0;
+
+  // Width switch, from the request edge to the width in effect
+  int unsigned width_switches       = 0;
+  int          width_worst          = 0;
   int unsigned count_removed        = 0;
   int unsigned count_strobes        = 0;
   int unsigned count_strobe_write   = 0;
@@ -150,6 +154,22 @@ class chv_tb_meter;
              consumer_first_read, producer_last_write, lead);
     if (lead <= 0) begin
       $error("chain: first consumer read came %0d cycles after the last producer write", -lead);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function void on_width_change(int latency);
+    width_switches++;
+    if (latency > width_worst) width_worst = latency;
+  endfunction
+
+  function int check_width();
+    if (width_switches == 0) return 0;
+    $display("FIGURE width: %0d switches, worst %0d cycles from the request to the width in effect",
+             width_switches, width_worst);
+    if (width_worst > 4) begin
+      $error("width: a switch took %0d cycles, above 4", width_worst);
       return 1;
     end
     return 0;
