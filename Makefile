@@ -48,7 +48,7 @@ elab:
 # Tests
 # =============================================================================
 
-test: test-unit test-top test-random
+test: test-unit test-top test-random test-spike
 
 UNIT_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_ram_2r1w.sv chv_vrf_bank.sv chv_vrf.sv)
 
