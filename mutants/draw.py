@@ -26,7 +26,8 @@ UNITS = {
     "alu":    (["rtl/chv_alu.sv", "rtl/chv_alu_pkg.sv", "rtl/chv_alu_slice.sv", "rtl/chv_alu_shift.sv",
                "rtl/chv_alu_red.sv"], 4, 2, "test-unit-alu"),
     "mul":    (["rtl/chv_mul.sv", "rtl/chv_mul_pkg.sv", "rtl/chv_mul_slice.sv", "rtl/chv_mul_acc.sv",
-               "rtl/chv_mul_round.sv", "rtl/chv_div.sv"], 3, 1, "test-unit-mul"),
+               "rtl/chv_mul_round.sv", "rtl/chv_mul_beat.sv", "rtl/chv_mul_queue.sv", "rtl/chv_div.sv"], 3, 1,
+               "test-unit-mul"),
     "fpu":    (["rtl/chv_fpu.sv", "rtl/chv_fpu_pkg.sv", "rtl/chv_fpu_cmp.sv", "rtl/chv_fpu_cvt.sv",
                "rtl/chv_fpu_red.sv", "rtl/chv_fma16.sv"], 3, 1, "test-unit-fpu"),
     "perm":   (["rtl/chv_permute.sv", "rtl/chv_permute_pkg.sv", "rtl/chv_permute_exec.sv",
@@ -101,6 +102,10 @@ def mutate(text):
     return None
 
 
+def squeezed(text):
+    return " ".join(text.split())
+
+
 def control(text):
     words = set()
     for name in re.findall(r"[A-Za-z_]\w*", masked(text)):
@@ -159,14 +164,15 @@ def main(units):
     with open(TABLE) as table:
         rows = [line.rstrip("\n").split("\t") for line in table if line.strip() and not line.startswith("#")]
     header, rows = rows[0], rows[1:]
-    taken = {(row[2], row[3]) for row in rows}
+    taken = {(row[2], row[3]) for row in rows} | {(row[2], squeezed(row[5])) for row in rows}
     next_id = max([int(row[0]) for row in rows] + [0]) + 1
 
     added = []
     for unit in units:
         files, share, control_share, test = UNITS[unit]
         have = [row for row in rows if row[1] == unit]
-        pool = [row for path in files for row in candidates(path) if (row[0], str(row[1])) not in taken]
+        pool = [row for path in files for row in candidates(path)
+                if (row[0], str(row[1])) not in taken and (row[0], squeezed(row[3])) not in taken]
         for kind, count in (("control", control_share), ("datapath", share - control_share)):
             count -= sum(row[4] == kind for row in have)
             for path, number, klass, old, new in shuffled([r for r in pool if r[2] == kind], unit)[:max(count, 0)]:

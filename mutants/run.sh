@@ -7,6 +7,7 @@
 cd "$(dirname "$0")/.." || exit 1
 table=mutants/mutants.tsv
 scratch=${MUTANT_BUILD:-build/mutants}
+case $scratch in /*) ;; *) scratch=$(pwd)/$scratch ;; esac
 limit=${MUTANT_TIME_LIMIT:-300}
 units=" $* "
 
@@ -31,23 +32,38 @@ done
 # -----------------------------------------------------------------------------
 
 tab=$(printf '\t')
+
+squeeze() {
+  sed 's/^[[:space:]]*//; s/[[:space:]]*$//; s/[[:space:]][[:space:]]*/ /g'
+}
+
+# Equivalence proof of row $1 against its mutated copy in $2
+prove() {
+  [ -f "mutants/equiv/$1.eqy" ] || return 1
+  sed -e "s#@GOLD@#$scratch/base/rtl#g; s#@GATE@#$2/rtl#g; s#@EQUIV@#$(pwd)/mutants/equiv#g" \
+    "mutants/equiv/$1.eqy" > "$2/proof.eqy"
+  timeout "$limit" eqy -j "$(nproc)" -f "$2/proof.eqy" -d "$2/proof" > "$2/proof.log" 2>&1
+}
+
 while IFS="$tab" read -r id unit file line class old new test waiver; do
   case "$units" in "  "|*" $unit "*) ;; *) continue ;; esac
   dir=$scratch/$id
   rm -rf "$dir" && mkdir -p "$dir" && cp -r rtl "$dir/rtl"
 
-  # Old text on its line, or on the one line it has moved to
+  # Old text on its line, or on the one line it has moved to. Runs of blanks
+  # count as one, because the formatter realigns columns.
   copy=$dir/$file
-  found=$(sed -n "${line}p" "$copy" | sed 's/^ *//; s/ *$//')
-  if [ "$found" != "$old" ]; then
-    line=$(sed 's/^ *//; s/ *$//' "$copy" | grep -n -x -F -- "$old" | cut -d: -f1)
+  want=$(printf '%s\n' "$old" | squeeze)
+  found=$(sed -n "${line}p" "$copy" | squeeze)
+  if [ "$found" != "$want" ]; then
+    line=$(squeeze < "$copy" | grep -n -x -F -- "$want" | cut -d: -f1)
     if [ "$(echo "$line" | wc -w)" -ne 1 ]; then
       echo "GONE $id"
       continue
     fi
   fi
-  OLD="$old" NEW="$new" awk -v n="$line" \
-    'NR == n { i = index($0, ENVIRON["OLD"]); $0 = substr($0, 1, i - 1) ENVIRON["NEW"] } { print }' \
+  NEW="$new" awk -v n="$line" \
+    'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
     "$copy" > "$dir/mutated.sv" && mv "$dir/mutated.sv" "$copy"
 
   # A mutant that does not elaborate counts as no kill
@@ -60,7 +76,12 @@ while IFS="$tab" read -r id unit file line class old new test waiver; do
     > "$dir/test.log" 2>&1
   case $? in
     0)   case $waiver in
-           equivalent*) echo "EQUIVALENT $id" ;;
+           equivalent*)
+             if prove "$id" "$dir"; then
+               echo "EQUIVALENT $id"
+             else
+               echo "SURVIVED $id unproven"
+             fi ;;
            waived*)     echo "SURVIVED $id waived" ;;
            *)           echo "SURVIVED $id" ;;
          esac ;;
