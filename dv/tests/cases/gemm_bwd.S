@@ -7,42 +7,25 @@
 
 # dX^T[24][32] = W[24][32] dY^T[32][32], gradient rows streamed, four weight
 # rows per block, results in the feature-major layout of the gradient
+        .set    gemm_steps, 32
+        .set    gemm_blocks, 6
         .set    gemm_stride, 64
-
-.macro  backward_block last
-        gemm_group first=1
-  .rept 6
-        gemm_group
-  .endr
-  .if \last
-        gemm_group tail=1, next=0
-  .else
-        gemm_group rowstep=-1792, xoff=192, xstep=200, tail=1
-  .endif
-        gemm_store
-.endm
+        .set    gemm_bias, 0
 
         .text
         .globl  main
 main:
         la_data a2, gradients
         la_data a3, weights
+        addi    a3, a3, 768
         la_data s4, results
-        addi    s4, s4, -256
-        addi    s5, s4, 64
-        addi    s6, s4, 128
-        addi    s7, s4, 192
         li      t0, 32
         vsetvli x0, t0, e16, m4, ta, ma
         csrwi   frm, 0
         csrwi   fflags, 0
 
         TB_SPAN_BEGIN
-        gemm_start
-  .rept 5
-        backward_block 0
-  .endr
-        backward_block 1
+        gemm_kernel
         TB_SPAN_END
 
         csrr    a0, fflags
