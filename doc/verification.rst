@@ -261,12 +261,16 @@ and slow responses are grants of 0 to 2 cycles and latencies of 4 to 8 cycles, b
 resolves and kills use a resolve delay of up to 12 cycles, so that younger instructions are still unresolved at a
 trap.
 
-The GEMM kernels hold four LMUL-4 accumulators (four output rows) while rows of the streamed operand are loaded
-with ``vle16`` and multiplied into them with ``vfmacc.vf``. The sixteen ``flh`` of the next four rows form one
-group, because every scalar instruction waits for the acknowledge of all older vector instructions, and each
-row of the next group is loaded behind the last multiply-add that reads its register. The forward kernel streams
-the weight rows with the inputs as scalars and starts every block from the bias, and the backward kernel streams
-the feature-major output gradient with the weights as scalars and starts every block with ``vfmul.vf``.
+The GEMM kernels hold four LMUL-4 accumulators (v16 to v28, four output rows) and stream rows of the other
+operand through v0 and v4 in turn, each row multiplied into all four accumulators with ``vfmacc.vf``. The next
+row is loaded while the current one is used, as two LMUL-2 halves of eight EGs placed after the first and the
+third multiply-add. A half has a work bound below 16 cycles and commits together with the multiply-add in front
+of it, whereas a whole LMUL-4 row commits only after seven writes and holds the next multiply-add for about 14
+cycles. Stores and bias loads are split the same way. Every scalar instruction waits for the acknowledge of all
+older vector instructions, so the 32 ``flh`` of eight rows and the 16 row pointers of the next eight rows form
+one group, and the FP16 unit idles for about 56 cycles per group. The forward kernel streams the weight rows
+with the inputs as scalars and starts every block from the bias, and the backward kernel streams the
+feature-major output gradient with the weights as scalars and starts every block with ``vfmul.vf``.
 
 3.1 Random regression
 ---------------------
@@ -345,7 +349,7 @@ Stream      128 read grants in 128 cycles, longest run 128 words
 Work        8 cycles
 Stop        12 cycles in ``stop_masked``, 12 cycles over the ``random-latency-N`` runs (28 cycles in
             ``stop_indexed`` with long delays)
-FMA         1.38 per cycle in ``gemm_fwd`` (24576 in 17814 cycles), 1.43 in ``gemm_bwd`` (24576 in 17172 cycles)
+FMA         1.58 per cycle in ``gemm_fwd`` (24576 in 15576 cycles), 1.65 in ``gemm_bwd`` (24576 in 14874 cycles)
 ==========  ====================================================================================================
 
 5. Cover points
@@ -391,9 +395,9 @@ run. The listed failures are given in the table below.
 =====================  =================================================================================
 Test                   Failure
 =====================  =================================================================================
-``gemm_fwd``,          1.38 and 1.43 FMAs per cycle. A multiply-add is acknowledged only at its last write,
-``gemm_bwd``           so every scalar group drains the FP16 unit, and a row load behind a multiply-add
-                       holds the younger multiply-adds for about 14 cycles until it commits
+``gemm_fwd``           1.58 FMAs per cycle. At every block boundary the four accumulators are stored and
+                       loaded with the bias (16 half-row accesses) between their last and first
+                       multiply-adds, which costs about 150 cycles per block
 =====================  =================================================================================
 
 7. Running
