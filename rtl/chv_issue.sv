@@ -624,7 +624,8 @@ module chv_issue
   assign d_remove = (kill_hit && !resolve_in_s) || trap_report || stop_done
                  || (stop_trim && head_issued);
   assign d_leave  = i_rst_n && d_can_leave && !d_remove;
-  assign s_to_d   = s_valid_r && d_leave;
+  // An instruction in S that is removed in this cycle must not move into D
+  assign s_to_d   = s_valid_r && d_leave && !s_remove;
 
   // Ready is registered and only gated here by flip-flop state. A trap can
   // only be reported while an illegal instruction waits or an entry is
