@@ -167,14 +167,17 @@ module chv_lsu_addr
   logic                   a_pmp_issue;
   logic                   a_trap_free;
   logic                   a_ff_vl;
+  addr_state_e            a_state_nxt;
+  logic                   s_valid_nxt;
+  logic                   disp_ready_r;
 
   assign a_elem       = (a_op_r == LSU_STRIDED) || (a_op_r == LSU_INDEXED_UNORD)
                         || (a_op_r == LSU_INDEXED_ORD);
   assign a_flush      = (a_state_r != A_EMPTY) && i_flush_mask[a_entry_r];
   assign a_halt       = (a_state_r != A_EMPTY) && !a_flush && i_halt && (i_halt_entry == a_entry_r);
   assign a_hand_over  = (a_state_r == A_READY) && !a_flush && !a_halt && (!s_valid_r || i_release);
-  assign o_disp_ready = (a_state_r == A_EMPTY) || a_hand_over;
-  assign a_take       = i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry];
+  assign o_disp_ready = disp_ready_r;
+  assign a_take       = i_disp_valid && disp_ready_r && !i_flush_mask[i_disp_entry];
 
   // Geometry
   logic [1:0]             g_eew;
@@ -277,45 +280,58 @@ module chv_lsu_addr
   assign a_pmp_issue = (a_state_r == A_RANGE) && !a_flush && !a_halt && !c_pmp_issue
                        && !i_elem_pmp_req && !((a_op_r == LSU_STRIDED) && span_wrap);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      a_state_r <= A_EMPTY;
-    end else if (a_take) begin
-      a_state_r <= A_GEOM;
+  always_comb begin
+    a_state_nxt = a_state_r;
+    if (a_take) begin
+      a_state_nxt = A_GEOM;
     end else if (a_flush || a_halt || a_hand_over) begin
-      a_state_r <= A_EMPTY;
+      a_state_nxt = A_EMPTY;
     end else begin
       case (a_state_r)
         A_GEOM: begin
           if (g_empty || (a_elem && (a_op_r != LSU_STRIDED))) begin
-            a_state_r <= A_READY;
+            a_state_nxt = A_READY;
           end else if (a_op_r == LSU_STRIDED) begin
-            a_state_r <= A_MUL;
+            a_state_nxt = A_MUL;
           end else if (g_misaligned || g_wrap) begin
-            a_state_r <= A_READY;
+            a_state_nxt = A_READY;
           end else begin
-            a_state_r <= A_RANGE;
+            a_state_nxt = A_RANGE;
           end
         end
         A_MUL: begin
           if (32'(m_count_r) == MUL_W - 1) begin
-            a_state_r <= A_SPAN;
+            a_state_nxt = A_SPAN;
           end
         end
-        A_SPAN:  a_state_r <= A_LIMIT;
-        A_LIMIT: a_state_r <= A_RANGE;
+        A_SPAN:  a_state_nxt = A_LIMIT;
+        A_LIMIT: a_state_nxt = A_RANGE;
         A_RANGE: begin
           if ((a_op_r == LSU_STRIDED) && span_wrap) begin
-            a_state_r <= A_READY;
+            a_state_nxt = A_READY;
           end else if (a_pmp_issue) begin
-            a_state_r <= A_PEND;
+            a_state_nxt = A_PEND;
           end
         end
-        A_PEND:           a_state_r <= A_ANSWER;
-        A_ANSWER:         a_state_r <= A_READY;
-        A_EMPTY, A_READY: a_state_r <= a_state_r;
-        default:          a_state_r <= A_EMPTY;
+        A_PEND:           a_state_nxt = A_ANSWER;
+        A_ANSWER:         a_state_nxt = A_READY;
+        A_EMPTY, A_READY: a_state_nxt = a_state_r;
+        default:          a_state_nxt = A_EMPTY;
       endcase
+    end
+  end
+
+  // Dispatch ready for the next cycle
+  // Registered so that it does not wait on the stream release. A ready slot
+  // is offered early only when the streaming slot will be empty, because the
+  // hand-over in that cycle is then certain.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_state_r    <= A_EMPTY;
+      disp_ready_r <= 1'b0;
+    end else begin
+      a_state_r    <= a_state_nxt;
+      disp_ready_r <= (a_state_nxt == A_EMPTY) || ((a_state_nxt == A_READY) && !s_valid_nxt);
     end
   end
 
@@ -433,13 +449,21 @@ module chv_lsu_addr
 
   assign s_flush = s_valid_r && i_flush_mask[s_entry_r];
 
+  always_comb begin
+    if (a_hand_over) begin
+      s_valid_nxt = 1'b1;
+    end else if (s_flush || i_release) begin
+      s_valid_nxt = 1'b0;
+    end else begin
+      s_valid_nxt = s_valid_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s_valid_r <= 1'b0;
-    end else if (a_hand_over) begin
-      s_valid_r <= 1'b1;
-    end else if (s_flush || i_release) begin
-      s_valid_r <= 1'b0;
+    end else begin
+      s_valid_r <= s_valid_nxt;
     end
   end
 
@@ -661,6 +685,9 @@ module chv_lsu_addr
 
   chv_lsu_element_walkers : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(c_pmp_issue && i_elem_pmp_req));
+
+  chv_lsu_ready_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_disp_ready |-> (a_state_r == A_EMPTY) || ((a_state_r == A_READY) && !s_valid_r));
 
   chv_lsu_dispatch_accepted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_disp_valid && o_disp_ready) |-> (i_disp_uop.unit == UNIT_LSU));

@@ -151,8 +151,6 @@ module chv_lsu_data
   logic [BYTE_W-1:0]        high_elem;
   logic                     mask_ready;
   logic                     needs_read;
-  logic [EG_ADDR_W-1:0]     read_addr;
-  logic                     read_ready;
   logic                     credit;
   logic                     go;
   logic                     word_ready;
@@ -161,6 +159,16 @@ module chv_lsu_data
   logic                     advance;
   logic [BYTE_W:0]          cover_byte;
   logic [BYTE_W-1:0]        halt_byte;
+  logic                     word_read_r;
+  logic [EG_ADDR_W-1:0]     word_read_addr_r;
+  logic                     read_take;
+  logic                     word_read_nxt;
+  logic [EG_ADDR_W-1:0]     word_read_addr_nxt;
+  logic [1:0]               ahead_ready;
+  logic [1:0][EG_ADDR_W-1:0] ahead_addr;
+  logic                     credit_token_req;
+  logic                     credit_token_noreq;
+  logic                     credit_idle;
 
   always_comb begin
     word_run    = i_stream_valid && !i_stream_elem && !i_flush_mask[i_stream_entry];
@@ -203,10 +211,9 @@ module chv_lsu_data
     mask_ready = !i_stream_masked
                  || (i_rd_limit[i_stream_entry][OPND_VM] > EG_LIMIT_W'(high_elem >> 5));
 
-    // Stores read the group's EG at the step index, the previous one is held
-    needs_read = i_stream_store && (step_byte < i_stream_end_byte);
-    read_addr  = {i_stream_vd, 2'b00} + EG_ADDR_W'(step);
-    read_ready = (i_rd_limit[i_stream_entry][OPND_VS3] > {1'b0, read_addr});
+    // Stores read the group's EG at the step index, the previous one is held.
+    // The step after a halt point enables none of its EG's bytes, so it reads nothing.
+    needs_read = i_stream_store && (step_byte < i_stream_end_byte) && !halt_r;
 
     credit = (32'(req_count) + 32'(p_valid_r && p_token_r.requested) < REQ_DEPTH)
              && (32'(step_fifo_count) + 32'(p_valid_r) < STEP_DEPTH);
@@ -214,13 +221,82 @@ module chv_lsu_data
     // A halted access that has requested nothing may close without may_write
     go         = word_run && !close_wait_r && credit
                  && (i_may_write[i_stream_entry] || (halt_r && !word_wrote_r));
-    word_ready = go && !tail && covered && mask_ready && (!needs_read || read_ready)
+    word_ready = go && !tail && covered && mask_ready && !needs_read
                  && i_may_write[i_stream_entry];
   end
 
-  // Kept apart from the request logic above, which must not depend on the grant
-  assign word_advance = (go && tail) || (word_ready && (!needs_read || i_rd_gnt));
+  // Steps that read store data advance on the grant of the registered request.
+  // A fault found at the first element turns the step into the closing one,
+  // and its granted read is then left unused.
+  assign read_take    = word_read_r && i_rd_gnt && go && !tail;
+  assign word_advance = (go && tail) || word_ready || read_take;
   assign word_release = word_advance && (tail || is_last);
+
+  // ===========================================================================
+  // Word read request
+  // ===========================================================================
+
+  // The read of each store step is decided one cycle ahead, for the step that
+  // follows a granted read and for the present step, and held in flip-flops.
+  // The bound of the element checker only grows, so a step found ready stays ready.
+  always_comb begin
+    for (int ahead = 0; ahead < 2; ahead++) begin
+      logic [STEP_W-1:0] ahead_step;
+      logic [BYTE_W-1:0] ahead_byte;
+      logic [BYTE_W-1:0] ahead_top;
+      logic [BYTE_W-1:0] ahead_high;
+      logic              ahead_tail;
+      logic              ahead_covered;
+      logic              ahead_mask;
+      logic              ahead_needs;
+      logic              ahead_limit;
+
+      ahead_step    = step + STEP_W'(ahead);
+      ahead_byte    = BYTE_W'(ahead_step) << 2;
+      ahead_top     = ahead_byte + BYTE_W'(32'd4) - BYTE_W'(i_stream_rot);
+      ahead_tail    = bound_final
+                      && ((bound_byte <= i_stream_start_byte) || (BYTE_W'(ahead_step) > last_step));
+      ahead_covered = bound_final
+                      || (bound_byte
+                          >= ((ahead_top < i_stream_end_byte) ? ahead_top : i_stream_end_byte));
+      ahead_high    = ahead_top - BYTE_W'(32'd1);
+      if (ahead_high >= bound_byte) begin
+        ahead_high = bound_byte - BYTE_W'(32'd1);
+      end
+      ahead_mask    = !i_stream_masked
+                      || (i_rd_limit[i_stream_entry][OPND_VM]
+                          > EG_LIMIT_W'((ahead_high >> i_stream_eew) >> 5));
+      ahead_needs   = i_stream_store && (ahead_byte < i_stream_end_byte);
+      ahead_addr[ahead] = {i_stream_vd, 2'b00} + EG_ADDR_W'(ahead_step);
+      ahead_limit   = (i_rd_limit[i_stream_entry][OPND_VS3] > {1'b0, ahead_addr[ahead]});
+      ahead_ready[ahead] = !ahead_tail && ahead_covered && ahead_mask && ahead_needs && ahead_limit;
+    end
+
+    word_read_addr_nxt = read_take ? ahead_addr[1] : ahead_addr[0];
+    if (!word_run || halt_r || (i_halt && (i_halt_entry == i_stream_entry))
+        || close_wait_r || !i_may_write[i_stream_entry]) begin
+      word_read_nxt = 1'b0;
+    end else if (read_take) begin
+      word_read_nxt = !is_last && ahead_ready[1]
+                      && ((lane_en != 4'b0000) ? credit_token_req : credit_token_noreq);
+    end else if (word_advance) begin
+      word_read_nxt = 1'b0;
+    end else begin
+      word_read_nxt = ahead_ready[0] && credit_idle;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_read_r <= 1'b0;
+    end else begin
+      word_read_r <= word_read_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    word_read_addr_r <= word_read_addr_nxt;
+  end
 
   // Halt bound: bytes of every step issued up to this edge
   always_comb begin
@@ -314,6 +390,9 @@ module chv_lsu_data
     .i_halt                 (i_halt),
     .i_halt_entry           (i_halt_entry),
     .i_credit               (credit),
+    .i_credit_token_req     (credit_token_req),
+    .i_credit_token_noreq   (credit_token_noreq),
+    .i_credit_idle          (credit_idle),
     .i_close_wait           (close_wait_r),
     .o_rd_req               (elem_rd_req),
     .i_rd_gnt               (i_rd_gnt),
@@ -348,10 +427,10 @@ module chv_lsu_data
       o_rd_req = elem_rd_req;
     end else begin
       o_rd_req               = '0;
-      o_rd_req.valid         = word_ready && needs_read;
+      o_rd_req.valid         = word_read_r;
       o_rd_req.entry         = i_stream_entry;
       o_rd_req.slot_valid[2] = 1'b1;
-      o_rd_req.addr[2]       = read_addr;
+      o_rd_req.addr[2]       = word_read_addr_r;
     end
   end
 
@@ -498,6 +577,20 @@ module chv_lsu_data
   logic [RESP_COUNT_W-1:0]  resp_count;
 
   assign req_push                = p_valid_r && p_token_r.requested;
+
+  // Queue room in the next cycle, for a token stepped now or for none. The
+  // step queue is taken as not popped, which is safe with its eight places.
+  logic [REQ_COUNT_W:0]     req_level;
+  logic [STEP_COUNT_W:0]    step_level;
+
+  always_comb begin
+    req_level  = (REQ_COUNT_W + 1)'(req_count) + (REQ_COUNT_W + 1)'(req_push)
+                 - (REQ_COUNT_W + 1)'(req_pop);
+    step_level = (STEP_COUNT_W + 1)'(step_fifo_count) + (STEP_COUNT_W + 1)'(p_valid_r);
+    credit_token_req   = (32'(req_level) + 1 < REQ_DEPTH) && (32'(step_level) + 1 < STEP_DEPTH);
+    credit_token_noreq = (32'(req_level) < REQ_DEPTH) && (32'(step_level) + 1 < STEP_DEPTH);
+    credit_idle        = (32'(req_level) < REQ_DEPTH) && (32'(step_level) < STEP_DEPTH);
+  end
   assign req_push_data.entry     = p_token_r.entry;
   assign req_push_data.word_addr = p_token_r.word_addr;
   assign req_push_data.we        = p_token_r.store;
@@ -614,6 +707,10 @@ module chv_lsu_data
 
   chv_lsu_no_flush_in_flight : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !req_empty |-> !i_flush_mask[req_head.entry]);
+
+  chv_lsu_word_read_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (word_read_r && word_run && !tail) |->
+      go && ahead_ready[0] && i_may_write[i_stream_entry] && (o_rd_req.addr[2] == ahead_addr[0]));
 
   chv_lsu_one_walker : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(word_advance && elem_advance));

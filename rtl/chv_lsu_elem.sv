@@ -37,6 +37,9 @@ module chv_lsu_elem
 
   // Token queue state
   input  logic                                              i_credit,
+  input  logic                                              i_credit_token_req,
+  input  logic                                              i_credit_token_noreq,
+  input  logic                                              i_credit_idle,
   input  logic                                              i_close_wait,
 
   // Register file reads (slot 1 index, slot 2 store data)
@@ -91,6 +94,10 @@ module chv_lsu_elem
   logic                   store_valid_r;
   logic [EG_ADDR_W-1:0]   store_eg_r;
   logic                   wrote_r;
+  logic                   index_req_r;
+  logic                   store_req_r;
+  logic [EG_ADDR_W-1:0]   index_addr_r;
+  logic [EG_ADDR_W-1:0]   store_addr_r;
 
   logic                   run;
   logic                   halting;
@@ -189,33 +196,150 @@ module chv_lsu_elem
       if (!active) begin
         o_advance = go;
       end else if (i_stream_indexed && !index_ready) begin
-        index_read = !index_pend_r
-                     && (i_rd_limit[i_stream_entry][OPND_VS2] > {1'b0, index_eg});
+        index_read = index_req_r;
       end else if (misaligned || denied) begin
         o_advance   = go;
         o_tail      = 1'b1;
         o_tail_trap = 1'b1;
       end else if (!passed) begin
         o_pmp_req = !sent_r && !answer_r;
-      end else if (go && (!needs_read || read_ready)) begin
-        store_read  = needs_read;
-        o_advance   = !needs_read || i_rd_gnt;
+      end else if (!needs_read) begin
+        o_advance   = go;
+        o_requested = go;
+      end else begin
+        store_read  = store_req_r;
+        o_advance   = store_req_r && i_rd_gnt;
         o_requested = 1'b1;
-        o_read      = needs_read;
+        o_read      = 1'b1;
       end
     end
   end
 
   assign o_release = o_advance && o_tail;
 
+  // ===========================================================================
+  // Read requests
+  // ===========================================================================
+
+  // Requests leave flip-flops. Each cycle the request of the present element
+  // and that of the next one are worked out, and the grant and step choose.
+  // A store read after a PMP check is raised in the answer cycle, so a denied
+  // element lets its granted read go unused and traps.
+  logic [1:0]                      ahead_base;
+  logic [1:0]                      ahead_index_ready;
+  logic [1:0]                      ahead_index;
+  logic [1:0]                      ahead_limit;
+  logic [1:0]                      ahead_misaligned;
+  logic [1:0][EG_ADDR_W-1:0]       ahead_index_eg;
+  logic [1:0][EG_ADDR_W-1:0]       ahead_data_eg;
+  logic                            now_passed;
+  logic                            now_needs;
+  logic                            next_needs_after_read;
+  logic                            next_needs_after_step;
+  logic                            store_now;
+  logic                            store_after_read;
+  logic                            store_after_step;
+  logic                            request_stop;
+  logic                            index_nxt;
+  logic                            store_nxt;
+  logic                            ahead_pick;
+
+  always_comb begin
+    for (int ahead = 0; ahead < 2; ahead++) begin
+      logic [VL_W-1:0]        ahead_elem;
+      logic [ELEM_BYTE_W-1:0] ahead_index_byte;
+      logic [ELEM_BYTE_W-1:0] ahead_data_byte;
+      logic                   ahead_known;
+      logic                   ahead_active;
+      logic                   ahead_valid;
+
+      ahead_elem       = elem_r + VL_W'(ahead);
+      ahead_known      = !i_stream_masked
+                         || (i_rd_limit[i_stream_entry][OPND_VM] > EG_LIMIT_W'(ahead_elem >> 5));
+      ahead_active     = !i_stream_masked || i_v0[ahead_elem[ELEM_IDX_W-1:0]];
+      ahead_base[ahead] = (ahead_elem < i_stream_vl) && ahead_known && ahead_active;
+
+      ahead_index_byte = ELEM_BYTE_W'(ahead_elem) << i_stream_index_eew;
+      ahead_index_eg[ahead] = {i_stream_vs2, 2'b00} + EG_ADDR_W'(ahead_index_byte >> 2);
+      ahead_valid      = index_valid_r || ((ahead == 0) && index_pend_r);
+      ahead_index_ready[ahead] = !i_stream_indexed
+                                 || (ahead_valid && (index_eg_r == ahead_index_eg[ahead]));
+      ahead_index[ahead] = i_stream_indexed && !ahead_index_ready[ahead]
+                           && (i_rd_limit[i_stream_entry][OPND_VS2]
+                               > {1'b0, ahead_index_eg[ahead]});
+
+      ahead_data_byte  = ELEM_BYTE_W'(ahead_elem) << i_stream_eew;
+      ahead_data_eg[ahead] = {i_stream_vd, 2'b00} + EG_ADDR_W'(ahead_data_byte >> 2);
+      ahead_limit[ahead] = (i_rd_limit[i_stream_entry][OPND_VS3] > {1'b0, ahead_data_eg[ahead]});
+    end
+
+    // Only strided accesses without element checks read right after a step
+    ahead_misaligned[0] = misaligned;
+    case (i_stream_eew)
+      2'd1:    ahead_misaligned[1] = addr_r[0] ^ i_stream_stride[0];
+      2'd2:    ahead_misaligned[1] = |(addr_r[1:0] + i_stream_stride[1:0]);
+      default: ahead_misaligned[1] = 1'b0;
+    endcase
+
+    // The present element may pass with the answer due next cycle
+    now_passed = !i_stream_check_each || checked_r || (answer_r && i_pmp_allow) || sent_r;
+    now_needs  = i_stream_store && !(store_valid_r && (store_eg_r == ahead_data_eg[0]));
+    next_needs_after_read = i_stream_store && (data_eg != ahead_data_eg[1]);
+    next_needs_after_step = i_stream_store
+                            && !(store_valid_r && (store_eg_r == ahead_data_eg[1]));
+
+    store_now        = ahead_base[0] && ahead_index_ready[0] && !ahead_misaligned[0] && !denied
+                       && now_passed && now_needs && ahead_limit[0] && i_credit_idle;
+    store_after_read = ahead_base[1] && ahead_index_ready[1] && !ahead_misaligned[1]
+                       && !i_stream_check_each && next_needs_after_read && ahead_limit[1]
+                       && i_credit_token_req;
+    store_after_step = ahead_base[1] && ahead_index_ready[1] && !ahead_misaligned[1]
+                       && !i_stream_check_each && next_needs_after_step && ahead_limit[1]
+                       && (o_requested ? i_credit_token_req : i_credit_token_noreq);
+
+    request_stop = !run || !init_r || o_release || i_close_wait || !i_may_write[i_stream_entry]
+                   || (i_halt && (i_halt_entry == i_stream_entry));
+    ahead_pick   = o_advance;
+    index_nxt    = 1'b0;
+    store_nxt    = 1'b0;
+    if (request_stop || (index_req_r && i_rd_gnt)) begin
+      index_nxt = 1'b0;
+      store_nxt = 1'b0;
+    end else if (store_read && o_advance) begin
+      index_nxt = ahead_base[1] && ahead_index[1];
+      store_nxt = store_after_read;
+    end else if (o_advance) begin
+      index_nxt = ahead_base[1] && ahead_index[1];
+      store_nxt = store_after_step;
+    end else begin
+      index_nxt = ahead_base[0] && ahead_index[0];
+      store_nxt = store_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_req_r <= 1'b0;
+      store_req_r <= 1'b0;
+    end else begin
+      index_req_r <= index_nxt;
+      store_req_r <= store_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    index_addr_r <= ahead_pick ? ahead_index_eg[1] : ahead_index_eg[0];
+    store_addr_r <= ahead_pick ? ahead_data_eg[1] : ahead_data_eg[0];
+  end
+
   always_comb begin
     o_rd_req               = '0;
-    o_rd_req.valid         = index_read || store_read;
+    o_rd_req.valid         = index_req_r || store_req_r;
     o_rd_req.entry         = i_stream_entry;
-    o_rd_req.slot_valid[1] = index_read;
-    o_rd_req.slot_valid[2] = store_read;
-    o_rd_req.addr[1]       = index_eg;
-    o_rd_req.addr[2]       = data_eg;
+    o_rd_req.slot_valid[1] = index_req_r;
+    o_rd_req.slot_valid[2] = store_req_r;
+    o_rd_req.addr[1]       = index_addr_r;
+    o_rd_req.addr[2]       = store_addr_r;
   end
 
   // ===========================================================================
@@ -325,6 +449,18 @@ module chv_lsu_elem
 
   chv_lsu_elem_request_checked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_advance && o_requested) |-> passed);
+
+  chv_lsu_elem_read_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (store_req_r && run && !halting) |->
+      init_r && !at_end && mask_known && active && (!i_stream_indexed || index_ready)
+      && !misaligned && needs_read && read_ready && !i_close_wait && i_credit
+      && i_may_write[i_stream_entry] && (o_rd_req.addr[2] == data_eg));
+
+  chv_lsu_elem_index_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (index_req_r && run && !halting) |->
+      init_r && !at_end && mask_known && active && i_stream_indexed && !index_ready
+      && !index_pend_r && (o_rd_req.addr[1] == index_eg)
+      && (i_rd_limit[i_stream_entry][OPND_VS2] > {1'b0, index_eg}));
 
   chv_lsu_elem_one_check : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pmp_req |-> !sent_r && !answer_r);

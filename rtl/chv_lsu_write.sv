@@ -118,6 +118,7 @@ module chv_lsu_write
   // ===========================================================================
 
   logic                     wr_valid_r;
+  logic                     wr_req_r;
   logic [WIN_IDX_W-1:0]     wr_entry_r;
   logic [EG_ADDR_W-1:0]     wr_addr_r;
   logic [EG_W-1:0]          wr_data_r;
@@ -152,11 +153,14 @@ module chv_lsu_write
   logic [31:0]              elem_data;
   logic [3:0]               elem_en;
   logic [3:0]               elem_mask;
+  logic                     token_allowed;
+  logic                     asm_allowed;
+  logic                     held_allowed;
+  logic                     wr_req_nxt;
 
   always_comb begin
     o_wr_req        = '0;
-    o_wr_req.valid  = wr_valid_r && i_may_write[wr_entry_r]
-                      && ({1'b0, wr_addr_r} < i_wr_limit[wr_entry_r]);
+    o_wr_req.valid  = wr_req_r;
     o_wr_req.entry  = wr_entry_r;
     o_wr_req.addr   = wr_addr_r;
     o_wr_req.data   = wr_data_r;
@@ -164,7 +168,7 @@ module chv_lsu_write
   end
 
   always_comb begin
-    wr_leaving  = o_wr_req.valid && i_wr_gnt;
+    wr_leaving  = wr_req_r && i_wr_gnt;
     wr_free     = !wr_valid_r || wr_leaving;
     resp_ok     = !token.requested || !resp_empty;
     closing     = (token.kind != TOKEN_WORD);
@@ -207,11 +211,34 @@ module chv_lsu_write
     elem_en   = (token.requested && !resp_head.err) ? (elem_mask << token.eg_lane) : 4'b0000;
   end
 
+  // Write request for the next cycle
+  // The request leaves a flip-flop, so it is checked against this cycle's
+  // limits. They only grow for a live entry, which makes the check safe.
+  always_comb begin
+    token_allowed = i_may_write[token.entry] && !i_flush_mask[token.entry]
+                    && ({1'b0, token.eg_addr} < i_wr_limit[token.entry]);
+    asm_allowed   = i_may_write[asm_entry_r] && !i_flush_mask[asm_entry_r]
+                    && ({1'b0, asm_eg_r} < i_wr_limit[asm_entry_r]);
+    held_allowed  = !i_flush_mask[wr_entry_r]
+                    && (wr_req_r || (i_may_write[wr_entry_r]
+                                     && ({1'b0, wr_addr_r} < i_wr_limit[wr_entry_r])));
+
+    if (step_pop && makes_write) begin
+      wr_req_nxt = token_allowed;
+    end else if (asm_spill) begin
+      wr_req_nxt = asm_allowed;
+    end else begin
+      wr_req_nxt = wr_valid_r && !wr_leaving && held_allowed;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r  <= 1'b0;
+      wr_req_r    <= 1'b0;
       asm_valid_r <= 1'b0;
     end else begin
+      wr_req_r <= wr_req_nxt;
       if ((step_pop && makes_write) || asm_spill) begin
         wr_valid_r <= 1'b1;
       end else if (wr_leaving) begin
@@ -308,6 +335,13 @@ module chv_lsu_write
 
   chv_lsu_write_may_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
+
+  chv_lsu_write_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_req_r |-> wr_valid_r);
+
+  chv_lsu_write_req_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_wr_req.valid && !i_wr_gnt && !i_flush_mask[o_wr_req.entry]) |=>
+      o_wr_req.valid && $stable(o_wr_req));
 
   chv_lsu_token_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_token_valid |-> !step_full);

@@ -365,17 +365,17 @@ module chv_lsu_tb;
           end
         end
       end
-      if (!live[entry] || ($urandom_range(99) < stall_pct)) begin
-        limit_vs2 = 0;
-        limit_vs3 = 0;
-        limit_vm  = 0;
-        limit_wr  = 0;
+      // Limits only grow for a live entry, as in the sequencer, so a stall holds them
+      if (!live[entry]) begin
+        rd_limit[entry] <= '0;
+        wr_limit[entry] <= '0;
+      end else if ($urandom_range(99) >= stall_pct) begin
+        rd_limit[entry]           <= '0;
+        rd_limit[entry][OPND_VS2] <= EG_LIMIT_W'(limit_vs2);
+        rd_limit[entry][OPND_VS3] <= EG_LIMIT_W'(limit_vs3);
+        rd_limit[entry][OPND_VM]  <= EG_LIMIT_W'(limit_vm);
+        wr_limit[entry]           <= EG_LIMIT_W'(limit_wr);
       end
-      rd_limit[entry]           <= '0;
-      rd_limit[entry][OPND_VS2] <= EG_LIMIT_W'(limit_vs2);
-      rd_limit[entry][OPND_VS3] <= EG_LIMIT_W'(limit_vs3);
-      rd_limit[entry][OPND_VM]  <= EG_LIMIT_W'(limit_vm);
-      wr_limit[entry]           <= EG_LIMIT_W'(limit_wr);
     end
   end
 
