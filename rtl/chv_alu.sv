@@ -157,17 +157,31 @@ module chv_alu
   logic                       limits_ok;
   logic       [  OUT_CNT_W:0] occupancy;
   logic                       credit_ok;
-  logic                       beat_block;
-  logic                       step_ok;
-  logic                       can_go;
+  logic                       exec_busy;
+  logic                       split_next;
   logic                       close_go;
   logic                       halting;
   logic                       group_open;
   logic                       halt_release;
+  logic                       load;
   logic                       issue;
   logic                       last_step;
-  logic                       final_issue;
+  logic                       final_step;
+  logic                       final_load;
   alu_step_t                  step;
+
+  // Request register
+  logic                       req_valid_r;
+  logic                       req_read_r;
+  alu_step_t                  req_step_r;
+  logic                       req_vs1_r;
+  logic       [EG_ADDR_W-1:0] req_vs1_addr_r;
+  logic       [EG_ADDR_W-1:0] req_vs2_addr_r;
+  logic       [   STEP_W-1:0] req_index_r;
+  logic       [          1:0] req_phase_r;
+  logic                       req_of_cur;
+  logic                       req_stop;
+  logic                       req_free;
 
   // Element positions of the step
   assign elem_base = (cur_r.kind == KIND_MLOGIC) ? ((ELEM_IDX_W + 1)'(step_r) << 5) :
@@ -198,7 +212,8 @@ module chv_alu
     end
   end
 
-  // Issue slots: a step holds one until it leaves the write-back queue
+  // Issue slots: a step holds one from the request register until it
+  // leaves the write-back queue
   always_comb begin
     occupancy = (OUT_CNT_W + 1)'(p1_valid) + (OUT_CNT_W + 1)'(p2_valid);
     for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
@@ -206,31 +221,44 @@ module chv_alu
     end
   end
 
-  assign credit_ok = occupancy < (OUT_CNT_W + 1)'(OUT_DEPTH);
-  assign step_ok   = cur_valid_r && credit_ok && !beat_block;
-  assign can_go    = step_ok && !halting;
-  assign issue     = can_go && (!read_step || (limits_ok && i_rd_gnt));
+  assign credit_ok = (occupancy + (OUT_CNT_W + 1)'(req_valid_r)) < (OUT_CNT_W + 1)'(OUT_DEPTH);
   assign last_step = step_r == cur_r.last;
 
   always_comb begin
     case (cur_r.kind)
-      KIND_NONE: final_issue = issue;
-      KIND_RED:  final_issue = issue && (phase_r == 2'd3);
-      default:   final_issue = issue && last_step;
+      KIND_NONE: final_step = 1'b1;
+      KIND_RED:  final_step = phase_r == 2'd3;
+      default:   final_step = last_step;
     endcase
   end
 
-  assign o_disp_ready = !cur_valid_r || final_issue || halt_release;
+  // A step halted in the request register is handed back to the sequencer
+  // state, which then halts as if the step had never been loaded.
+  assign req_of_cur = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
+  assign req_stop   = req_of_cur && !req_step_r.done && i_halt && (i_halt_entry == cur_r.entry);
+
+  assign issue    = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
+  assign req_free = !req_valid_r || issue;
+
+  // A step split at half width holds stage 1 for a second beat, so the next
+  // step is loaded a cycle later and is never granted during that beat.
+  assign split_next = issue && req_step_r.read && i_half;
+
+  assign load = cur_valid_r && req_free && credit_ok && !split_next && !halting &&
+                (!read_step || limits_ok) && !i_flush_mask[cur_r.entry];
+  assign final_load = load && final_step;
+
+  assign o_disp_ready = !cur_valid_r || final_load || halt_release;
 
   // Read bundle
   always_comb begin
     o_rd_req               = '0;
-    o_rd_req.valid         = can_go && read_step && limits_ok;
-    o_rd_req.entry         = cur_r.entry;
-    o_rd_req.slot_valid[0] = rd_vs1;
-    o_rd_req.slot_valid[1] = read_step;
-    o_rd_req.addr[0]       = vs1_addr;
-    o_rd_req.addr[1]       = vs2_addr;
+    o_rd_req.valid         = req_read_r;
+    o_rd_req.entry         = req_step_r.entry;
+    o_rd_req.slot_valid[0] = req_vs1_r;
+    o_rd_req.slot_valid[1] = req_read_r;
+    o_rd_req.addr[0]       = req_vs1_addr_r;
+    o_rd_req.addr[1]       = req_vs2_addr_r;
   end
 
   // Step control
@@ -303,7 +331,7 @@ module chv_alu
       end
     endcase
     step.red_phase = phase_r;
-    step.done      = final_issue;
+    step.done      = final_step;
 
     // Close step of a halt: no read and no element, only the gathered write
     if (halting) begin
@@ -317,6 +345,36 @@ module chv_alu
     return STEP_W'((8'd1 << shift) - 8'd1);
   endfunction
 
+  // Request register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r    <= 1'b0;
+      req_read_r     <= 1'b0;
+      req_step_r     <= '0;
+      req_vs1_r      <= 1'b0;
+      req_vs1_addr_r <= '0;
+      req_vs2_addr_r <= '0;
+      req_index_r    <= '0;
+      req_phase_r    <= '0;
+    end else begin
+      if (issue || req_stop || (req_valid_r && i_flush_mask[req_step_r.entry])) begin
+        req_valid_r <= 1'b0;
+        req_read_r  <= 1'b0;
+        req_vs1_r   <= 1'b0;
+      end
+      if (load) begin
+        req_valid_r    <= 1'b1;
+        req_read_r     <= read_step;
+        req_step_r     <= step;
+        req_vs1_r      <= rd_vs1;
+        req_vs1_addr_r <= vs1_addr;
+        req_vs2_addr_r <= vs2_addr;
+        req_index_r    <= step_r;
+        req_phase_r    <= phase_r;
+      end
+    end
+  end
+
   // Instruction and step registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,7 +383,7 @@ module chv_alu
       step_r      <= '0;
       phase_r     <= '0;
     end else begin
-      if (issue && !final_issue) begin
+      if (load && !final_load) begin
         if (cur_r.kind == KIND_RED && (last_step || phase_r != 2'd0)) begin
           phase_r <= phase_r + 2'd1;
         end else begin
@@ -333,7 +391,12 @@ module chv_alu
         end
       end
 
-      if (cur_valid_r && (final_issue || halt_release || i_flush_mask[cur_r.entry])) begin
+      if (req_stop) begin
+        step_r  <= req_index_r;
+        phase_r <= req_phase_r;
+      end
+
+      if (cur_valid_r && (final_load || halt_release || i_flush_mask[cur_r.entry])) begin
         cur_valid_r <= 1'b0;
       end
 
@@ -357,10 +420,10 @@ module chv_alu
       .i_rst_n     (i_rst_n),
       .i_half      (i_half),
       .i_issue     (issue || close_go),
-      .i_step      (step),
+      .i_step      (close_go ? step : req_step_r),
       .i_flush_mask(i_flush_mask),
       .i_rd_data   (i_rd_data[1:0]),
-      .o_beat_block(beat_block),
+      .o_beat_block(exec_busy),
       .o_p1_valid  (p1_valid),
       .o_p1_entry  (p1_entry),
       .o_p2_valid  (p2_valid),
@@ -376,48 +439,59 @@ module chv_alu
   logic                     pop;
   logic                     done_r;
   logic     [WIN_IDX_W-1:0] done_entry_r;
+  logic                     wr_valid_r;
+  logic                     wr_valid_nxt;
+  alu_out_t [OUT_DEPTH-1:0] out_nxt;
 
   assign head = out_r[0];
 
   always_comb begin
-    o_wr_req = '0;
-    o_wr_req.valid  = head.valid && head.wr && i_may_write[head.entry] &&
-                      ({1'b0, head.addr} < i_wr_limit[head.entry]);
-    o_wr_req.entry = head.entry;
-    o_wr_req.addr = head.addr;
-    o_wr_req.data = head.data;
+    o_wr_req        = '0;
+    o_wr_req.valid  = wr_valid_r;
+    o_wr_req.entry  = head.entry;
+    o_wr_req.addr   = head.addr;
+    o_wr_req.data   = head.data;
     o_wr_req.bit_en = head.bit_en;
-    o_wr_req.vxsat = head.vxsat;
+    o_wr_req.vxsat  = head.vxsat;
   end
 
-  assign pop = head.valid && (!head.wr || (o_wr_req.valid && i_wr_gnt));
+  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
+
+  always_comb begin
+    logic placed;
+    out_nxt = out_r;
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      if (i_flush_mask[out_nxt[i].entry]) begin
+        out_nxt[i].valid = 1'b0;
+      end
+    end
+    if (pop) begin
+      for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
+        out_nxt[i] = out_nxt[i+1];
+      end
+      out_nxt[OUT_DEPTH-1] = '0;
+    end
+    placed = !result.valid || i_flush_mask[result.entry];
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      if (!placed && !out_nxt[i].valid) begin
+        out_nxt[i] = result;
+        placed     = 1'b1;
+      end
+    end
+  end
+
+  // Write request of the next head, checked against this cycle's limits,
+  // which only grow for a live entry
+  assign wr_valid_nxt = out_nxt[0].valid && out_nxt[0].wr && i_may_write[out_nxt[0].entry] &&
+                        ({1'b0, out_nxt[0].addr} < i_wr_limit[out_nxt[0].entry]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_r <= '0;
+      out_r      <= '0;
+      wr_valid_r <= 1'b0;
     end else begin
-      alu_out_t [OUT_DEPTH-1:0] queue;
-      logic                     placed;
-      queue = out_r;
-      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-        if (i_flush_mask[queue[i].entry]) begin
-          queue[i].valid = 1'b0;
-        end
-      end
-      if (pop) begin
-        for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
-          queue[i] = queue[i+1];
-        end
-        queue[OUT_DEPTH-1] = '0;
-      end
-      placed = !result.valid || i_flush_mask[result.entry];
-      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-        if (!placed && !queue[i].valid) begin
-          queue[i] = result;
-          placed   = 1'b1;
-        end
-      end
-      out_r <= queue;
+      out_r      <= out_nxt;
+      wr_valid_r <= wr_valid_nxt;
     end
   end
 
@@ -437,6 +511,7 @@ module chv_alu
   // ===========================================================================
 
   logic                 halting_r;
+  logic                 halt_settled;
   logic                 closed_r;
   logic                 wrote_r;
   logic                 entry_busy;
@@ -447,11 +522,13 @@ module chv_alu
   logic [ VSTART_W-1:0] halted_vstart_r;
 
   assign halting = cur_valid_r && (halting_r || (i_halt && (i_halt_entry == cur_r.entry)));
+  assign halt_settled = halting && !req_of_cur;
 
   // A narrowing or mask destination EG that holds part of its steps is closed
   // by one extra step without a read, so every issued step is written.
   assign group_open = (cur_r.kind inside {KIND_NARROW, KIND_MASK}) && !step.grp_first;
-  assign close_go = step_ok && halting && group_open && !closed_r;
+  assign close_go = halt_settled && !req_valid_r && (occupancy < (OUT_CNT_W + 1)'(OUT_DEPTH)) &&
+                    !exec_busy && group_open && !closed_r;
 
   // Steps of the current instruction in the pipeline or the queue
   always_comb begin
@@ -463,7 +540,7 @@ module chv_alu
     end
   end
 
-  assign halt_release = halting && !(group_open && !closed_r) && !entry_busy &&
+  assign halt_release = halt_settled && !(group_open && !closed_r) && !entry_busy &&
                         !i_flush_mask[cur_r.entry];
 
   // First element of the next step, never below vstart
@@ -559,11 +636,12 @@ module chv_alu
 
   chv_alu_wr_may_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
+    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |-> i_may_write[o_wr_req.entry]);
 
   chv_alu_wr_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
+    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |->
+      ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
 
   chv_alu_wr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -580,12 +658,12 @@ module chv_alu
 
   chv_alu_rd_vs1_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[0] |->
+    o_rd_req.valid && o_rd_req.slot_valid[0] && !i_flush_mask[o_rd_req.entry] |->
       ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
 
   chv_alu_rd_vs2_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[1] |->
+    o_rd_req.valid && o_rd_req.slot_valid[1] && !i_flush_mask[o_rd_req.entry] |->
       ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
 
   chv_alu_rd_slot2_idle :
@@ -607,7 +685,8 @@ module chv_alu
   ));
 
   chv_alu_halt_no_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req.valid |-> !halting);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    halt_settled |-> !(o_rd_req.valid && (o_rd_req.entry == cur_r.entry)));
 
   chv_alu_halt_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

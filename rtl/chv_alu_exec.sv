@@ -27,6 +27,7 @@ module chv_alu_exec
 
   logic                 p1_valid_r;
   logic                 p1_beat_r;
+  logic                 p1_half_r;
   alu_step_t            p1_r;
   logic                 split;
   logic                 beat_block;
@@ -46,10 +47,12 @@ module chv_alu_exec
     if (!i_rst_n) begin
       p1_valid_r <= 1'b0;
       p1_beat_r  <= 1'b0;
+      p1_half_r  <= 1'b0;
       p1_r       <= '0;
     end else if (i_issue) begin
       p1_valid_r <= !i_flush_mask[i_step.entry];
       p1_beat_r  <= 1'b0;
+      p1_half_r  <= i_half;
       p1_r       <= i_step;
     end else if (beat_block) begin
       p1_valid_r <= !i_flush_mask[p1_r.entry];
@@ -60,10 +63,10 @@ module chv_alu_exec
     end
   end
 
-  // Each step's first beat takes the width from i_half, so a switch applies
-  // from the next beat on. A step split at half width still finishes its
-  // second beat on slices 0 and 1, which is legal at either width.
-  assign split      = p1_r.read && (p1_beat_r || i_half);
+  // Each step takes the width from i_half when it is issued, so a switch
+  // applies from the next step on. The read sequencer loads the following
+  // step only after seeing the same value.
+  assign split      = p1_r.read && p1_half_r;
   assign beat_block = p1_valid_r && split && !p1_beat_r;
   assign beat_hi    = p1_beat_r;
   assign last_beat  = !split || p1_beat_r;
@@ -136,7 +139,7 @@ module chv_alu_exec
     for (int unsigned s = 0; s < EG_BYTES; s++) begin
       int unsigned pos;
       pos = split ? (p1_beat_r ? s + 2 : s) : s;
-      if ((split || i_half) && s >= 2) begin
+      if (p1_half_r && s >= 2) begin
         sl_x[s]         = '0;
         sl_y[s]         = '0;
         sl_start[s]     = 1'b1;

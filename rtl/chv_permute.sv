@@ -196,16 +196,37 @@ module chv_permute
   logic                             pass;
   logic                             credit_ok;
   logic                             exec_block;
+  logic                             block_next;
   logic                             halting;
+  logic                             halt_stop;
   logic                             halt_release;
-  logic                             can_go;
+  logic                             load;
+  logic                             final_load;
   logic                             issue;
-  logic                             final_issue;
   logic        [   OUT_CNT_W:0]     occupancy;
+  logic        [   OUT_CNT_W:0]     reserved;
   perm_step_t                       step;
   perm_out_t   [   OUT_DEPTH-1:0]   out_r;
   logic                             p1_valid;
+  logic                             drain_busy;
   logic        [   WIN_DEPTH-1:0]   drop_mask;
+  logic        [            63:0]   index_view;
+
+  // Request register
+  logic                             req_valid_r;
+  logic                             req_read_r;
+  perm_step_t                       req_step_r;
+  logic        [   EG_ADDR_W-1:0]   req_addr0_r;
+  logic        [   EG_ADDR_W-1:0]   req_addr1_r;
+  logic                             req_pass_r;
+  logic                             req_boundary_r;
+  logic        [      STEP_W-1:0]   req_index_r;
+  perm_phase_e                      req_phase_r;
+  logic        [             1:0]   req_lane_r;
+  logic                             req_first_r;
+  logic                             req_of_cur;
+  logic                             req_stop;
+  logic                             req_free;
 
   assign sh         = elems_log2(cur_r.sew_lg);
   assign elem_base  = ELEM_W'(step_r) << sh;
@@ -263,11 +284,11 @@ module chv_permute
 
     // Gather index of the current lane
     if (!cur_r.ei16) begin
-      index = lane_value(index_r[31:0], lane_r, cur_r.sew_lg);
+      index = lane_value(index_view[31:0], lane_r, cur_r.sew_lg);
     end else if (cur_r.sew_lg == 2'd2) begin
-      index = EG_W'(index_r[16*step_r[0]+:16]);
+      index = EG_W'(index_view[16*step_r[0]+:16]);
     end else begin
-      index = EG_W'(index_r[16*lane_r+:16]);
+      index = EG_W'(index_view[16*lane_r+:16]);
     end
 
     unique case (cur_r.kind)
@@ -424,9 +445,14 @@ module chv_permute
   end
 
   // Halting stops at a destination group boundary, or at once for the
-  // instructions that restart from element zero.
-  assign halting = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
-  assign halt_release = halting && (cur_r.restart || boundary);
+  // instructions that restart from element zero. A step already in the
+  // request register counts as not started.
+  assign req_of_cur   = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
+  assign halting      = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
+  assign halt_stop    = halting && (cur_r.restart || boundary);
+  assign halt_release = halt_stop && !req_of_cur;
+  assign req_stop     = req_of_cur && !req_step_r.last && i_halt && (i_halt_entry == cur_r.entry) &&
+                        (cur_r.restart || req_boundary_r);
 
   always_comb begin
     occupancy = (OUT_CNT_W + 1)'(p1_valid);
@@ -435,22 +461,67 @@ module chv_permute
     end
   end
 
-  assign credit_ok   = occupancy < (OUT_CNT_W + 1)'(OUT_DEPTH);
-  assign can_go      = cur_valid_r && credit_ok && !exec_block && !halt_release && limits_ok;
-  assign issue       = can_go && (!(rd0 || rd1) || i_rd_gnt);
-  assign final_issue = issue && final_step;
+  // The step in the request register holds a queue entry, so a granted
+  // request always finds room.
+  assign reserved  = occupancy + (OUT_CNT_W + 1)'(req_valid_r) + (OUT_CNT_W + 1)'(drain_busy);
+  assign credit_ok = reserved < (OUT_CNT_W + 1)'(OUT_DEPTH);
+
+  assign issue    = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
+  assign req_free = !req_valid_r || issue;
+
+  // A compress that ends with a drain blocks the result stage, so no step is
+  // loaded that could be granted while it is blocked.
+  assign load = cur_valid_r && req_free && credit_ok && !block_next && !halt_stop && limits_ok &&
+                !(issue && req_pass_r && (req_step_r.kind == PK_COMPRESS) && req_step_r.last);
+  assign final_load = load && final_step;
 
   always_comb begin
     o_rd_req               = '0;
-    o_rd_req.valid         = can_go && (rd0 || rd1);
-    o_rd_req.entry         = cur_r.entry;
-    o_rd_req.slot_valid[0] = rd0;
-    o_rd_req.slot_valid[1] = rd1;
-    o_rd_req.addr[0]       = addr0;
-    o_rd_req.addr[1]       = addr1;
+    o_rd_req.valid         = req_read_r;
+    o_rd_req.entry         = req_step_r.entry;
+    o_rd_req.slot_valid[0] = req_step_r.rd0;
+    o_rd_req.slot_valid[1] = req_step_r.rd1;
+    o_rd_req.addr[0]       = req_addr0_r;
+    o_rd_req.addr[1]       = req_addr1_r;
   end
 
-  // Instruction and step registers
+  // Request register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r    <= 1'b0;
+      req_read_r     <= 1'b0;
+      req_step_r     <= '0;
+      req_addr0_r    <= '0;
+      req_addr1_r    <= '0;
+      req_pass_r     <= 1'b0;
+      req_boundary_r <= 1'b0;
+      req_index_r    <= '0;
+      req_phase_r    <= PH_MAIN;
+      req_lane_r     <= '0;
+      req_first_r    <= 1'b0;
+    end else begin
+      if (issue || req_stop || (req_valid_r && i_flush_mask[req_step_r.entry])) begin
+        req_valid_r <= 1'b0;
+        req_read_r  <= 1'b0;
+      end
+      if (load && !i_flush_mask[cur_r.entry]) begin
+        req_valid_r    <= 1'b1;
+        req_read_r     <= rd0 || rd1;
+        req_step_r     <= step;
+        req_addr0_r    <= addr0;
+        req_addr1_r    <= addr1;
+        req_pass_r     <= pass;
+        req_boundary_r <= boundary;
+        req_index_r    <= step_r;
+        req_phase_r    <= phase_r;
+        req_lane_r     <= lane_r;
+        req_first_r    <= first_r;
+      end
+    end
+  end
+
+  // Instruction and step registers. A halted step in the request register
+  // is handed back, so the halt proceeds from it as from any other step.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_valid_r <= 1'b0;
@@ -460,11 +531,11 @@ module chv_permute
       phase_r     <= PH_MAIN;
       lane_r      <= '0;
     end else begin
-      if (issue && pass) begin
+      if (load && pass) begin
         first_r <= 1'b0;
       end
 
-      if (issue && !final_issue) begin
+      if (load && !final_load) begin
         unique case (phase_r)
           PH_PRIME: phase_r <= PH_MAIN;
           PH_INDEX0: begin
@@ -486,7 +557,14 @@ module chv_permute
         endcase
       end
 
-      if (cur_valid_r && (final_issue || halt_release || i_flush_mask[cur_r.entry])) begin
+      if (req_stop) begin
+        step_r  <= req_index_r;
+        phase_r <= req_phase_r;
+        lane_r  <= req_lane_r;
+        first_r <= req_first_r;
+      end
+
+      if (cur_valid_r && (final_load || halt_release || i_flush_mask[cur_r.entry])) begin
         cur_valid_r <= 1'b0;
       end
 
@@ -511,18 +589,18 @@ module chv_permute
   logic                      index_half;
   logic       [   EG_W-1:0]  index_data;
   logic       [WIN_IDX_W-1:0] p1_entry;
-  logic                      drain_busy;
   logic       [WIN_IDX_W-1:0] drain_entry;
 
   chv_permute_exec u_exec (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_issue      (issue && pass),
-      .i_step       (step),
+      .i_issue      (issue && req_pass_r),
+      .i_step       (req_step_r),
       .i_drop_mask  (drop_mask),
       .i_rd_data    (i_rd_data[1:0]),
       .i_drain_room (drain_room),
       .o_block      (exec_block),
+      .o_block_next (block_next),
       .o_p1_valid   (p1_valid),
       .o_p1_entry   (p1_entry),
       .o_drain_busy (drain_busy),
@@ -542,13 +620,26 @@ module chv_permute
     end
   end
 
+  // The first element step of a gather is formed in the cycle the index
+  // data arrives, so the index is taken from the read data then.
+  always_comb begin
+    index_view = index_r;
+    if (index_valid) begin
+      if (index_half) index_view[63:32] = index_data;
+      else index_view[31:0] = index_data;
+    end
+  end
+
   // ===========================================================================
   // Write-back queue
   // ===========================================================================
 
-  perm_out_t                 head;
-  logic                      pop;
-  logic      [OUT_CNT_W:0]   queued;
+  perm_out_t                            head;
+  logic                                 pop;
+  logic                                 wr_valid_r;
+  logic                                 wr_valid_nxt;
+  logic      [OUT_CNT_W:0]              queued;
+  perm_out_t [OUT_DEPTH-1:0]            out_nxt;
 
   assign head = out_r[0];
 
@@ -563,42 +654,50 @@ module chv_permute
 
   always_comb begin
     o_wr_req        = '0;
-    o_wr_req.valid  = head.valid && head.wr && i_may_write[head.entry] &&
-                      ({1'b0, head.addr} < i_wr_limit[head.entry]);
+    o_wr_req.valid  = wr_valid_r;
     o_wr_req.entry  = head.entry;
     o_wr_req.addr   = head.addr;
     o_wr_req.data   = head.data;
     o_wr_req.bit_en = head.bit_en;
   end
 
-  assign pop = head.valid && (!head.wr || (o_wr_req.valid && i_wr_gnt));
+  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
+
+  always_comb begin
+    logic placed;
+    out_nxt = out_r;
+    if (pop) begin
+      for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
+        out_nxt[i] = out_nxt[i+1];
+      end
+      out_nxt[OUT_DEPTH-1] = '0;
+    end
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      if (drop_mask[out_nxt[i].entry]) begin
+        out_nxt[i].valid = 1'b0;
+      end
+    end
+    placed = !result.valid || drop_mask[result.entry];
+    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
+      if (!placed && !out_nxt[i].valid) begin
+        out_nxt[i] = result;
+        placed     = 1'b1;
+      end
+    end
+  end
+
+  // Write request of the next head, checked against this cycle's limits,
+  // which only grow for a live entry
+  assign wr_valid_nxt = out_nxt[0].valid && out_nxt[0].wr && i_may_write[out_nxt[0].entry] &&
+                        ({1'b0, out_nxt[0].addr} < i_wr_limit[out_nxt[0].entry]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_r <= '0;
+      out_r      <= '0;
+      wr_valid_r <= 1'b0;
     end else begin
-      perm_out_t [OUT_DEPTH-1:0] queue;
-      logic                      placed;
-      queue = out_r;
-      if (pop) begin
-        for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
-          queue[i] = queue[i+1];
-        end
-        queue[OUT_DEPTH-1] = '0;
-      end
-      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-        if (drop_mask[queue[i].entry]) begin
-          queue[i].valid = 1'b0;
-        end
-      end
-      placed = !result.valid || drop_mask[result.entry];
-      for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-        if (!placed && !queue[i].valid) begin
-          queue[i] = result;
-          placed   = 1'b1;
-        end
-      end
-      out_r <= queue;
+      out_r      <= out_nxt;
+      wr_valid_r <= wr_valid_nxt;
     end
   end
 
@@ -686,7 +785,7 @@ module chv_permute
     end
   end
 
-  assign o_disp_ready = (!cur_valid_r || final_issue) && !halt_wait_r;
+  assign o_disp_ready = (!cur_valid_r || final_load) && !halt_wait_r;
 
   always_comb begin
     o_evt               = '0;
@@ -727,11 +826,12 @@ module chv_permute
 
   chv_permute_wr_may_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
+    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |-> i_may_write[o_wr_req.entry]);
 
   chv_permute_wr_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
+    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |->
+      ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
 
   chv_permute_wr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -744,12 +844,12 @@ module chv_permute
 
   chv_permute_rd_vs1_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[0] |->
+    o_rd_req.valid && o_rd_req.slot_valid[0] && !i_flush_mask[o_rd_req.entry] |->
       ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
 
   chv_permute_rd_vs2_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[1] |->
+    o_rd_req.valid && o_rd_req.slot_valid[1] && !i_flush_mask[o_rd_req.entry] |->
       ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
 
   chv_permute_rd_slot2_idle :
@@ -772,7 +872,11 @@ module chv_permute
 
   chv_permute_halt_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid |-> !halt_release);
+    halt_release |-> !(o_rd_req.valid && (o_rd_req.entry == cur_r.entry)));
+
+  chv_permute_req_unblocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_valid_r |-> !exec_block);
 
   chv_permute_halt_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

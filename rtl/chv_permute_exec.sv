@@ -18,6 +18,7 @@ module chv_permute_exec
 
     // Stage state
     output logic                 o_block,
+    output logic                 o_block_next,
     output logic                 o_p1_valid,
     output logic [WIN_IDX_W-1:0] o_p1_entry,
     output logic                 o_drain_busy,
@@ -299,6 +300,8 @@ module chv_permute_exec
       o_result.done   = out_step_r == (STEP_W + 1)'(drain_last_r);
     end
   end
+
+  assign o_block_next = drain_start || (drain_r && !(i_drain_room && o_result.done));
 
   // ===========================================================================
   // State registers

@@ -653,18 +653,18 @@ module chv_alu_tb;
   assign rd_gnt = rd_req.valid && rd_free;
   assign wr_gnt = wr_req.valid && wr_free;
 
-  // At half width every read step takes two beats, from the first beat after the switch
+  // Every read step granted at half width takes two beats
   logic step_in_beat0;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_in_beat0 <= 1'b0;
     end else begin
-      if (rd_gnt && half && step_in_beat0) begin
+      if (rd_gnt && step_in_beat0) begin
         $error("read granted during the first half-width beat of the previous step");
         errors++;
       end
-      step_in_beat0 <= rd_gnt && !flush_mask[rd_req.entry];
+      step_in_beat0 <= rd_gnt && half && !flush_mask[rd_req.entry];
     end
   end
 
@@ -820,8 +820,12 @@ module chv_alu_tb;
         bit quiet;
         quiet = window[head_slot].live && window[head_slot].dispatched && !window[head_slot].done &&
                 !program_q[window[head_slot].index].kill;
+        // Younger entries may not write while the halted one is uncommitted
         for (int k = 1; k < live_count; k++) begin
-          if (window[(head_slot+k)%WIN_DEPTH].writes != 0) quiet = 1'b0;
+          if (window[(head_slot+k)%WIN_DEPTH].writes != 0 ||
+              may_write[(head_slot+k)%WIN_DEPTH]) begin
+            quiet = 1'b0;
+          end
         end
         if (quiet) begin
           if (verbose) $display("%0t halt e%0d i%0d", $time, head_slot, window[head_slot].index);

@@ -829,8 +829,12 @@ module chv_permute_tb;
         bit quiet;
         quiet = window[head_slot].live && window[head_slot].dispatched &&
                 !window[head_slot].done && !program_q[window[head_slot].index].kill;
+        // Younger entries may not write while the halted one is uncommitted
         for (int k = 1; k < live_count; k++) begin
-          if (window[(head_slot+k)%WIN_DEPTH].writes != 0) quiet = 1'b0;
+          if (window[(head_slot+k)%WIN_DEPTH].writes != 0 ||
+              may_write[(head_slot+k)%WIN_DEPTH]) begin
+            quiet = 1'b0;
+          end
         end
         if (quiet) begin
           if (verbose) $display("%0t halt e%0d i%0d", $time, head_slot, window[head_slot].index);
