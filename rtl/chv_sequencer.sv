@@ -537,11 +537,11 @@ module chv_sequencer
   localparam int unsigned LSU_LAT   = 2;
 
   // Pipeline depth per unit, from operand grant to write grant
-  localparam int unsigned DEPTH_ALU  = 4;
+  localparam int unsigned DEPTH_ALU  = 5;
   localparam int unsigned DEPTH_MUL  = 6;
   localparam int unsigned DEPTH_FPU  = 5;
   localparam int unsigned DEPTH_LSU  = 2;
-  localparam int unsigned DEPTH_PERM = 4;
+  localparam int unsigned DEPTH_PERM = 5;
 
   localparam int unsigned RED_FOLD_ALU = 4;
   localparam int unsigned RED_TREE_FPU = 16;

@@ -238,8 +238,8 @@ module chv_sequencer_tb;
       UNIT_MUL:  return 6;
       UNIT_FPU:  return (u.op inside {OP_W'(FPU_REDUSUM), OP_W'(FPU_REDMIN), OP_W'(FPU_REDMAX)}) ? 21 : 5;
       UNIT_LSU:  return 4;
-      UNIT_PERM: return 4;
-      default:   return (u.op inside {[OP_W'(ALU_REDSUM) : OP_W'(ALU_WREDSUM)]}) ? 8 : 4;
+      UNIT_PERM: return 5;
+      default:   return (u.op inside {[OP_W'(ALU_REDSUM) : OP_W'(ALU_WREDSUM)]}) ? 9 : 5;
     endcase
   endfunction
 
