@@ -100,6 +100,7 @@ module chv_lsu_addr
     A_MUL,
     A_SPAN,
     A_LIMIT,
+    A_WIDTH,
     A_RANGE,
     A_PEND,
     A_ANSWER,
@@ -235,6 +236,8 @@ module chv_lsu_addr
   logic [SPAN_W-1:0]      span_hi_r;
   logic [SPAN_W-1:0]      span_len;
   logic                   span_wrap;
+  logic [ADDR_W-1:0]      span_len_r;
+  logic                   span_wrap_r;
   logic [SPAN_W-1:0]      eew_bytes;
 
   always_comb begin
@@ -270,6 +273,13 @@ module chv_lsu_addr
       span_lo_r <= a_stride_r[XLEN-1] ? span_last_r : span_first_r;
       span_hi_r <= (a_stride_r[XLEN-1] ? span_first_r : span_last_r) + eew_bytes;
     end
+
+    // Length and wrap get a cycle of their own, because the 41-bit difference
+    // does not fit in front of the range-check decision
+    if (a_state_r == A_WIDTH) begin
+      span_len_r  <= span_len[ADDR_W-1:0];
+      span_wrap_r <= span_wrap;
+    end
   end
 
   // ===========================================================================
@@ -278,7 +288,7 @@ module chv_lsu_addr
 
   // PMP port owner: element checks of the streaming access win over the range check
   assign a_pmp_issue = (a_state_r == A_RANGE) && !a_flush && !a_halt && !c_pmp_issue
-                       && !i_elem_pmp_req && !((a_op_r == LSU_STRIDED) && span_wrap);
+                       && !i_elem_pmp_req && !((a_op_r == LSU_STRIDED) && span_wrap_r);
 
   always_comb begin
     a_state_nxt = a_state_r;
@@ -305,9 +315,10 @@ module chv_lsu_addr
           end
         end
         A_SPAN:  a_state_nxt = A_LIMIT;
-        A_LIMIT: a_state_nxt = A_RANGE;
+        A_LIMIT: a_state_nxt = A_WIDTH;
+        A_WIDTH: a_state_nxt = A_RANGE;
         A_RANGE: begin
-          if ((a_op_r == LSU_STRIDED) && span_wrap) begin
+          if ((a_op_r == LSU_STRIDED) && span_wrap_r) begin
             a_state_nxt = A_READY;
           end else if (a_pmp_issue) begin
             a_state_nxt = A_PEND;
@@ -379,7 +390,7 @@ module chv_lsu_addr
       end
     end
 
-    if (a_state_r == A_LIMIT) begin
+    if (a_state_r == A_WIDTH) begin
       a_range_addr_r <= span_lo_r[ADDR_W-1:0];
     end
 
@@ -415,7 +426,7 @@ module chv_lsu_addr
       pmp_write_r <= s_store_r;
     end else if (a_pmp_issue) begin
       pmp_addr_r  <= (a_op_r == LSU_STRIDED) ? span_lo_r[ADDR_W-1:0] : a_range_addr_r;
-      pmp_len_r   <= (a_op_r == LSU_STRIDED) ? span_len[ADDR_W-1:0] : a_range_len_r;
+      pmp_len_r   <= (a_op_r == LSU_STRIDED) ? span_len_r : a_range_len_r;
       pmp_write_r <= a_store_r;
     end
   end
