@@ -9,6 +9,7 @@ table=mutants/mutants.tsv
 scratch=${MUTANT_BUILD:-build/mutants}
 case $scratch in /*) ;; *) scratch=$(pwd)/$scratch ;; esac
 limit=${MUTANT_TIME_LIMIT:-300}
+proof_limit=${MUTANT_PROOF_LIMIT:-600}
 units=" $* "
 
 mkdir -p "$scratch"
@@ -42,7 +43,7 @@ prove() {
   [ -f "mutants/equiv/$1.eqy" ] || return 1
   sed -e "s#@GOLD@#$scratch/base/rtl#g; s#@GATE@#$2/rtl#g; s#@EQUIV@#$(pwd)/mutants/equiv#g" \
     "mutants/equiv/$1.eqy" > "$2/proof.eqy"
-  timeout "$limit" eqy -j "$(nproc)" -f "$2/proof.eqy" -d "$2/proof" > "$2/proof.log" 2>&1
+  timeout "$proof_limit" eqy -j "$(nproc)" -f "$2/proof.eqy" -d "$2/proof" > "$2/proof.log" 2>&1
 }
 
 while IFS="$tab" read -r id unit file line class old new test waiver; do

@@ -5,6 +5,7 @@ read_slang -F @GOLD@/chv.f @EQUIV@/chv_mul_seen.sv --top chv_mul_seen -D SYNTHES
 prep -top chv_mul_seen
 memory_map
 flatten
+select -assert-count 1 w:u_mul.halted_entry_r
 setattr -set init 1'b0 w:u_mul.halted_r
 
 [gate]
@@ -12,9 +13,11 @@ read_slang -F @GATE@/chv.f @EQUIV@/chv_mul_seen.sv --top chv_mul_seen -D SYNTHES
 prep -top chv_mul_seen
 memory_map
 flatten
+select -assert-count 1 w:u_mul.halted_entry_r
 setattr -set init 1'b0 w:u_mul.halted_r
 
-# Both halt registers stay uncut and the flag starts clear, as after reset
+# Both halt registers stay uncut and the flag starts clear, as after reset. The select
+# fails should the register leave the unit module.
 [match *]
 gold-nomatch evt
 gold-nomatch u_mul.o_evt

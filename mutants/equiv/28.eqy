@@ -5,6 +5,7 @@ read_slang -F @GOLD@/chv.f @EQUIV@/chv_permute_seen.sv --top chv_permute_seen -D
 prep -top chv_permute_seen
 memory_map
 flatten
+select -assert-count 1 w:u_permute.done_result_r
 setattr -set init 1'b0 w:u_permute.done_r
 
 [gate]
@@ -12,9 +13,11 @@ read_slang -F @GATE@/chv.f @EQUIV@/chv_permute_seen.sv --top chv_permute_seen -D
 prep -top chv_permute_seen
 memory_map
 flatten
+select -assert-count 1 w:u_permute.done_result_r
 setattr -set init 1'b0 w:u_permute.done_r
 
-# Both done registers stay uncut and the flag starts clear, as after reset
+# Both done registers stay uncut and the flag starts clear, as after reset. The select
+# fails should the register leave the unit module.
 [match *]
 gold-nomatch evt
 gold-nomatch u_permute.o_evt
