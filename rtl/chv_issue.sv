@@ -361,19 +361,6 @@ module chv_issue
     endcase
   end
 
-  // Slot payload
-  logic [XLEN-1:0]        d_payload;
-
-  always_comb begin
-    if (dec_illegal) begin
-      d_payload = d_instr_r;
-    end else if (d_setvl) begin
-      d_payload = XLEN'(setvl_vl);
-    end else begin
-      d_payload = d_csr_old;
-    end
-  end
-
   // ===========================================================================
   // Serial CSR access at report
   // ===========================================================================
@@ -405,7 +392,6 @@ module chv_issue
   rq_idx_t                d_slot;
   rq_idx_t                head_slot;
   rq_idx_t                resolve_slot;
-  rq_idx_t                next_slot;
 
   // D and S hold the youngest slots, S the youngest of all
   assign rq_count     = tail_r - head_r;
@@ -416,7 +402,6 @@ module chv_issue
   assign d_slot       = rq_idx_t'(tail_r - rq_ptr_t'(1) - rq_ptr_t'(s_valid_r));
   assign head_slot    = head_r[RQ_IDX_W-1:0];
   assign resolve_slot = resolve_r[RQ_IDX_W-1:0];
-  assign next_slot    = head_slot + rq_idx_t'(1);
 
   // ===========================================================================
   // Report
@@ -434,17 +419,9 @@ module chv_issue
   logic                   report_fire;
   logic                   serial_report;
 
-  // Copy of the head slot
-  slot_kind_e             head_kind_r;
-  logic [TAG_W-1:0]       head_tag_r;
-  logic [WIN_PTR_W-1:0]   head_seq_ptr_r;
-  logic                   head_has_result_r;
-  logic [XLEN-1:0]        head_payload_r;
-  logic [VSTART_W-1:0]    head_vstart_r;
-
   // Reports are frozen while a stop is taken
-  assign head_kind    = head_kind_r;
-  assign head_entry   = head_seq_ptr_r[WIN_IDX_W-1:0];
+  assign head_kind    = slot_kind_r[head_slot];
+  assign head_entry   = slot_seq_ptr_r[head_slot][WIN_IDX_W-1:0];
   assign head_issued  = rq_count > unissued;
   assign head_ready   = !rq_empty && head_r != resolve_r && head_issued && (!stop_hold || stop_ack);
   assign head_vec     = head_ready && head_kind == KIND_VEC;
@@ -465,17 +442,17 @@ module chv_issue
     o_report_result = '0;
     if (head_illegal) begin
       o_report_cause  = CAUSE_ILLEGAL_INSTR;
-      o_report_tval   = head_payload_r;
-      o_report_vstart = head_vstart_r;
+      o_report_tval   = slot_payload_r[head_slot];
+      o_report_vstart = slot_vstart_r[head_slot];
     end else if (trap_vec) begin
       o_report_cause  = i_trap_cause[head_entry];
       o_report_tval   = i_trap_tval[head_entry];
       o_report_vstart = i_trap_vstart[head_entry];
     end else begin
       case (head_kind)
-        KIND_VEC:     o_report_result = head_has_result_r ? i_result[head_entry] : '0;
+        KIND_VEC:     o_report_result = slot_has_result_r[head_slot] ? i_result[head_entry] : '0;
         KIND_SERIAL:  o_report_result = serial_old;
-        KIND_SCALAR:  o_report_result = head_payload_r;
+        KIND_SCALAR:  o_report_result = slot_payload_r[head_slot];
         KIND_ILLEGAL: o_report_result = '0;
         default:      o_report_result = '0;
       endcase
@@ -483,7 +460,7 @@ module chv_issue
   end
 
   assign o_report_valid = i_rst_n && report_fire;
-  assign o_report_tag   = head_tag_r;
+  assign o_report_tag   = slot_tag_r[head_slot];
   assign o_commit       = i_rst_n && commit_vec;
   assign o_commit_entry = head_entry;
 
@@ -571,11 +548,11 @@ module chv_issue
 
   always_comb begin
     if (trap_report || stop_remove_flush) begin
-      flush_ptr_nxt = head_seq_ptr_r;
+      flush_ptr_nxt = slot_seq_ptr_r[head_slot];
     end else if (kill_restore) begin
       flush_ptr_nxt = slot_seq_ptr_r[resolve_slot];
     end else begin
-      flush_ptr_nxt = head_seq_ptr_r + WIN_PTR_W'(head_kind == KIND_VEC);
+      flush_ptr_nxt = slot_seq_ptr_r[head_slot] + WIN_PTR_W'(head_kind == KIND_VEC);
     end
   end
 
@@ -773,62 +750,13 @@ module chv_issue
       slot_vstart_r[d_slot]     <= vstart_r;
       slot_vxrm_r[d_slot]       <= vxrm_r;
       slot_frm_r[d_slot]        <= frm_r;
-      slot_payload_r[d_slot]    <= d_payload;
-    end
-  end
-
-  // ===========================================================================
-  // Head slot copy
-  // ===========================================================================
-
-  // The report path starts from a copy of the head slot instead of the
-  // eight-way slot mux. Both the head slot and the one behind it are read
-  // ahead, with the writes of this cycle bypassed, and the report picks one
-  // at the edge. A stop-done or trap edge empties the queue, and the copy is
-  // then refilled by the bypass when the new head slot is written.
-  logic                   head_write_d;
-  logic                   next_write_d;
-  logic                   head_write_tag;
-  logic                   next_write_tag;
-
-  assign head_write_d   = d_leave && d_slot == head_slot;
-  assign next_write_d   = d_leave && d_slot == next_slot;
-  assign head_write_tag = accept && !d_remove && tail_r[RQ_IDX_W-1:0] == head_slot;
-  assign next_write_tag = accept && !d_remove && tail_r[RQ_IDX_W-1:0] == next_slot;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_kind_r <= KIND_SCALAR;
-    end else if (report_fire) begin
-      head_kind_r <= next_write_d ? d_kind : slot_kind_r[next_slot];
-    end else if (head_write_d) begin
-      head_kind_r <= d_kind;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (report_fire) begin
-      head_tag_r <= next_write_tag ? i_issue_tag : slot_tag_r[next_slot];
-    end else if (head_write_tag) begin
-      head_tag_r <= i_issue_tag;
-    end
-    if (report_fire) begin
-      if (next_write_d) begin
-        head_seq_ptr_r    <= i_alloc_ptr;
-        head_has_result_r <= dec_uop.scalar_dst;
-        head_payload_r    <= d_payload;
-        head_vstart_r     <= vstart_r;
+      if (dec_illegal) begin
+        slot_payload_r[d_slot] <= d_instr_r;
+      end else if (d_setvl) begin
+        slot_payload_r[d_slot] <= XLEN'(setvl_vl);
       end else begin
-        head_seq_ptr_r    <= slot_seq_ptr_r[next_slot];
-        head_has_result_r <= slot_has_result_r[next_slot];
-        head_payload_r    <= slot_payload_r[next_slot];
-        head_vstart_r     <= slot_vstart_r[next_slot];
+        slot_payload_r[d_slot] <= d_csr_old;
       end
-    end else if (head_write_d) begin
-      head_seq_ptr_r    <= i_alloc_ptr;
-      head_has_result_r <= dec_uop.scalar_dst;
-      head_payload_r    <= d_payload;
-      head_vstart_r     <= vstart_r;
     end
   end
 
@@ -915,8 +843,10 @@ module chv_issue
   // Taking a stop removes the slots behind the oldest one, so their CSR
   // effects are undone at once. The oldest is restored at stop done unless it
   // is acknowledged during the stop.
+  rq_idx_t                next_slot;
   logic                   stop_trim_restore;
 
+  assign next_slot         = head_slot + rq_idx_t'(1);
   assign stop_trim_restore = stop_trim && rq_count > unissued + rq_ptr_t'(1);
 
   always_comb begin
@@ -1035,7 +965,7 @@ module chv_issue
   // An instruction still in D has changed no CSR, so its issue vstart is the
   // current one.
   assign stop_head_vec    = !rq_empty && head_issued && head_kind == KIND_VEC;
-  assign stop_head_vstart = (!rq_empty && head_issued) ? head_vstart_r : vstart_r;
+  assign stop_head_vstart = (!rq_empty && head_issued) ? slot_vstart_r[head_slot] : vstart_r;
 
   chv_trap_ctrl u_trap_ctrl (
     .i_clk           (i_clk),
@@ -1049,7 +979,7 @@ module chv_issue
     .i_head_valid    (!rq_empty),
     .i_head_vec      (stop_head_vec),
     .i_head_entry    (head_entry),
-    .i_head_tag      (head_tag_r),
+    .i_head_tag      (slot_tag_r[head_slot]),
     .i_head_vstart   (stop_head_vstart),
     .i_kill          (kill_hit),
     .i_head_killed   (head_killed),
@@ -1161,14 +1091,6 @@ module chv_issue
 
   chv_issue_access_predecode : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     d_valid_r |-> (!dec_mem || d_access_r) && (!dec_store || d_store_r));
-
-  chv_issue_head_copy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !rq_empty && head_issued |-> head_kind_r == slot_kind_r[head_slot]
-                                && head_tag_r == slot_tag_r[head_slot]
-                                && head_seq_ptr_r == slot_seq_ptr_r[head_slot]
-                                && head_has_result_r == slot_has_result_r[head_slot]
-                                && head_payload_r == slot_payload_r[head_slot]
-                                && head_vstart_r == slot_vstart_r[head_slot]);
 
   chv_issue_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({o_issue_ready, o_report_valid, o_alloc_valid, o_resolve_ok, o_commit,
