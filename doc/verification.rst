@@ -441,3 +441,48 @@ Plusarg                                Meaning
 ``+RESET_DELAY=n``                     Cycles from ``TB_RESET`` to the reset
 ``+CHECK_CHAIN``, ``+CHECK_STREAM=n``  Figure checks
 =====================================  ==================================================================
+
+8. Unit testbenches
+===================
+
+The hardest units also have testbenches of their own in ``dv/unit``, each with an independent model written from
+the specification, a fake register file and a fake sequencer with random grant refusals, limits and halts. They are
+listed in the table below and run by ``make test-unit``.
+
+===========================  ========================  ===========================================================
+Testbench                    Target                    Checks
+===========================  ========================  ===========================================================
+``chv_vrf_tb``               ``test-unit-vrf``         Oldest-first bundle grants against a model, read data and
+                                                       bit-enable writes, v0 shadow
+``chv_sequencer_tb``         ``test-unit-seq``         Limits, may-write, commit, work bound, dispatch order,
+                                                       flush, halts and stops against a window model
+``chv_alu_tb``               ``test-unit-alu``         Every integer and fixed-point operation, widths, halts
+``chv_lsu_tb``               ``test-unit-lsu``         Every access mode, PMP faults, error responses, halts,
+                                                       one word per cycle
+``chv_mul_tb``               ``test-unit-mul``         Every multiply and divide, width changes between beats
+``chv_fpu_tb``               ``test-unit-fpu``         Every FP16 operation and rounding mode bit-exact against
+                                                       softfloatpy vectors, reduction orders, width changes
+``chv_permute_tb``           ``test-unit-perm``        Every permutation and mask-scan operation, halts
+``chv_fp16_check``           ``test-model-fp16``       The reference model's binary16 arithmetic against
+                                                       softfloatpy vectors
+===========================  ========================  ===========================================================
+
+9. Coverage
+===========
+
+``make coverage`` builds the top-level testbench and the unit testbenches under Verilator with line coverage, runs
+the directed tests on seeds 1 and 2, random seeds 1 to 40, trap seeds 41 to 60 and every unit testbench on four
+seeds, merges the data and reports lines and branches (every if, else and case arm and both arms of every ``?:``)
+per file and unit. Testbench and model code are left out. The exclusions, each with its reason, are in
+``dv/coverage_waivers.txt``. The target fails below 90 % of lines or branches and when a cover point of section 5
+was never hit. Verilator 5.052 places the counter of an arm that ends in ``return`` after the return, so such arms
+count as missed although they run, and the report says how many there are.
+
+10. Mutation testing
+====================
+
+``make mutants`` applies the deliberate one-line faults of ``mutants/mutants.tsv``, each to a copy of ``rtl/`` and
+never to the design, and runs the test named in the row against the copy. A row passes when the test fails on the
+fault. A build error or a wall-clock time-out is no kill, and the testbench's cycle watchdog is one. The rows were
+drawn by ``mutants/draw.py`` with ``shuf`` over the units, half in control logic, from a fixed list of operators.
+Survivors are proved equivalent (``eqy``) or waived with a reason in the table, at most two.
