@@ -61,7 +61,7 @@ TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              reset_traffic fault_unit_stride trap_younger add_basic_random_state \
              fcsr_flags resolve_removed resolve_removed_kill work_war kill_store fof_trim \
              stop_masked stop_reduce stop_indexed stop_vxsat fir decimate gemm_fwd gemm_bwd \
-             pmp_vstart setvl_flags decode_forms
+             pmp_vstart setvl_flags decode_forms whole_move_vstart
 
 TOP_SEEDS ?= 1 2
 
