@@ -24,9 +24,11 @@ TB_SOURCES := dv/model/chv_ref_pkg.sv \
               $(TB_EXTRA_SOURCES) \
               dv/tb/chv_tb_if.sv \
               dv/tb/chv_tb_pkg.sv \
-              dv/tb/chv_tb_top.sv
+              dv/tb/chv_tb_top.sv \
+              formal/chv_seq_props.sv \
+              formal/chv_seq_bind.sv
 
-TB_DEPENDS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/gen/*.sv dv/gen/*.svh)
+TB_DEPENDS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh dv/gen/*.sv dv/gen/*.svh formal/*.sv)
 
 $(DV_BUILD)/files.f: $(TB_DEPENDS) dv/dv.mk
 	@mkdir -p $(@D)
