@@ -486,3 +486,30 @@ never to the design, and runs the test named in the row against the copy. A row 
 fault. A build error or a wall-clock time-out is no kill, and the testbench's cycle watchdog is one. The rows were
 drawn by ``mutants/draw.py`` with ``shuf`` over the units, half in control logic, from a fixed list of operators.
 Survivors are proved equivalent (``eqy``) or waived with a reason in the table, at most two.
+
+11. Formal proofs
+=================
+
+``make formal`` runs the SymbiYosys proofs of ``formal/chv_seq.sby`` on the sequencer, each with the smtbmc engine
+and bitwuzla. The harness (``formal/chv_seq_formal.sv``) keeps all four window entries behind a modelled issue unit
+and two fake units (integer and multiplier), with every operand range inside EGs 0 to 7 and the work bound left free
+in the unbounded proofs, so that commit may be granted or refused at any bound. The properties are written twice: as
+immediate assertions for the proofs and as concurrent assertions in ``formal/chv_seq_props.sv``, which is bound into
+the sequencer in the unit and top-level simulations. The proofs are listed in the table below.
+
+============  ============================================================================  ========================
+Proof         Properties                                                                    Kind
+============  ============================================================================  ========================
+``raw``       A read of EG a waits until every older live writer of a has written it        Unbounded, k-induction
+``war``       A write of EG a waits for every older reader (WAR) and writer (WAW) of a      Unbounded, k-induction
+``commit``    May-write only for resolved entries with every older entry committed,         Unbounded, k-induction
+              commits in program order, committed never drops
+``window``    Allocation only when not full, frees only at the head when done and           Unbounded, k-induction
+              committed, exact flush mask, one dispatch per entry to its own unit
+``stop``      No younger entry lives while O is halted, halt and answer only for O          Unbounded, k-induction
+``progress``  A committed entry is done within 16 cycles of its commit (fair units)         Bounded, depth 24
+``reach``     A committed entry finishes behind an older one                                Cover, depth 14
+============  ============================================================================  ========================
+
+The progress property holds only when memory grants within one cycle, so the simulations check it only in the
+tests with one-cycle memory. The load-store, FP16 and permutation units are not in the harness.
