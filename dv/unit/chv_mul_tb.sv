@@ -365,6 +365,7 @@ module chv_mul_tb;
   int    cycles;
   bit    verbose;
   bit    flushing;
+  bit    aim_flush;
   bit    halt_active;
   int    halt_slot;
   int    halt_starts;
@@ -576,8 +577,11 @@ module chv_mul_tb;
 
       // Halt the oldest instruction and flush every younger one, as an
       // interrupt stop does. The younger ones must not have written yet.
+      // Halts are also aimed at a read request that waits for its grant.
       if (!halt_active && flush_pending < 0 && live_count > 0 &&
-          $urandom_range(0, 99) < HALT_PCT) begin
+          ($urandom_range(0, 99) < HALT_PCT ||
+           (rd_req.valid && !rd_free && rd_req.entry == WIN_IDX_W'(head_slot) &&
+            $urandom_range(0, 7) == 0))) begin
         bit quiet;
         quiet = window[head_slot].live && window[head_slot].dispatched && !window[head_slot].done &&
                 !program_q[window[head_slot].index].kill;
@@ -602,9 +606,15 @@ module chv_mul_tb;
         end
       end
 
-      // Flush a killed instruction at the tail
+      // Flush a killed instruction at the tail. Half of the flushes are aimed
+      // at its last read while the read waits for a grant and the unit is
+      // already ready for the next instruction.
       flushing = 1'b0;
       if (flush_pending >= 0) begin
+        if (aim_flush && rd_req.valid && !rd_free && disp_ready &&
+            rd_req.entry == WIN_IDX_W'(flush_pending)) begin
+          flush_delay = 0;
+        end
         if (flush_delay > 0) begin
           flush_delay--;
         end else if (!(disp_valid && disp_entry == WIN_IDX_W'(flush_pending))) begin
@@ -632,6 +642,7 @@ module chv_mul_tb;
         if (program_q[next_instr].kill) begin
           flush_pending = e;
           flush_delay   = $urandom_range(0, 12);
+          aim_flush     = $urandom_range(0, 1);
         end
         tail_slot = (tail_slot + 1) % WIN_DEPTH;
         live_count++;
@@ -640,12 +651,18 @@ module chv_mul_tb;
     end
   end
 
-  // Width changes at random times
+  // Width changes at random times, and often in the cycle a halt starts
+  logic halt_q;
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      half <= 1'b0;
-    end else if ($urandom_range(0, 15) == 0) begin
-      half <= !half;
+      half   <= 1'b0;
+      halt_q <= 1'b0;
+    end else begin
+      halt_q <= halt;
+      if ($urandom_range(0, 15) == 0 || (halt && !halt_q && $urandom_range(0, 1) == 0)) begin
+        half <= !half;
+      end
     end
   end
 
@@ -663,6 +680,7 @@ module chv_mul_tb;
     next_instr    = 0;
     flush_pending = -1;
     flush_delay   = 0;
+    aim_flush     = 1'b0;
     halt_active   = 1'b0;
     halt_slot     = 0;
     halt_starts   = 0;
