@@ -99,13 +99,35 @@ module chv_div
   // Iteration
   // ===========================================================================
 
+  localparam int unsigned LOW_W = EG_W / 2;
+  localparam int unsigned HIGH_W = EG_W + 1 - LOW_W;
+
   logic [  EG_W:0] shifted;
-  logic [EG_W+1:0] trial;
+  logic [EG_W-1:0] trial;
   logic            fits;
+  logic [ LOW_W:0] low_diff;
+  (* keep *)
+  logic [HIGH_W:0] high_diff_borrow;
+  (* keep *)
+  logic [HIGH_W:0] high_diff_clear;
 
   assign shifted = {part_r, quot_r[EG_W-1]};
-  assign trial   = {1'b0, shifted} - {2'b00, divisor_r};
-  assign fits    = !trial[EG_W+1];
+
+  // Carry select on the trial subtraction, because it closes the loop from
+  // the partial remainder back to itself within one cycle. The upper half is
+  // formed for both borrows and kept apart, so that synthesis does not fold
+  // the choice back into one long carry chain.
+  assign low_diff = {1'b0, shifted[LOW_W-1:0]} - {1'b0, divisor_r[LOW_W-1:0]};
+  assign high_diff_clear = {1'b0, shifted[EG_W:LOW_W]} - {1'b0, (HIGH_W)'(divisor_r[EG_W-1:LOW_W])};
+  assign high_diff_borrow = {1'b0, shifted[EG_W:LOW_W]} -
+                            {1'b0, (HIGH_W)'(divisor_r[EG_W-1:LOW_W])} - (HIGH_W + 1)'(1);
+
+  always_comb begin
+    logic [HIGH_W:0] high_diff;
+    high_diff = low_diff[LOW_W] ? high_diff_borrow : high_diff_clear;
+    trial     = {high_diff[HIGH_W-2:0], low_diff[LOW_W-1:0]};
+    fits      = !high_diff[HIGH_W];
+  end
 
   // ===========================================================================
   // Fix-up
