@@ -143,7 +143,7 @@ package chv_fpu_pkg;
     instr.op       = op;
     instr.rm       = uop.frm;
     instr.vm       = uop.vm;
-    instr.src1_vec = uop.src1_kind == SRC_VEC;
+    instr.src1_vec = (uop.src1_kind == SRC_VEC) && uop.src[OPND_VS1].valid;
     instr.scalar   = uop.scalar[15:0];
     instr.vstart   = uop.vstart;
     instr.vl       = uop.vl;
