@@ -21,6 +21,12 @@ class chv_tb_scoreboard;
   int           errors;
   int unsigned  checked;
 
+  // Registers that a discarded restart-from-zero instruction may have written
+  // in part before the stop, left open at the next state check
+  bit [31:0]    loose_regs;
+
+  localparam bit [31:0] DUMP_BASE = 32'h0000_F000;
+
   function new(chv_ref_model model, chv_mem_image dut_image);
     this.model     = model;
     this.dut_image = dut_image;
@@ -80,7 +86,11 @@ class chv_tb_scoreboard;
     string            where;
 
     where = $sformatf("pc %h instr %h", pc, instr);
-    if (vstart == model.vstart) return 0;
+    loose_regs = '0;
+    if (vstart == model.vstart) begin
+      loose_regs = restart_dest(instr);
+      return 0;
+    end
 
     // An instruction with no element to run may report its vl
     if (vstart < model.vstart) begin
@@ -115,8 +125,52 @@ class chv_tb_scoreboard;
     end
   endfunction
 
+  // Destination registers of an instruction that restarts from element zero.
+  // Such an instruction writes its destination as it goes, and its reissue
+  // writes it again, so after a stop the destination holds no defined value.
+  function bit [31:0] restart_dest(bit [31:0] instr);
+    bit [5:0]  funct6;
+    bit [2:0]  funct3;
+    bit [4:0]  field;
+    bit [4:0]  vd;
+    int        regs;
+    bit [31:0] mask;
+
+    funct6 = instr[31:26];
+    funct3 = instr[14:12];
+    field  = instr[19:15];
+    vd     = instr[11:7];
+    regs   = 0;
+    if (instr[6:0] == 7'b1010111) begin
+      if (funct3 == 3'b010 && funct6 <= 6'h07) regs = 1;
+      if (funct3 == 3'b000 && (funct6 == 6'h30 || funct6 == 6'h31)) regs = 1;
+      if (funct3 == 3'b001 && funct6 inside {6'h01, 6'h03, 6'h05, 6'h07}) regs = 1;
+      if (funct3 == 3'b010 && funct6 == 6'h14 && field inside {5'd1, 5'd2, 5'd3}) regs = 1;
+      if (funct3 == 3'b010 && (funct6 == 6'h17 || (funct6 == 6'h14 && field == 5'd16))) begin
+        regs = (model.vtype[2] == 1'b0) ? (1 << model.vtype[1:0]) : 1;
+      end
+    end
+    mask = '0;
+    for (int r = 0; r < regs; r++) mask[(int'(vd) + r) % 32] = 1'b1;
+    return mask;
+  endfunction
+
+  // The dumped registers left open take the block's values in the model
+  function void adopt_loose_regs();
+    for (int r = 0; r < 32; r++) begin
+      if (loose_regs[r]) begin
+        for (int b = 0; b < 16; b++) begin
+          model.mem.write8(DUMP_BASE + 16 * r + b, dut_image.read8(DUMP_BASE + 16 * r + b));
+          model.vreg[r][8*b+:8] = dut_image.read8(DUMP_BASE + 16 * r + b);
+        end
+      end
+    end
+    loose_regs = '0;
+  endfunction
+
   function void compare_memory();
     int unsigned mismatches = 0;
+    adopt_loose_regs();
     for (int unsigned addr = 0; addr < 32'h1_0000; addr += 4) begin
       if (dut_image.read32(addr) != model.mem.read32(addr)) begin
         mismatches++;
