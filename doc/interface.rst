@@ -229,7 +229,10 @@ Killed during the stop                                 Removed as by any kill, `
 =====================================================  ============================================================
 
 Elements already in a pipeline or with a memory request outstanding complete and are written, and the vxsat and
-fflags of exactly the written elements are accrued. An element of an iterative divide is abandoned. When the restart
+fflags of exactly the written elements are accrued. A reduction, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` or
+``vmsof`` that restarts from element zero may leave part of its destination written, because it writes as it goes.
+The reissued instruction writes the destination completely, and its sources cannot overlap its destination, so the
+result is unchanged. An element of an iterative divide is abandoned. When the restart
 candidate has been halted or removed and every acknowledged instruction has finished, vl, vtype, vxrm and frm return
 to their values before the candidate, the vstart CSR takes the restart element, and ``o_stop_done`` pulses for one
 cycle with ``o_stop_restart`` high, the candidate's tag on ``o_stop_tag`` and the restart element on
