@@ -194,6 +194,8 @@ module chv_issue
   logic                   stop_take;
   logic                   stop_remove;
   logic                   stop_ack;
+  logic                   stop_ack_done;
+  logic                   head_done;
   logic                   stop_done;
   logic [VSTART_W-1:0]    stop_vstart;
 
@@ -423,7 +425,9 @@ module chv_issue
   assign head_kind    = slot_kind_r[head_slot];
   assign head_entry   = slot_seq_ptr_r[head_slot][WIN_IDX_W-1:0];
   assign head_issued  = rq_count > unissued;
-  assign head_ready   = !rq_empty && head_r != resolve_r && head_issued && (!stop_hold || stop_ack);
+  assign head_ready   = !rq_empty && head_r != resolve_r && head_issued
+                     && (!stop_hold || stop_ack || stop_ack_done);
+  assign head_done    = !rq_empty && head_r != resolve_r && head_issued && head_kind == KIND_SCALAR;
   assign head_vec     = head_ready && head_kind == KIND_VEC;
   assign head_illegal = head_ready && head_kind == KIND_ILLEGAL;
 
@@ -975,9 +979,11 @@ module chv_issue
     .o_take          (stop_take),
     .o_remove        (stop_remove),
     .o_ack           (stop_ack),
+    .o_ack_done      (stop_ack_done),
     .i_acked         (commit_vec),
     .i_head_valid    (!rq_empty),
     .i_head_vec      (stop_head_vec),
+    .i_head_done     (head_done),
     .i_head_entry    (head_entry),
     .i_head_tag      (slot_tag_r[head_slot]),
     .i_head_vstart   (stop_head_vstart),
@@ -1078,13 +1084,14 @@ module chv_issue
 
   chv_issue_stop_frozen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_hold |-> !o_issue_ready && !o_alloc_valid && !o_resolve_ok
-                  && (!o_report_valid || (stop_ack && o_commit)));
+                  && (!o_report_valid || (stop_ack && o_commit)
+                      || (stop_ack_done && head_kind == KIND_SCALAR)));
 
   chv_issue_stop_done_clear : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_done |=> rq_empty && !d_valid_r);
 
   chv_issue_stop_trim : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stop_hold && !stop_take |-> rq_count <= rq_ptr_t'(1));
+    stop_hold && !stop_take && !stop_ack_done |-> rq_count <= rq_ptr_t'(1));
 
   chv_issue_skid_behind_d : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s_valid_r |-> d_valid_r && rq_count >= unissued);
