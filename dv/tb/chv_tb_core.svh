@@ -274,6 +274,11 @@ class chv_tb_core;
   endfunction
 
   // Multiply-adds and multiplies of the FP16 pipes
+  // vsetvl family and CSR instructions
+  static function bit is_config(bit [31:0] instr);
+    return (instr[6:0] == 7'b1110011) || (instr[6:0] == 7'b1010111 && instr[14:12] == 3'b111);
+  endfunction
+
   static function bit is_fma(bit [31:0] instr);
     bit floating = instr[6:0] == OPC_OP_V && (instr[14:12] == 3'b001 || instr[14:12] == 3'b101);
     return floating && (instr[31:29] == 3'b101 || instr[31:26] == 6'b100100);
@@ -787,7 +792,9 @@ class chv_tb_core;
     if (is_fma(entry.instr) && meter.in_span(cycle)) meter.span_fmas += elements;
 
     void'(window.pop_front());
-    if (stop_state == STOP_WAIT && cycle > stop_begin) stop_acks++;
+    // A resolved configuration or CSR instruction is committed and may be
+    // acknowledged ahead of the restart candidate
+    if (stop_state == STOP_WAIT && cycle > stop_begin && !is_config(entry.instr)) stop_acks++;
     if (entry.marked) meter.marked_ack = cycle;
     if (entry.has_rd) x[entry.rd] = vif.report_result;
     if (entry.has_frd) f[entry.frd] = vif.report_result;
