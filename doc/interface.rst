@@ -209,7 +209,9 @@ Code   Cause                       ``o_report_tval``
 =================
 
 The core requests a stop by raising ``i_stop_req`` and holding it until ``o_stop_done``. The request is registered,
-and from the next cycle the block accepts no instruction and sends no acknowledge. Acknowledged instructions finish.
+and from the next cycle the block accepts no instruction. Resolved configuration and CSR instructions at the head of
+the report queue are committed, because they did all their work at issue, so they are acknowledged first, one a
+cycle. From then on the block sends no acknowledge, and acknowledged instructions finish.
 Every instruction younger than the oldest unacknowledged one (the restart candidate) is removed at once, and vl,
 vtype, vxrm and frm return to their values before the first removed instruction. The restart candidate is then
 handled as listed in the table below.
