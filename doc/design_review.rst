@@ -7,7 +7,8 @@ Chimayo-VPU Design Review
 
 The architecture was reviewed before design work by working concrete cases through it: operations meeting on the
 same state, full queues, errors and resets in mid-operation, and the cycle budgets. A second review later worked
-three more cases through the revised plan. Every fault that could be shown with a failing case is listed in the
+three more cases through the revised plan, and one more case was found when the interrupt stop first ran under random
+traffic. Every fault that could be shown with a failing case is listed in the
 table below, with the fix now in the design and the test or run that covers it. Tests named here are top-level
 programs in ``dv/tests/cases`` unless stated otherwise.
 
@@ -125,3 +126,12 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - After a switch to half width, the two halves of full-width work already in a pipeline advance on alternate
        cycles, and the work bound counts it. The architecture specification states the rule for the FP16 unit.
      - ``test-unit-fpu`` with random width changes, assertion ``chv_fpu_half_one_pipe``
+   * - DR-15
+     - A ``vsetvli`` is resolved and waits to be acknowledged behind a vector instruction, and a younger ``vadd.vv``
+       is already writing, because the sequencer sees no uncommitted vector instruction ahead of it. A stop taken
+       in that cycle picks the ``vsetvli`` as the restart candidate and removes the ``vadd.vv``, whose written
+       elements stay behind.
+     - high
+     - A resolved configuration or CSR instruction has done all its work, so it counts as committed. The stop
+       acknowledges such instructions at the head of the report queue before it picks the restart candidate.
+     - ``random-stop-36``, ``random-stop-53`` (``test-random``)
