@@ -2,10 +2,10 @@
 # gen.mk : random regression and reference-simulator comparison
 # =============================================================================
 
-GEN_SEEDS       ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+GEN_SEEDS       ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 36 53 130
 GEN_TRAP_SEEDS  ?= 21 22 23 24 25 26 27 28 29 30
 GEN_SPIKE_SEEDS ?= 101 102 103 104 105
-GEN_STOP_SEEDS  ?= 1 2 3 4 5 6 7 8
+GEN_STOP_SEEDS  ?= 1 2 3 4 5 6 7 8 12 36 53 130
 GEN_LATENCY_SEEDS ?= 41 42 43 44 45 46
 GEN_BUILD       := $(BUILD)/gen
 SPIKE_BUILD     := $(BUILD)/spike
