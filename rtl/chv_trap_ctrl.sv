@@ -16,13 +16,11 @@ module chv_trap_ctrl
   output logic                 o_take,
   output logic                 o_remove,
   output logic                 o_ack,
-  output logic                 o_ack_done,
   input  logic                 i_acked,
 
   // Oldest unreported instruction (O)
   input  logic                 i_head_valid,
   input  logic                 i_head_vec,
-  input  logic                 i_head_done,
   input  logic [WIN_IDX_W-1:0] i_head_entry,
   input  logic [TAG_W-1:0]     i_head_tag,
   input  logic [VSTART_W-1:0]  i_head_vstart,
@@ -63,6 +61,7 @@ module chv_trap_ctrl
   state_e                 state_nxt;
   logic                   wrote_r;
   logic [VSTART_W-1:0]    halt_vstart_r;
+  logic [WIN_IDX_W-1:0]   halt_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -76,17 +75,13 @@ module chv_trap_ctrl
   // Sequence
   // ===========================================================================
 
-  // A resolved configuration or CSR instruction at the head has done all its
-  // work and is committed, and younger vector instructions may already have
-  // written behind it. It is acknowledged before the stop is taken.
-  assign o_ack_done = state_r == ST_IDLE && stop_req_r && i_head_done;
-  assign o_take     = state_r == ST_IDLE && stop_req_r && !i_head_done;
+  assign o_take = state_r == ST_IDLE && stop_req_r;
 
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       ST_IDLE: begin
-        if (o_take) begin
+        if (stop_req_r) begin
           state_nxt = (i_head_valid && i_head_vec && !i_kill) ? ST_HALT : ST_DRAIN;
         end
       end
@@ -141,6 +136,16 @@ module chv_trap_ctrl
     end
   end
 
+  // The halt names O from a register. O is the head slot, which stays in
+  // place from the take until the removal because reports are frozen.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      halt_entry_r <= '0;
+    end else if (o_take) begin
+      halt_entry_r <= i_head_entry;
+    end
+  end
+
   // ===========================================================================
   // Outputs
   // ===========================================================================
@@ -151,7 +156,7 @@ module chv_trap_ctrl
   // The request stays up while the entry is removed, so that the sequencer
   // cannot dispatch it before the flush arrives
   assign o_halt_req   = state_r inside {ST_HALT, ST_REMOVE};
-  assign o_halt_entry = i_head_entry;
+  assign o_halt_entry = halt_entry_r;
 
   assign o_stop_done    = i_rst_n && state_r == ST_DRAIN && i_seq_empty;
   assign o_stop_restart = i_head_valid && !i_head_killed;
@@ -184,6 +189,9 @@ module chv_trap_ctrl
 
   chv_stop_halt_vector : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_halt_req |-> i_head_valid && i_head_vec);
+
+  chv_stop_halt_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_halt_req |-> o_halt_entry == i_head_entry);
 
   chv_stop_vstart_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stop_done && o_stop_restart |-> o_stop_vstart >= i_head_vstart);
