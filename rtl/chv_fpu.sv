@@ -44,6 +44,75 @@ module chv_fpu
 
   assign disp_instr = fpu_decode(i_disp_uop, i_disp_entry);
 
+  // The step helpers take the whole instruction record and use a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // A multiply-add with a scalar operand has no vs1 to read, so its first
+  // step takes the first accumulator EG in slot 0 and needs no preload step.
+  // The sequencer ignores the slot 0 pointer because the vs1 range is empty.
+  function automatic logic macc_scalar(fpu_instr_t instr);
+    return (instr.kind == KIND_MACC) && !instr.src1_vec;
+  endfunction
+
+  // Read bundle of one step, valid when the hazard limits allow it
+  function automatic vrf_rd_req_t step_read(fpu_instr_t instr, logic [STEP_W-1:0] step,
+                                            logic preload,
+                                            logic [NUM_SRC-1:0][EG_LIMIT_W-1:0] limit);
+    vrf_rd_req_t         req;
+    logic                vs1;
+    logic                vd_first;
+    logic                vd_next;
+    logic [ELEM_IDX_W:0] elem_base;
+
+    elem_base = (ELEM_IDX_W + 1)'(step) << instr.elem_lg;
+    vs1       = !preload && ((instr.kind == KIND_RED) ? (step == instr.first) : instr.src1_vec);
+    vd_first  = macc_scalar(instr) && (step == instr.first);
+    vd_next   = (instr.kind == KIND_MACC) && (preload || (step != instr.last));
+
+    req               = '0;
+    req.entry         = instr.entry;
+    req.slot_valid[0] = vs1 || vd_first;
+    req.slot_valid[1] = !preload;
+    req.slot_valid[2] = vd_next;
+    req.addr[1]       = instr.vs2_lo + EG_ADDR_W'(step >> instr.vs2_shift);
+    req.addr[2]       = instr.dst_lo + EG_ADDR_W'(step) + EG_ADDR_W'(!preload);
+    if (vd_first) begin
+      req.addr[0] = instr.dst_lo + EG_ADDR_W'(step);
+    end else if (instr.kind == KIND_RED) begin
+      req.addr[0] = instr.vs1_lo;
+    end else begin
+      req.addr[0] = instr.vs1_lo + EG_ADDR_W'(step);
+    end
+
+    req.valid = 1'b1;
+    if (!preload && ({1'b0, req.addr[1]} >= limit[OPND_VS2])) begin
+      req.valid = 1'b0;
+    end
+    if (vs1 && ({1'b0, req.addr[0]} >= limit[OPND_VS1])) begin
+      req.valid = 1'b0;
+    end
+    if (vd_first && ({1'b0, req.addr[0]} >= limit[OPND_VS3])) begin
+      req.valid = 1'b0;
+    end
+    if (vd_next && ({1'b0, req.addr[2]} >= limit[OPND_VS3])) begin
+      req.valid = 1'b0;
+    end
+    if (!preload && !instr.vm && (EG_LIMIT_W'(elem_base >> 5) >= limit[OPND_VM])) begin
+      req.valid = 1'b0;
+    end
+    return req;
+  endfunction
+
+  // A step that starts a destination group needs a new write-back slot
+  function automatic logic opens_group(fpu_instr_t instr, logic [STEP_W-1:0] step);
+    unique case (instr.kind)
+      KIND_NARROW: return !step[0] || (step == instr.first);
+      KIND_MASK:   return (step[3:0] == 4'd0) || (step == instr.first);
+      default:     return 1'b1;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ===========================================================================
   // Read sequencer
   // ===========================================================================
@@ -75,21 +144,14 @@ module chv_fpu
   logic       [ ELEM_IDX_W:0] elem_base;
   logic                       preload;
   logic                       last_step;
-  logic                       read_step;
-  logic                       rd_vs1;
   logic                       rd_vd_next;
-  logic       [EG_ADDR_W-1:0] vs1_addr;
-  logic       [EG_ADDR_W-1:0] vs2_addr;
-  logic       [EG_ADDR_W-1:0] vd_addr;
   logic       [EG_ADDR_W-1:0] dst_addr;
-  logic                       use_v0;
-  logic                       limits_ok;
   logic                       grp_first;
   logic                       grp_last;
   logic                       slot_free;
-  logic                       half_ok;
-  logic                       can_go;
   logic                       issue;
+  logic       [  LANES-1:0]   lane_enter;
+  logic                       fresh_valid;
   logic                       final_issue;
   logic                       none_push;
   logic       [  LANES-1:0]   active;
@@ -99,37 +161,12 @@ module chv_fpu
   assign halting   = i_halt && cur_valid_r && (cur_r.entry == i_halt_entry);
 
   assign elem_base  = (ELEM_IDX_W + 1)'(step_r) << cur_r.elem_lg;
-  assign preload    = (cur_r.kind == KIND_MACC) && !preload_done_r;
+  assign preload    = (cur_r.kind == KIND_MACC) && cur_r.src1_vec && !preload_done_r;
   assign last_step  = step_r == cur_r.last;
-  assign read_step  = cur_valid_r && !steps_done_r && (cur_r.kind != KIND_NONE);
-  assign rd_vs1     = !preload && ((cur_r.kind == KIND_RED) ? (step_r == cur_r.first) :
-                                   cur_r.src1_vec);
   assign rd_vd_next = (cur_r.kind == KIND_MACC) && (preload || !last_step);
-  assign use_v0     = !cur_r.vm;
 
-  assign vs2_addr = cur_r.vs2_lo + EG_ADDR_W'(step_r >> cur_r.vs2_shift);
-  assign vs1_addr = (cur_r.kind == KIND_RED) ? cur_r.vs1_lo : cur_r.vs1_lo + EG_ADDR_W'(step_r);
-  assign vd_addr  = cur_r.dst_lo + EG_ADDR_W'(step_r) + EG_ADDR_W'(!preload);
   assign dst_addr = (cur_r.kind == KIND_RED) ? cur_r.dst_lo :
                     cur_r.dst_lo + EG_ADDR_W'(step_r >> cur_r.dst_shift);
-
-  // Hazard limits
-  always_comb begin
-    limits_ok = 1'b1;
-    if (!preload && ({1'b0, vs2_addr} >= i_rd_limit[cur_r.entry][OPND_VS2])) begin
-      limits_ok = 1'b0;
-    end
-    if (rd_vs1 && ({1'b0, vs1_addr} >= i_rd_limit[cur_r.entry][OPND_VS1])) begin
-      limits_ok = 1'b0;
-    end
-    if (rd_vd_next && ({1'b0, vd_addr} >= i_rd_limit[cur_r.entry][OPND_VS3])) begin
-      limits_ok = 1'b0;
-    end
-    if (!preload && use_v0 &&
-        (EG_LIMIT_W'(elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
-      limits_ok = 1'b0;
-    end
-  end
 
   // Active lanes of the step
   always_comb begin
@@ -164,31 +201,95 @@ module chv_fpu
     endcase
   end
 
-  // At half width nothing new starts while pipe 1 still drains full-width work
-  assign half_ok = !i_half || !pipe1_busy;
+  // ===========================================================================
+  // Read request
+  // ===========================================================================
 
-  assign can_go = read_step && !halting && (!d_valid_r || d_finish) && half_ok &&
-                  (preload || (cur_r.kind == KIND_RED) || !grp_first || slot_free);
-  assign issue  = can_go && limits_ok && i_rd_gnt;
+  vrf_rd_req_t                req_r;
+  vrf_rd_req_t                req_nxt;
+  vrf_rd_req_t                cand_req;
+  vrf_rd_req_t                disp_req;
+  logic       [   STEP_W-1:0] cand_step;
+  logic                       cand_preload;
+  logic                       cand_done;
+  logic                       cand_ok;
+  logic                       disp_take;
+  logic                       disp_preload;
+  logic                       disp_ok;
+  logic                       step_single;
+  logic                       stage_free;
+  logic                       slot_room;
+  logic                       width_ok;
+  logic                       req_hold;
+
+  // The request is granted only when the operand stage and a write-back slot
+  // are free in that cycle, so both are checked a cycle ahead. A reduction
+  // element may wait in the operand stage, so a reduction step is requested
+  // only once the one before it has left.
+  assign step_single = (step.kind != KIND_RED) &&
+                       !(step.half && (step.src_size != SIZE_32) && (step.dst_size != SIZE_32));
+  assign stage_free  = issue ? step_single : (!d_valid_r || d_finish || (d_r.kind != KIND_RED));
+
+  // At half width nothing new starts while pipe 1 still drains full-width work.
+  // A request loaded just before a switch to half width may still be granted,
+  // and that step then takes pipe 0 alone for its two beats.
+  assign width_ok = !i_half || (!pipe1_busy && !lane_enter[1]);
+
+  // Step that is current in the next cycle if nothing is dispatched
+  assign cand_step    = (req_r.valid && !preload && !last_step) ? step_r + STEP_W'(1'b1) : step_r;
+  assign cand_preload = preload && !req_r.valid;
+  assign cand_done    = steps_done_r || (req_r.valid && !preload && last_step);
+
+  assign cand_ok = cur_valid_r && !cand_done && (cur_r.kind != KIND_NONE) && !halting &&
+                   !i_flush_mask[cur_r.entry] && stage_free && width_ok &&
+                   (cand_preload || (cur_r.kind == KIND_RED) || !opens_group(cur_r, cand_step) ||
+                    slot_room);
+
+  // First step of a newly dispatched instruction
+  assign disp_take    = i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry];
+  assign disp_preload = (disp_instr.kind == KIND_MACC) && disp_instr.src1_vec;
+  assign disp_ok      = (disp_instr.kind != KIND_NONE) && stage_free && width_ok &&
+                        (disp_preload || (disp_instr.kind == KIND_RED) || slot_room);
+
+  always_comb begin
+    cand_req       = step_read(cur_r, cand_step, cand_preload, i_rd_limit[cur_r.entry]);
+    cand_req.valid = cand_req.valid && cand_ok;
+    disp_req       = step_read(disp_instr, disp_instr.first, disp_preload,
+                               i_rd_limit[i_disp_entry]);
+    disp_req.valid = disp_req.valid && disp_ok;
+  end
+
+  // A request that is not granted stays unchanged, and a halt or flush of
+  // its entry drops it
+  assign req_hold = req_r.valid && !issue && !halting && !i_flush_mask[cur_r.entry];
+
+  always_comb begin
+    if (disp_take) begin
+      req_nxt = disp_req;
+    end else if (req_hold) begin
+      req_nxt = req_r;
+    end else begin
+      req_nxt = cand_req;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r <= '0;
+    end else begin
+      req_r <= req_nxt;
+    end
+  end
+
+  assign o_rd_req = req_r;
+
+  assign issue = req_r.valid && i_rd_gnt && !halting;
 
   assign none_push   = cur_valid_r && (cur_r.kind == KIND_NONE) && slot_free && !halting;
   assign final_issue = (issue && !preload && last_step && (cur_r.kind != KIND_RED)) || none_push ||
                        red_push;
 
   assign o_disp_ready = !cur_valid_r || final_issue;
-
-  // Read bundle
-  always_comb begin
-    o_rd_req               = '0;
-    o_rd_req.valid         = can_go && limits_ok;
-    o_rd_req.entry         = cur_r.entry;
-    o_rd_req.slot_valid[0] = rd_vs1;
-    o_rd_req.slot_valid[1] = !preload;
-    o_rd_req.slot_valid[2] = rd_vd_next;
-    o_rd_req.addr[0]       = vs1_addr;
-    o_rd_req.addr[1]       = vs2_addr;
-    o_rd_req.addr[2]       = vd_addr;
-  end
 
   // Step record for the operand stage
   always_comb begin
@@ -202,6 +303,7 @@ module chv_fpu
     step.scalar    = cur_r.scalar;
     step.half      = i_half || (cur_r.kind == KIND_RED);
     step.preload   = preload;
+    step.vd_first  = macc_scalar(cur_r) && (step_r == cur_r.first);
     step.vd_next   = rd_vd_next;
     step.red_first = (cur_r.kind == KIND_RED) && (step_r == cur_r.first);
     step.red_last  = (cur_r.kind == KIND_RED) && last_step;
@@ -367,7 +469,7 @@ module chv_fpu
       opnd_src[j] = (vs2_data >> {d_r.src_byte[lane_pick[j]], 3'b000}) & size_mask(d_r.src_size);
       opnd_a[j]   = opnd_src[j][15:0];
       opnd_b[j]   = d_r.src1_vec ? vs1_data[lane_pick[j]*16+:16] : d_r.scalar;
-      opnd_c[j]   = vd_data[lane_pick[j]*16+:16];
+      opnd_c[j]   = d_r.vd_first ? vs1_data[lane_pick[j]*16+:16] : vd_data[lane_pick[j]*16+:16];
       lane_tag[j]       = '0;
       lane_tag[j].slot  = d_r.slot;
       lane_tag[j].pos   = d_r.dst_pos[j];
@@ -383,7 +485,6 @@ module chv_fpu
   logic [               15:0] red_fma_a;
   logic [               15:0] red_fma_b;
   logic [      RED_IDX_W-1:0] red_fma_dst;
-  logic [          LANES-1:0] lane_enter;
   logic [          LANES-1:0] lane_src;
   logic [          LANES-1:0] fma_valid_in;
   fma_in_t [LANES-1:0]        fma_in;
@@ -625,7 +726,6 @@ module chv_fpu
   logic      [PORTS-1:0][31:0] port_value;
   logic      [PORTS-1:0][ 4:0] port_fflags;
   fpu_slot_t                   fresh;
-  logic                        fresh_valid;
   logic                        done;
   logic      [WIN_IDX_W-1:0]   done_entry;
 
@@ -680,6 +780,7 @@ module chv_fpu
       .i_close_open (halting && group_open_r),
       .o_tail       (wb_tail),
       .o_slot_free  (slot_free),
+      .o_free_next  (slot_room),
       .o_empty      (wb_empty),
       .i_port_valid (port_valid),
       .i_port_tag   (port_tag),
@@ -708,10 +809,27 @@ module chv_fpu
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Slot 0 carries the first accumulator EG of a scalar multiply-add
   chv_fpu_rd_vs1_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req.valid && o_rd_req.slot_valid[0] |->
-      ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
+      ({1'b0, o_rd_req.addr[0]} <
+       i_rd_limit[o_rd_req.entry][macc_scalar(cur_r) ? OPND_VS3 : OPND_VS1]));
+
+  // The request always belongs to the current step
+  chv_fpu_req_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid |-> cur_valid_r && !steps_done_r && (o_rd_req.entry == cur_r.entry) &&
+      (o_rd_req.addr == step_read(cur_r, step_r, preload, i_rd_limit[cur_r.entry]).addr));
+
+  // A granted step must find the operand stage and a write-back slot free
+  chv_fpu_req_stage_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid |-> !d_valid_r || d_finish);
+
+  chv_fpu_req_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req.valid && !preload && (cur_r.kind != KIND_RED) && grp_first |-> slot_free);
 
   chv_fpu_rd_vs2_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -87,6 +87,7 @@ package chv_fpu_pkg;
     logic [15:0]          scalar;
     logic                 half;
     logic                 preload;
+    logic                 vd_first;
     logic                 vd_next;
     logic                 red_first;
     logic                 red_last;

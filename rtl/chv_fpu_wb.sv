@@ -26,6 +26,7 @@ module chv_fpu_wb
     input  logic                   i_close_open,
     output logic      [SLOT_W-1:0] o_tail,
     output logic                   o_slot_free,
+    output logic                   o_free_next,
     output logic                   o_empty,
 
     // Lane results
@@ -49,13 +50,17 @@ module chv_fpu_wb
   // Queue state
   // ===========================================================================
 
-  fpu_slot_t [SLOTS-1:0] slots_r;
-  logic      [ SLOT_W:0] head_r;
-  logic      [ SLOT_W:0] tail_r;
-  logic      [ SLOT_W:0] count;
-  fpu_slot_t             head;
-  logic                  head_complete;
-  logic                  pop;
+  fpu_slot_t   [SLOTS-1:0] slots_r;
+  logic        [ SLOT_W:0] head_r;
+  logic        [ SLOT_W:0] tail_r;
+  logic        [ SLOT_W:0] count;
+  // The write request carries the head's data, so only its state bits are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  fpu_slot_t               head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    head_complete;
+  logic                    pop;
+  vrf_wr_req_t             wr_req_r;
 
   assign count         = tail_r - head_r;
   assign o_slot_free   = count < (SLOT_W + 1)'(SLOTS);
@@ -77,15 +82,29 @@ module chv_fpu_wb
   // Register write
   // ===========================================================================
 
+  // Write request for a slot of the next state, checked against this
+  // cycle's limits. The completion bit of the slot is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vrf_wr_req_t slot_write(fpu_slot_t slot, logic present,
+                                             logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] wr_limit);
+    vrf_wr_req_t req;
+    req = '0;
+    req.valid  = present && slot.valid && slot.closed && (slot.pending == '0) && slot.wr &&
+                 ({1'b0, slot.addr} < wr_limit[slot.entry]);
+    req.entry = slot.entry;
+    req.addr = slot.addr;
+    req.data = slot.data;
+    req.bit_en = slot.bit_en;
+    req.fflags = slot.fflags;
+    return req;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // may_write is taken in the request cycle, straight from the sequencer's
+  // register. Waiting a cycle for it delays every chained accumulate.
   always_comb begin
-    o_wr_req = '0;
-    o_wr_req.valid  = !o_empty && head_complete && head.wr && i_may_write[head.entry] &&
-                      ({1'b0, head.addr} < i_wr_limit[head.entry]);
-    o_wr_req.entry = head.entry;
-    o_wr_req.addr = head.addr;
-    o_wr_req.data = head.data;
-    o_wr_req.bit_en = head.bit_en;
-    o_wr_req.fflags = head.fflags;
+    o_wr_req       = wr_req_r;
+    o_wr_req.valid = wr_req_r.valid && i_may_write[wr_req_r.entry];
   end
 
   assign pop = !o_empty &&
@@ -95,62 +114,103 @@ module chv_fpu_wb
   // Slot update
   // ===========================================================================
 
+  fpu_slot_t [ SLOTS-1:0] slots_kept;
+  fpu_slot_t [ SLOTS-1:0] slots_upd;
+  logic      [SLOT_W-1:0] open;
+
+  assign open = tail_r[SLOT_W-1:0] - SLOT_W'(1);
+
+  always_comb begin
+    slots_kept = slots_r;
+
+    // Lane results, with one subtraction of the hits on each slot
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      logic [PEND_W-1:0] hits;
+      hits = '0;
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        if (i_port_valid[p] && (i_port_tag[p].slot == SLOT_W'(i))) begin
+          slots_kept[i].data = slots_kept[i].data |
+              ((i_port_value[p] & size_mask(i_port_tag[p].size)) << i_port_tag[p].pos);
+          slots_kept[i].bit_en = slots_kept[i].bit_en |
+              (size_mask(i_port_tag[p].size) << i_port_tag[p].pos);
+          slots_kept[i].fflags = slots_kept[i].fflags | i_port_fflags[p];
+          hits = hits + PEND_W'(1);
+        end
+      end
+      slots_kept[i].pending = slots_kept[i].pending - hits;
+    end
+
+    // A halt closes the open group so that its started elements are written
+    if (i_close_open) begin
+      slots_kept[open].closed = 1'b1;
+    end
+
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      if (i_flush_mask[slots_kept[i].entry]) begin
+        slots_kept[i].valid = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    slots_upd = slots_kept;
+
+    // Steps joining the open group
+    if (i_join_valid) begin
+      slots_upd[open].pending = slots_kept[open].pending + i_join_count;
+      slots_upd[open].closed  = i_join_closed || i_close_open;
+      slots_upd[open].done    = i_join_done;
+    end
+
+    // A new slot replaces the one at the tail
+    if (i_push_valid) begin
+      slots_upd[tail_r[SLOT_W-1:0]] = i_push;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slots_r <= '0;
       head_r  <= '0;
       tail_r  <= '0;
     end else begin
-      fpu_slot_t [ SLOTS-1:0] next;
-      logic      [SLOT_W-1:0] open;
-      next = slots_r;
-      open = tail_r[SLOT_W-1:0] - SLOT_W'(1);
-
-      // Lane results, with one subtraction of the hits on each slot
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        logic [PEND_W-1:0] hits;
-        hits = '0;
-        for (int unsigned p = 0; p < PORTS; p++) begin
-          if (i_port_valid[p] && (i_port_tag[p].slot == SLOT_W'(i))) begin
-            next[i].data = next[i].data |
-                ((i_port_value[p] & size_mask(i_port_tag[p].size)) << i_port_tag[p].pos);
-            next[i].bit_en = next[i].bit_en | (size_mask(i_port_tag[p].size) << i_port_tag[p].pos);
-            next[i].fflags = next[i].fflags | i_port_fflags[p];
-            hits = hits + PEND_W'(1);
-          end
-        end
-        next[i].pending = next[i].pending - hits;
-      end
-
-      // Steps joining the open group
-      if (i_join_valid) begin
-        next[open].pending = next[open].pending + i_join_count;
-        next[open].closed  = i_join_closed;
-        next[open].done    = i_join_done;
-      end
-
-      // A halt closes the open group so that its started elements are written
-      if (i_close_open) begin
-        next[open].closed = 1'b1;
-      end
-
-      for (int unsigned i = 0; i < SLOTS; i++) begin
-        if (i_flush_mask[next[i].entry]) begin
-          next[i].valid = 1'b0;
-        end
-      end
-
+      slots_r <= slots_upd;
       if (pop) begin
-        next[head_r[SLOT_W-1:0]].valid = 1'b0;
+        slots_r[head_r[SLOT_W-1:0]].valid <= 1'b0;
         head_r <= head_r + (SLOT_W + 1)'(1);
       end
-
       if (i_push_valid) begin
-        next[tail_r[SLOT_W-1:0]] = i_push;
         tail_r <= tail_r + (SLOT_W + 1)'(1);
       end
+    end
+  end
 
-      slots_r <= next;
+  // Write request of the next cycle. Steps that issue in this cycle depend
+  // on the read grant, so the request is formed without them and only the
+  // new slot and the pop are chosen late. A step joining a group leaves it
+  // incomplete unless every lane is inactive, and such a write waits a cycle.
+  logic        [SLOT_W:0] after;
+  vrf_wr_req_t            push_req;
+  vrf_wr_req_t            stay_req;
+  vrf_wr_req_t            next_req;
+
+  assign after = head_r + (SLOT_W + 1)'(1);
+  assign o_free_next = (tail_r + (SLOT_W + 1)'(i_push_valid) - head_r - (SLOT_W + 1)'(pop))
+                       < (SLOT_W + 1)'(SLOTS);
+
+  always_comb begin
+    push_req = slot_write(i_push, i_push_valid, i_wr_limit);
+    stay_req = (tail_r != head_r) ? slot_write(slots_kept[head_r[SLOT_W-1:0]], 1'b1, i_wr_limit) :
+        push_req;
+    next_req = (tail_r != after) ? slot_write(slots_kept[after[SLOT_W-1:0]], 1'b1, i_wr_limit) :
+        push_req;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_req_r <= '0;
+    end else begin
+      wr_req_r <= pop ? next_req : stay_req;
     end
   end
 

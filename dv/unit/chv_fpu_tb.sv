@@ -101,15 +101,32 @@ module chv_fpu_tb;
     end
   end
 
-  // Random stalls from the sequencer and the register file
+  // Random stalls from the sequencer and the register file. As in the
+  // sequencer, limits and may_write of the live entry only grow, and every
+  // other entry has none.
+  logic                 live;
+  logic [WIN_IDX_W-1:0] live_entry;
+
+  function automatic logic [EG_LIMIT_W-1:0] grow(logic [EG_LIMIT_W-1:0] limit);
+    int unsigned next;
+    next = int'(limit) + $urandom_range(16);
+    return EG_LIMIT_W'((next > NUM_EGS) ? NUM_EGS : next);
+  endfunction
+
   always_ff @(posedge i_clk) begin
     rd_gnt <= ($urandom_range(99) >= STALL_PCT);
     wr_gnt <= ($urandom_range(99) >= STALL_PCT);
     for (int e = 0; e < WIN_DEPTH; e++) begin
-      may_write[e] <= ($urandom_range(99) >= STALL_PCT);
-      wr_limit[e]  <= ($urandom_range(99) >= STALL_PCT) ? EG_LIMIT_W'(NUM_EGS) : '0;
-      for (int k = 0; k < NUM_SRC; k++) begin
-        rd_limit[e][k] <= ($urandom_range(99) >= STALL_PCT) ? EG_LIMIT_W'(NUM_EGS) : '0;
+      if (!live || (live_entry != WIN_IDX_W'(e))) begin
+        may_write[e] <= 1'b0;
+        wr_limit[e]  <= '0;
+        rd_limit[e]  <= '0;
+      end else if ($urandom_range(99) >= STALL_PCT) begin
+        may_write[e] <= 1'b1;
+        wr_limit[e]  <= grow(wr_limit[e]);
+        for (int k = 0; k < NUM_SRC; k++) begin
+          rd_limit[e][k] <= grow(rd_limit[e][k]);
+        end
       end
     end
     if ($urandom_range(99) < SWITCH_PCT) begin
@@ -217,6 +234,9 @@ module chv_fpu_tb;
     bit   finished;
     u = make_uop(v, vstart);
     @(negedge i_clk);
+    live       = 1'b1;
+    live_entry = entry_next;
+    @(negedge i_clk);
     disp_valid = 1'b1;
     disp_entry = entry_next;
     disp_uop   = u;
@@ -249,6 +269,7 @@ module chv_fpu_tb;
     end
     @(negedge i_clk);
     halt       = 1'b0;
+    live       = 1'b0;
     entry_next = entry_next + 1'b1;
   endtask
 
@@ -282,6 +303,8 @@ module chv_fpu_tb;
     disp_entry = '0;
     disp_uop   = '0;
     flush_mask = '0;
+    live       = 1'b0;
+    live_entry = '0;
     halt       = 1'b0;
     halt_entry = '0;
     flags_seen = '0;
