@@ -122,14 +122,17 @@ module chv_mul
   logic                                     pipe_ok;
   logic                                     halting;
   logic                                     can_go;
-  logic                                     issue;
+  logic                                     advance;
+  logic                                     load;
+  logic                                     granted;
+  logic                                     req_free;
   logic                                     final_issue;
   logic                                     none_go;
   logic                                     div_final;
   logic                                     unit_empty;
   logic                                     mul_pipe_empty;
   logic                                     div_free;
-  logic                                     beat_block;
+  logic                                     beat_block_next;
   logic       [ OUT_CNT_W:0]                occupancy;
   logic       [ OUT_CNT_W:0]                step_cost;
   mul_step_t                                step;
@@ -188,18 +191,38 @@ module chv_mul
     end
   end
 
-  // Room for the step's writes and a free multiplier or divider
+  // Registered read request
+  logic                                       req_valid_r;
+  logic         [RD_SLOTS-1:0]                req_slots_r;
+  logic         [RD_SLOTS-1:0][EG_ADDR_W-1:0] req_addr_r;
+  mul_arrival_t                               req_arr_r;
+  logic                                       req_start;
+  logic                                       req_div;
+  logic         [ OUT_CNT_W:0]                req_cost;
+
+  assign req_start = req_valid_r && req_arr_r.start;
+  assign req_div = req_valid_r && req_arr_r.div;
+  assign req_cost  = !req_start ? '0 :
+                     req_arr_r.step.wide ? (OUT_CNT_W + 1)'(2) : (OUT_CNT_W + 1)'(1);
+
+  // Room for the step's writes and a free multiplier or divider. The bundle
+  // is checked one cycle before it can be granted, so the step waiting in the
+  // request register counts as issued, and the beat stage is judged for the
+  // next cycle.
   assign step_cost = (cur_r.kind == MKIND_WIDE) ? (OUT_CNT_W + 1)'(2) : (OUT_CNT_W + 1)'(1);
-  assign credit_ok = (occupancy + step_cost) <= (OUT_CNT_W + 1)'(OUT_DEPTH);
-  assign pipe_ok = (cur_r.kind == MKIND_DIV) ? div_free : !beat_block;
+  assign credit_ok = (occupancy + req_cost + step_cost) <= (OUT_CNT_W + 1)'(OUT_DEPTH);
+  assign pipe_ok = (cur_r.kind == MKIND_DIV) ? (div_free && !req_div) : !beat_block_next;
 
   assign halting = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
   assign can_go  = cur_valid_r && !halting && !i_flush_mask[cur_r.entry] &&
                    (cur_r.kind != MKIND_NONE) && limits_ok &&
                    (!step_start || (credit_ok && pipe_ok));
-  assign issue = can_go && ((slots == '0) || i_rd_gnt);
+  assign granted = req_valid_r && i_rd_gnt;
+  assign req_free = !req_valid_r || i_rd_gnt;
+  assign load = can_go && (slots != '0) && req_free;
+  assign advance = can_go && ((slots == '0) || req_free);
 
-  assign final_issue = issue && !pro_r && walk_last && (cur_r.kind != MKIND_DIV);
+  assign final_issue = advance && !pro_r && walk_last && (cur_r.kind != MKIND_DIV);
   assign none_go     = cur_valid_r && (cur_r.kind == MKIND_NONE) && unit_empty &&
                        !i_flush_mask[cur_r.entry];
 
@@ -207,10 +230,10 @@ module chv_mul
 
   always_comb begin
     o_rd_req            = '0;
-    o_rd_req.valid      = can_go && (slots != '0);
-    o_rd_req.entry      = cur_r.entry;
-    o_rd_req.slot_valid = slots;
-    o_rd_req.addr       = slot_addr;
+    o_rd_req.valid      = req_valid_r;
+    o_rd_req.entry      = req_arr_r.step.entry;
+    o_rd_req.slot_valid = req_slots_r;
+    o_rd_req.addr       = req_addr_r;
   end
 
   // Step record
@@ -254,7 +277,7 @@ module chv_mul
       pro_r       <= 1'b0;
       walk_r      <= '0;
     end else begin
-      if (issue) begin
+      if (advance) begin
         if (pro_r) begin
           pro_r <= 1'b0;
         end else if (!walk_last) begin
@@ -286,32 +309,68 @@ module chv_mul
   logic                    vdq_clear;
   logic         [EG_W-1:0] word_b;
 
+  // A halted or flushed request is dropped unless it is granted in that
+  // cycle. A granted request of a flushed entry brings no arrival. The last
+  // bundle of an instruction that has left the walk is kept on a halt, so
+  // that the instruction completes with its done event.
+  logic                    req_halted;
+
+  assign req_halted = halting && (req_arr_r.step.entry == cur_r.entry);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      req_slots_r <= '0;
+      req_addr_r  <= '0;
+      req_arr_r   <= '0;
+    end else begin
+      if (granted || (req_valid_r && (i_flush_mask[req_arr_r.step.entry] || req_halted))) begin
+        req_valid_r <= 1'b0;
+      end
+      if (load) begin
+        req_valid_r          <= 1'b1;
+        req_slots_r          <= slots;
+        req_addr_r           <= slot_addr;
+        req_arr_r            <= '0;
+        req_arr_r.valid      <= 1'b1;
+        req_arr_r.start      <= step_start;
+        req_arr_r.slots      <= slots;
+        req_arr_r.div        <= cur_r.kind == MKIND_DIV;
+        req_arr_r.vd_mult    <= cur_r.vd_mult;
+        req_arr_r.three      <= cur_r.three;
+        req_arr_r.src1_vec   <= cur_r.src1_vec;
+        req_arr_r.div_signed <= cur_r.div_signed;
+        req_arr_r.rem        <= cur_r.rem;
+        req_arr_r.sword      <= cur_r.sword;
+        req_arr_r.step       <= step;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       arr_r <= '0;
     end else begin
-      arr_r            <= '0;
-      arr_r.valid      <= issue && (slots != '0) && !i_flush_mask[cur_r.entry];
-      arr_r.start      <= step_start;
-      arr_r.slots      <= slots;
-      arr_r.div        <= cur_r.kind == MKIND_DIV;
-      arr_r.vd_mult    <= cur_r.vd_mult;
-      arr_r.three      <= cur_r.three;
-      arr_r.src1_vec   <= cur_r.src1_vec;
-      arr_r.div_signed <= cur_r.div_signed;
-      arr_r.rem        <= cur_r.rem;
-      arr_r.sword      <= cur_r.sword;
-      arr_r.step       <= step;
+      arr_r       <= req_arr_r;
+      arr_r.valid <= granted && !i_flush_mask[req_arr_r.step.entry];
     end
   end
 
-  assign arr_ok = arr_r.valid && !i_flush_mask[arr_r.step.entry];
+  assign arr_ok  = arr_r.valid && !i_flush_mask[arr_r.step.entry];
   assign arr_div = arr_ok && arr_r.start && arr_r.div;
 
-  // A flushed arrival can leave accumulator words of an instruction that has
-  // already issued its last read, so the queue is cleared on it as well.
-  assign vdq_clear = (arr_r.valid && i_flush_mask[arr_r.step.entry]) ||
-                     (cur_valid_r && (i_flush_mask[cur_r.entry] || halt_release));
+  // Accumulator words belong to the instruction of the latest granted bundle.
+  // A flush of the waiting request or of an arrival clears them, because the
+  // last step that would pop them never arrives. They are kept while an older
+  // instruction's last bundle still waits in the request register.
+  logic older_waits;
+
+  assign older_waits = req_valid_r && (req_arr_r.step.entry != cur_r.entry) &&
+                       !i_flush_mask[req_arr_r.step.entry];
+  assign vdq_clear   = (arr_r.valid && i_flush_mask[arr_r.step.entry]) ||
+                       (req_valid_r && i_flush_mask[req_arr_r.step.entry]) ||
+                       (cur_valid_r && (i_flush_mask[cur_r.entry] || halt_release) &&
+                        !older_waits);
 
   // ===========================================================================
   // Beats and slices
@@ -335,7 +394,9 @@ module chv_mul
       .i_rd_data    (i_rd_data),
       .i_vdq_clear  (vdq_clear),
       .o_divisor    (word_b),
-      .o_block      (beat_block),
+      .i_next_start (req_start && !req_arr_r.div),
+      .i_next_sew   (req_arr_r.step.sew_lg),
+      .o_block_next (beat_block_next),
       .o_busy       (pbusy_r),
       .o_step       (pstep_r),
       .o_select_beat(sbeat_r),
@@ -522,10 +583,11 @@ module chv_mul
   logic [ VSTART_W-1:0]             halted_vstart_r;
 
   assign unit_empty = mul_pipe_empty && !div_busy && !(arr_r.valid && arr_r.div) &&
-                      (queued == '0) && !done_r;
+                      (queued == '0) && !done_r && !req_valid_r;
 
   always_comb begin
-    entry_busy = (arr_r.valid && arr_r.step.entry == cur_r.entry) ||
+    entry_busy = (req_valid_r && req_arr_r.step.entry == cur_r.entry) ||
+                 (arr_r.valid && arr_r.step.entry == cur_r.entry) ||
                  (pbusy_r && pstep_r.entry == cur_r.entry) ||
                  (sbeat_r.valid && sbeat_r.step.entry == cur_r.entry) ||
                  (pbeat_r.valid && pbeat_r.step.entry == cur_r.entry) ||
@@ -623,17 +685,17 @@ module chv_mul
 
   chv_mul_rd_vs1_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[0] |->
+    o_rd_req.valid && !i_flush_mask[o_rd_req.entry] && o_rd_req.slot_valid[0] |->
       ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
 
   chv_mul_rd_vs2_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[1] |->
+    o_rd_req.valid && !i_flush_mask[o_rd_req.entry] && o_rd_req.slot_valid[1] |->
       ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
 
   chv_mul_rd_vs3_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[2] |->
+    o_rd_req.valid && !i_flush_mask[o_rd_req.entry] && o_rd_req.slot_valid[2] |->
       ({1'b0, o_rd_req.addr[2]} < i_rd_limit[o_rd_req.entry][OPND_VS3]));
 
   // No bundle reads one bank three times

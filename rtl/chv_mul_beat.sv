@@ -20,10 +20,12 @@ module chv_mul_beat
     output logic         [    EG_W-1:0]           o_divisor,
 
     // Beat state
-    output logic      o_block,
-    output logic      o_busy,
-    output mul_step_t o_step,
-    output mul_beat_t o_select_beat,
+    input  logic            i_next_start,
+    input  logic      [1:0] i_next_sew,
+    output logic            o_block_next,
+    output logic            o_busy,
+    output mul_step_t       o_step,
+    output mul_beat_t       o_select_beat,
 
     // Products of a beat
     output mul_beat_t                              o_beat,
@@ -138,6 +140,7 @@ module chv_mul_beat
   logic      [           3:0]              t_r;
   logic      [      EG_W-1:0]              hold_a_r;
   logic      [      EG_W-1:0]              hold_b_r;
+  logic                                    half_r;
   logic                                    beat_valid;
   logic      [           3:0]              beat_t;
   logic                                    beat_half;
@@ -163,14 +166,34 @@ module chv_mul_beat
 
   // A full-width beat starts only on a pass boundary, so a switch to full
   // width in mid-pass finishes the pass at half width.
-  assign beat_half  = i_half || beat_t[1];
+  assign beat_half  = half_r || beat_t[1];
   assign beat_end   = {1'b0, beat_t} + (beat_half ? 5'd2 : 5'd4);
   assign beat_total = 5'd4 << beat_step.sew_lg;
   assign beat_last  = (beat_end == beat_total);
 
-  assign o_block    = beat_valid && !beat_last;
-  assign o_busy     = pbusy_r;
-  assign o_step     = pstep_r;
+  // Block of the next cycle, for a step that arrives then. The width is
+  // registered here so that it is already known one cycle ahead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_r <= 1'b0;
+    end else begin
+      half_r <= i_half;
+    end
+  end
+
+  always_comb begin
+    logic       go_on;
+    logic [3:0] next_t;
+    logic [1:0] next_sew;
+    logic [4:0] next_end;
+    go_on        = beat_valid && !beat_last;
+    next_t       = go_on ? beat_end[3:0] : 4'd0;
+    next_sew     = go_on ? beat_step.sew_lg : i_next_sew;
+    next_end     = {1'b0, next_t} + ((i_half || next_t[1]) ? 5'd2 : 5'd4);
+    o_block_next = (go_on || i_next_start) && (next_end != (5'd4 << next_sew));
+  end
+  assign o_busy = pbusy_r;
+  assign o_step = pstep_r;
 
   // Slot q of pass p to slice operands
   always_comb begin
