@@ -538,7 +538,7 @@ module chv_sequencer
 
   // Pipeline depth per unit, from operand grant to write grant
   localparam int unsigned DEPTH_ALU  = 5;
-  localparam int unsigned DEPTH_MUL  = 6;
+  localparam int unsigned DEPTH_MUL  = 7;
   localparam int unsigned DEPTH_FPU  = 5;
   localparam int unsigned DEPTH_LSU  = 2;
   localparam int unsigned DEPTH_PERM = 5;

@@ -235,7 +235,7 @@ module chv_sequencer_tb;
 
   function automatic int fixed_cost(uop_t u);
     case (u.unit)
-      UNIT_MUL:  return 6;
+      UNIT_MUL:  return 7;
       UNIT_FPU:  return (u.op inside {OP_W'(FPU_REDUSUM), OP_W'(FPU_REDMIN), OP_W'(FPU_REDMAX)}) ? 21 : 5;
       UNIT_LSU:  return 4;
       UNIT_PERM: return 5;
