@@ -16,11 +16,13 @@ module chv_trap_ctrl
   output logic                 o_take,
   output logic                 o_remove,
   output logic                 o_ack,
+  output logic                 o_ack_done,
   input  logic                 i_acked,
 
   // Oldest unreported instruction (O)
   input  logic                 i_head_valid,
   input  logic                 i_head_vec,
+  input  logic                 i_head_done,
   input  logic [WIN_IDX_W-1:0] i_head_entry,
   input  logic [TAG_W-1:0]     i_head_tag,
   input  logic [VSTART_W-1:0]  i_head_vstart,
@@ -75,13 +77,17 @@ module chv_trap_ctrl
   // Sequence
   // ===========================================================================
 
-  assign o_take = state_r == ST_IDLE && stop_req_r;
+  // A resolved configuration or CSR instruction at the head has done all its
+  // work and is committed, and younger vector instructions may already have
+  // written behind it. It is acknowledged before the stop is taken.
+  assign o_ack_done = state_r == ST_IDLE && stop_req_r && i_head_done;
+  assign o_take     = state_r == ST_IDLE && stop_req_r && !i_head_done;
 
   always_comb begin
     state_nxt = state_r;
     case (state_r)
       ST_IDLE: begin
-        if (stop_req_r) begin
+        if (o_take) begin
           state_nxt = (i_head_valid && i_head_vec && !i_kill) ? ST_HALT : ST_DRAIN;
         end
       end
