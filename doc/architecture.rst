@@ -306,7 +306,8 @@ fused multiply-add and a two-stage side path for compares, min and max, sign inj
 (``chv_fpu_cmp``, ``chv_fpu_cvt``). At full width the two elements of an EG go to the two lanes, and at half width lane
 0 takes both in two beats. All five rounding modes come from the instruction's frm, subnormals are kept, a NaN result
 is the canonical NaN 0x7E00, and tininess is detected after rounding. The flags of each EG ride on its register
-write. Multiply-adds read the accumulator EG one step ahead. The reductions run in lane 0 at both widths, in the
+write. Multiply-adds read the accumulator EG one step ahead, and a multiply-add with a scalar operand reads its first
+accumulator EG together with its first step. The reductions run in lane 0 at both widths, in the
 fixed orders of the table below, so that their results do not depend on the width.
 
 =================  ================================================================================================

@@ -349,7 +349,7 @@ Stream      128 read grants in 128 cycles, longest run 128 words
 Work        8 cycles
 Stop        12 cycles in ``stop_masked``, 12 cycles over the ``random-latency-N`` runs (28 cycles in
             ``stop_indexed`` with long delays)
-FMA         1.58 per cycle in ``gemm_fwd`` (24576 in 15576 cycles), 1.65 in ``gemm_bwd`` (24576 in 14874 cycles)
+FMA         1.606 per cycle in ``gemm_fwd`` (24576 in 15302 cycles), 1.688 in ``gemm_bwd`` (24576 in 14559 cycles)
 ==========  ====================================================================================================
 
 5. Cover points
@@ -390,15 +390,7 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. The listed failures are given in the table below.
-
-=====================  =================================================================================
-Test                   Failure
-=====================  =================================================================================
-``gemm_fwd``           1.58 FMAs per cycle. At every block boundary the four accumulators are stored and
-                       loaded with the bias (16 half-row accesses) between their last and first
-                       multiply-adds, which costs about 150 cycles per block
-=====================  =================================================================================
+run. The list is empty at present.
 
 7. Running
 ==========
