@@ -189,15 +189,15 @@ covers an instruction that must wait for an older reader before it can write. Th
 register-file ports that older instructions can take. The rates are at half width, so that a later switch to half
 width cannot stretch a committed instruction past the stop budget, and are listed in the table below.
 
-===========================  ====================================  ==========================================
-Unit                         Beats per EG                          Fixed cycles
-===========================  ====================================  ==========================================
-Integer and fixed point      2                                     4
-Multiplier                   2, 4 and 8 at SEW 8, 16 and 32        5
-FP16                         2, or 6 for the ordered reduction     5
-Load-store                   1, or 4 for strided and indexed       4 (memory latency and write path)
-Permutation                  2                                     4
-===========================  ====================================  ==========================================
+=======================  =================================  ==========================================
+Unit                     Beats per EG                       Fixed cycles
+=======================  =================================  ==========================================
+Integer and fixed point  2                                  5, and 9 for reductions (three fold steps)
+Multiplier               2, 4 and 8 at SEW 8, 16 and 32     7
+FP16                     2, or 6 for the ordered reduction  5, and 21 for the other reductions (tree)
+Load-store               1, or 4 for strided and indexed    4 (memory latency and write path)
+Permutation              2, or 7 for gathers                5
+=======================  =================================  ==========================================
 
 A divide has no per-EG rate that fits the bound, so it commits only once it is done.
 
