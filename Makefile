@@ -70,7 +70,7 @@ ALU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_alu_pkg.sv chv_alu_slice.sv ch
              chv_alu_exec.sv chv_alu.sv)
 
 test-unit-alu:
-	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) dv/unit/chv_alu_tb.sv))
+	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) +incdir+dv/unit dv/unit/chv_alu_tb.sv))
 
 SEQ_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_sequencer.sv) formal/chv_seq_props.sv formal/chv_seq_bind.sv
 
@@ -113,7 +113,7 @@ MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_mul_pkg.sv chv_mul_slice.sv ch
              chv_div.sv chv_mul_beat.sv chv_mul_queue.sv chv_mul.sv)
 
 test-unit-mul:
-	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) dv/unit/chv_mul_tb.sv))
+	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) +incdir+dv/unit dv/unit/chv_mul_tb.sv))
 
 FPU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fpu_pkg.sv chv_fma16.sv chv_fpu_cmp.sv chv_fpu_cvt.sv \
              chv_fpu_red.sv chv_fpu_wb.sv chv_fpu.sv)
@@ -129,7 +129,7 @@ test-unit-fpu: $(FPU_VECTORS)
 PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_permute_pkg.sv chv_permute_exec.sv chv_permute.sv)
 
 test-unit-perm:
-	$(call check,test-unit-perm,$(call UNIT_SIM_CMD,chv_permute_tb,$(PERM_RTL) dv/unit/chv_permute_tb.sv))
+	$(call check,test-unit-perm,$(call UNIT_SIM_CMD,chv_permute_tb,$(PERM_RTL) +incdir+dv/unit dv/unit/chv_permute_tb.sv))
 
 MODEL_FP16_VECTORS := $(BUILD)/model/fp16.vec
 

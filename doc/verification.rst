@@ -459,6 +459,11 @@ Testbench                    Target                    Checks
                                                        softfloatpy vectors
 ===========================  ========================  ===========================================================
 
+The integer, multiply and permutation testbenches share the window, the register-file ports, the halts and the
+retire checks, which are kept in ``dv/unit/chv_unit_harness.svh`` and included inside each testbench module. Each
+testbench supplies its own model, stimulus and the few rules that differ between units, such as the operations that
+start again after a halt.
+
 9. Coverage
 ===========
 

@@ -64,10 +64,10 @@ $(COV_TOP_BIN): $(DV_BUILD)/files.f $(shell sed 's|^|$(dir $(RTL_LIST))|' $(RTL_
 
 # Unit testbench of unit $(1) against the whole RTL list
 define COV_UNIT_BUILD
-$(COV_BUILD)/unit_$(1)/tb: dv/unit/chv_$(1)_tb.sv $(shell sed 's|^|$(dir $(RTL_LIST))|' $(RTL_LIST))
+$(COV_BUILD)/unit_$(1)/tb: dv/unit/chv_$(1)_tb.sv dv/unit/chv_unit_harness.svh $(shell sed 's|^|$(dir $(RTL_LIST))|' $(RTL_LIST))
 	@mkdir -p $(COV_BUILD)
 	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 $(COV_OPTIONS) \
-	  --top-module chv_$(1)_tb -F $(RTL_LIST) dv/unit/chv_$(1)_tb.sv -Mdir $(COV_BUILD)/unit_$(1) -o tb \
+	  --top-module chv_$(1)_tb -F $(RTL_LIST) +incdir+dv/unit dv/unit/chv_$(1)_tb.sv -Mdir $(COV_BUILD)/unit_$(1) -o tb \
 	  > $(COV_BUILD)/unit_$(1).build.log 2>&1 || { tail -n 20 $(COV_BUILD)/unit_$(1).build.log; exit 1; }
 endef
 
