@@ -139,6 +139,13 @@ module chv_sequencer
   logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_nxt;
   logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_r;
   logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_nxt;
+
+  localparam int unsigned TERMS_PER_ENTRY = NUM_SRC + 1;
+  localparam int unsigned NUM_PTRS        = WIN_DEPTH * TERMS_PER_ENTRY;
+  localparam int unsigned NUM_TERMS       = NUM_PTRS + 1;
+
+  logic [NUM_TERMS-1:0][EG_LIMIT_W-1:0]               term_ptr;
+  logic [NUM_TERMS-1:0][NUM_TERMS-1:0]                term_first;
   logic [WIN_DEPTH-1:0]                               may_write_r;
   logic [WIN_DEPTH-1:0]                               may_write_nxt;
   logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  own_work_r;
@@ -465,12 +472,37 @@ module chv_sequencer
   // Chaining limits
   // ===========================================================================
 
+  // The write limit is the least of twenty pointers, where a pointer that no
+  // hazard selects counts as NUM_EGS. Every pair is compared once for all
+  // entries, and each entry then picks the one selected term that no other
+  // selected term undercuts, with ties to the lower index, because a tree of
+  // two-input minimums is too deep for the clock.
+  always_comb begin
+    for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+      for (int unsigned k = 0; k < NUM_SRC; k++) begin
+        term_ptr[o*TERMS_PER_ENTRY + k] = rd_ptr_r[o][k];
+      end
+      term_ptr[o*TERMS_PER_ENTRY + NUM_SRC] = wr_ptr_r[o];
+    end
+    term_ptr[NUM_PTRS] = EG_LIMIT_W'(NUM_EGS);
+
+    for (int unsigned t = 0; t < NUM_TERMS; t++) begin
+      term_first[t][t] = 1'b1;
+      for (int unsigned j = t + 1; j < NUM_TERMS; j++) begin
+        term_first[t][j] = term_ptr[t] <= term_ptr[j];
+        term_first[j][t] = !term_first[t][j];
+      end
+    end
+  end
+
   // Every term comes from registered state. An entry's limits read 0 until the
   // cycle after its first full cycle in the window.
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       logic                                   keep;
       logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]   per_older;
+      logic [NUM_TERMS-1:0]                   wr_hit;
+      logic [EG_LIMIT_W-1:0]                  wr_min;
       keep = live[e] && !o_flush_mask[e] && !(free_head && (head_idx == WIN_IDX_W'(e)));
 
       // Read after write
@@ -487,28 +519,22 @@ module chv_sequencer
       end
 
       // Write after write and write after read
+      wr_hit = '0;
       for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-        logic [NUM_SRC:0][EG_LIMIT_W-1:0] term;
-        for (int unsigned t = 0; t <= NUM_SRC; t++) begin
-          term[t] = EG_LIMIT_W'(NUM_EGS);
-        end
         if (older[e][o] && !done_r[o]) begin
-          if (ranges_meet(uop_r[o].dst, uop_r[e].dst)) begin
-            term[NUM_SRC] = wr_ptr_r[o];
-          end
           for (int unsigned k = 0; k < NUM_SRC; k++) begin
-            if (ranges_meet(uop_r[o].src[k], uop_r[e].dst)) begin
-              term[k] = rd_ptr_r[o][k];
-            end
+            wr_hit[o*TERMS_PER_ENTRY + k] = ranges_meet(uop_r[o].src[k], uop_r[e].dst);
           end
+          wr_hit[o*TERMS_PER_ENTRY + NUM_SRC] = ranges_meet(uop_r[o].dst, uop_r[e].dst);
         end
-        per_older[o] = limit_min(limit_min(limit_min(term[0], term[1]),
-                                           limit_min(term[2], term[3])),
-                                 term[4]);
       end
-      wr_limit_nxt[e] = keep ? limit_min(limit_min(per_older[0], per_older[1]),
-                                         limit_min(per_older[2], per_older[3]))
-                             : '0;
+      wr_hit[NUM_PTRS] = !(&wr_hit[NUM_PTRS-1:0]);
+
+      wr_min = '0;
+      for (int unsigned t = 0; t < NUM_TERMS; t++) begin
+        if (wr_hit[t] && &(~wr_hit | term_first[t])) wr_min |= term_ptr[t];
+      end
+      wr_limit_nxt[e] = keep ? wr_min : '0;
     end
   end
 
