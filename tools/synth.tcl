@@ -29,7 +29,7 @@ link_design chv_top
 read_sdc syn/chv_top.sdc
 
 # Synthesis and reports
-synthesize -effort medium
+synthesize -effort high
 write_netlist -flat $out_dir/chv_top.v
 report_results                    > $out_dir/results.rpt
 report_estimate -path_count 4     > $out_dir/estimate.rpt
