@@ -338,16 +338,17 @@ FMA         FP16 multiply-adds and multiplies (elements from vstart to vl) ackno
             between the span hints, divided by the cycles of the span                       (peak 2)
 ==========  ==============================================================================  ==========================
 
-The figures measured on the current design are listed in the table below.
+The figures measured on the current design by ``make test-top`` and ``make test-random`` are listed in the table
+below.
 
 ==========  ====================================================================================================
 Figure      Result (seed 1)
 ==========  ====================================================================================================
-Chain       First consumer read at cycle 197, last producer write at 226, lead 29 cycles
-Chain port  Acknowledge 27 cycles after the last load response, first store request 30 cycles after it
+Chain       First consumer read at cycle 198, last producer write at 226, lead 28 cycles
+Chain port  Acknowledge 34 cycles after the last load response, first store request 38 cycles after it
 Stream      128 read grants in 128 cycles, longest run 128 words
-Work        8 cycles
-Stop        12 cycles in ``stop_masked``, 12 cycles over the ``random-latency-N`` runs (28 cycles in
+Work        9 cycles
+Stop        13 cycles in ``stop_masked``, 17 cycles over the ``random-latency-N`` runs (32 cycles in
             ``stop_indexed`` with long delays)
 FMA         1.606 per cycle in ``gemm_fwd`` (24576 in 15302 cycles), 1.688 in ``gemm_bwd`` (24576 in 14559 cycles)
 ==========  ====================================================================================================
