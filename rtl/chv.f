@@ -8,9 +8,13 @@ chv_fifo.sv
 chv_ram_2r1w.sv
 chv_vrf_bank.sv
 chv_vrf.sv
+chv_decode_pkg.sv
+chv_decode_rows.sv
 chv_decode_table.sv
 chv_decode.sv
 chv_trap_ctrl.sv
+chv_issue_csr.sv
+chv_issue_rq.sv
 chv_issue.sv
 chv_sequencer.sv
 chv_alu_slice.sv
@@ -29,6 +33,7 @@ chv_fpu_cmp.sv
 chv_fpu_cvt.sv
 chv_fpu_red.sv
 chv_fpu_wb.sv
+chv_fpu_opnd.sv
 chv_fpu.sv
 chv_permute_exec.sv
 chv_permute.sv

@@ -44,75 +44,6 @@ module chv_fpu
 
   assign disp_instr = fpu_decode(i_disp_uop, i_disp_entry);
 
-  // The step helpers take the whole instruction record and use a few fields
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  // A multiply-add with a scalar operand has no vs1 to read, so its first
-  // step takes the first accumulator EG in slot 0 and needs no preload step.
-  // The sequencer ignores the slot 0 pointer because the vs1 range is empty.
-  function automatic logic macc_scalar(fpu_instr_t instr);
-    return (instr.kind == KIND_MACC) && !instr.src1_vec;
-  endfunction
-
-  // Read bundle of one step, valid when the hazard limits allow it
-  function automatic vrf_rd_req_t step_read(fpu_instr_t instr, logic [STEP_W-1:0] step,
-                                            logic preload,
-                                            logic [NUM_SRC-1:0][EG_LIMIT_W-1:0] limit);
-    vrf_rd_req_t         req;
-    logic                vs1;
-    logic                vd_first;
-    logic                vd_next;
-    logic [ELEM_IDX_W:0] elem_base;
-
-    elem_base = (ELEM_IDX_W + 1)'(step) << instr.elem_lg;
-    vs1       = !preload && ((instr.kind == KIND_RED) ? (step == instr.first) : instr.src1_vec);
-    vd_first  = macc_scalar(instr) && (step == instr.first);
-    vd_next   = (instr.kind == KIND_MACC) && (preload || (step != instr.last));
-
-    req               = '0;
-    req.entry         = instr.entry;
-    req.slot_valid[0] = vs1 || vd_first;
-    req.slot_valid[1] = !preload;
-    req.slot_valid[2] = vd_next;
-    req.addr[1]       = instr.vs2_lo + EG_ADDR_W'(step >> instr.vs2_shift);
-    req.addr[2]       = instr.dst_lo + EG_ADDR_W'(step) + EG_ADDR_W'(!preload);
-    if (vd_first) begin
-      req.addr[0] = instr.dst_lo + EG_ADDR_W'(step);
-    end else if (instr.kind == KIND_RED) begin
-      req.addr[0] = instr.vs1_lo;
-    end else begin
-      req.addr[0] = instr.vs1_lo + EG_ADDR_W'(step);
-    end
-
-    req.valid = 1'b1;
-    if (!preload && ({1'b0, req.addr[1]} >= limit[OPND_VS2])) begin
-      req.valid = 1'b0;
-    end
-    if (vs1 && ({1'b0, req.addr[0]} >= limit[OPND_VS1])) begin
-      req.valid = 1'b0;
-    end
-    if (vd_first && ({1'b0, req.addr[0]} >= limit[OPND_VS3])) begin
-      req.valid = 1'b0;
-    end
-    if (vd_next && ({1'b0, req.addr[2]} >= limit[OPND_VS3])) begin
-      req.valid = 1'b0;
-    end
-    if (!preload && !instr.vm && (EG_LIMIT_W'(elem_base >> 5) >= limit[OPND_VM])) begin
-      req.valid = 1'b0;
-    end
-    return req;
-  endfunction
-
-  // A step that starts a destination group needs a new write-back slot
-  function automatic logic opens_group(fpu_instr_t instr, logic [STEP_W-1:0] step);
-    unique case (instr.kind)
-      KIND_NARROW: return !step[0] || (step == instr.first);
-      KIND_MASK:   return (step[3:0] == 4'd0) || (step == instr.first);
-      default:     return 1'b1;
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ===========================================================================
   // Read sequencer
   // ===========================================================================
@@ -126,9 +57,11 @@ module chv_fpu
   logic                       wrote_r;
 
   logic                       d_valid_r;
+  // Past the operand stage only a few fields of the step record are used
+  /* verilator lint_off UNUSEDSIGNAL */
   fpu_step_t                  d_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                       d_live_r;
-  logic                       d_beat_r;
   logic                       d_finish;
 
   logic       [   SLOT_W-1:0] wb_tail;
@@ -377,105 +310,46 @@ module chv_fpu
   // Operand stage
   // ===========================================================================
 
-  logic [EG_W-1:0] hold1_r;
-  logic [EG_W-1:0] hold2_r;
-  logic [EG_W-1:0] hold3_r;
-  logic [EG_W-1:0] vd_next_r;
-  logic [EG_W-1:0] vs1_data;
-  logic [EG_W-1:0] vs2_data;
-  logic [EG_W-1:0] vd_data;
-  logic            two_beats;
-  logic            beat_lane;
-  logic            beat_wants;
-  logic            beat_go;
-  logic            red_elem_ready;
-  logic [1:0]      adv;
-  logic            phase_r;
-  logic            pair_enter;
-
-  assign vs1_data  = d_live_r ? i_rd_data[0] : hold1_r;
-  assign vs2_data  = d_live_r ? i_rd_data[1] : hold2_r;
-  assign vd_data   = d_live_r ? vd_next_r : hold3_r;
-  assign two_beats = d_r.half && (d_r.src_size != SIZE_32) && (d_r.dst_size != SIZE_32);
-  assign beat_lane = two_beats && d_beat_r;
-
-  // A full-width step enters both pipes in one cycle
-  assign pair_enter = d_valid_r && !d_r.preload && !two_beats;
-  assign beat_wants = d_valid_r && !d_r.preload && two_beats;
-
-  always_comb begin
-    if (!d_valid_r || d_r.preload) begin
-      beat_go = 1'b1;
-    end else if (d_r.kind == KIND_RED) begin
-      beat_go = red_elem_ready;
-    end else begin
-      beat_go = adv[0];
-    end
-  end
-
-  assign d_finish = d_valid_r && beat_go && (!two_beats || d_beat_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d_valid_r <= 1'b0;
-      d_r       <= '0;
-      d_live_r  <= 1'b0;
-      d_beat_r  <= 1'b0;
-    end else begin
-      if (d_finish || (d_valid_r && i_flush_mask[d_r.entry])) begin
-        d_valid_r <= 1'b0;
-      end else if (d_valid_r && two_beats && beat_go) begin
-        d_beat_r <= 1'b1;
-      end
-      d_live_r <= 1'b0;
-      if (issue && !i_flush_mask[cur_r.entry]) begin
-        d_valid_r <= 1'b1;
-        d_r       <= step;
-        d_live_r  <= 1'b1;
-        d_beat_r  <= 1'b0;
-      end
-    end
-  end
-
-  // Copies for later beats, because read data is valid for one cycle only
-  always_ff @(posedge i_clk) begin
-    if (d_live_r) begin
-      hold1_r <= i_rd_data[0];
-      hold2_r <= i_rd_data[1];
-      hold3_r <= vd_next_r;
-      if (d_r.vd_next) begin
-        vd_next_r <= i_rd_data[2];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Lane operands
-  // ===========================================================================
-
-  logic     [LANES-1:0][15:0] opnd_a;
-  logic     [LANES-1:0][15:0] opnd_b;
-  logic     [LANES-1:0][15:0] opnd_c;
-  logic     [LANES-1:0][31:0] opnd_src;
-  logic     [LANES-1:0]       lane_pick;
+  logic                       two_beats;
+  logic                       beat_lane;
+  logic                       beat_go;
+  logic                       beat_wants;
+  logic                       pair_enter;
+  logic                       red_elem_ready;
+  logic [1:0]                 adv;
+  logic                       phase_r;
+  logic [15:0]                red_scalar;
+  logic [LANES-1:0][15:0]     opnd_a;
+  logic [LANES-1:0][15:0]     opnd_b;
+  logic [LANES-1:0][15:0]     opnd_c;
+  logic [LANES-1:0][31:0]     opnd_src;
   fpu_tag_t [LANES-1:0]       lane_tag;
 
-  // Element taken by each lane. The choice is made on the byte select rather
-  // than on the operands, to keep the read data path into stage 1 short.
-  assign lane_pick = {1'b1, beat_lane};
-
-  always_comb begin
-    for (int unsigned j = 0; j < LANES; j++) begin
-      opnd_src[j] = (vs2_data >> {d_r.src_byte[lane_pick[j]], 3'b000}) & size_mask(d_r.src_size);
-      opnd_a[j]   = opnd_src[j][15:0];
-      opnd_b[j]   = d_r.src1_vec ? vs1_data[lane_pick[j]*16+:16] : d_r.scalar;
-      opnd_c[j]   = d_r.vd_first ? vs1_data[lane_pick[j]*16+:16] : vd_data[lane_pick[j]*16+:16];
-      lane_tag[j]       = '0;
-      lane_tag[j].slot  = d_r.slot;
-      lane_tag[j].pos   = d_r.dst_pos[j];
-      lane_tag[j].size  = d_r.dst_size;
-    end
-  end
+  chv_fpu_opnd u_opnd (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_flush_mask     (i_flush_mask),
+    .i_load           (issue && !i_flush_mask[cur_r.entry]),
+    .i_step           (step),
+    .i_rd_data        (i_rd_data),
+    .i_adv            (adv[0]),
+    .i_red_elem_ready (red_elem_ready),
+    .o_valid          (d_valid_r),
+    .o_step           (d_r),
+    .o_live           (d_live_r),
+    .o_finish         (d_finish),
+    .o_two_beats      (two_beats),
+    .o_beat_lane      (beat_lane),
+    .o_beat_go        (beat_go),
+    .o_pair_enter     (pair_enter),
+    .o_beat_wants     (beat_wants),
+    .o_red_scalar     (red_scalar),
+    .o_opnd_a         (opnd_a),
+    .o_opnd_b         (opnd_b),
+    .o_opnd_c         (opnd_c),
+    .o_opnd_src       (opnd_src),
+    .o_lane_tag       (lane_tag)
+  );
 
   // ===========================================================================
   // Pipes
@@ -648,7 +522,7 @@ module chv_fpu
                       (i_flush_mask[cur_r.entry] || halt_now)),
       .i_op          (cur_r.op),
       .i_scalar_valid(red_elem_valid && d_live_r && d_r.red_first),
-      .i_scalar      (vs1_data[15:0]),
+      .i_scalar      (red_scalar),
       .i_elem_valid  (red_elem_valid),
       .i_elem_active (red_elem_active),
       .i_elem_index  (d_r.elem[beat_lane][2:0]),

@@ -288,4 +288,78 @@ package chv_fpu_pkg;
     endcase
     return f;
   endfunction
+
+  // ===========================================================================
+  // Read steps
+  // ===========================================================================
+
+  // The step helpers take the whole instruction record and use a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // A multiply-add with a scalar operand has no vs1 to read, so its first
+  // step takes the first accumulator EG in slot 0 and needs no preload step.
+  // The sequencer ignores the slot 0 pointer because the vs1 range is empty.
+  function automatic logic macc_scalar(fpu_instr_t instr);
+    return (instr.kind == KIND_MACC) && !instr.src1_vec;
+  endfunction
+
+  // Read bundle of one step, valid when the hazard limits allow it
+  function automatic vrf_rd_req_t step_read(fpu_instr_t instr, logic [STEP_W-1:0] step,
+                                            logic preload,
+                                            logic [NUM_SRC-1:0][EG_LIMIT_W-1:0] limit);
+    vrf_rd_req_t         req;
+    logic                vs1;
+    logic                vd_first;
+    logic                vd_next;
+    logic [ELEM_IDX_W:0] elem_base;
+
+    elem_base = (ELEM_IDX_W + 1)'(step) << instr.elem_lg;
+    vs1       = !preload && ((instr.kind == KIND_RED) ? (step == instr.first) : instr.src1_vec);
+    vd_first  = macc_scalar(instr) && (step == instr.first);
+    vd_next   = (instr.kind == KIND_MACC) && (preload || (step != instr.last));
+
+    req               = '0;
+    req.entry         = instr.entry;
+    req.slot_valid[0] = vs1 || vd_first;
+    req.slot_valid[1] = !preload;
+    req.slot_valid[2] = vd_next;
+    req.addr[1]       = instr.vs2_lo + EG_ADDR_W'(step >> instr.vs2_shift);
+    req.addr[2]       = instr.dst_lo + EG_ADDR_W'(step) + EG_ADDR_W'(!preload);
+    if (vd_first) begin
+      req.addr[0] = instr.dst_lo + EG_ADDR_W'(step);
+    end else if (instr.kind == KIND_RED) begin
+      req.addr[0] = instr.vs1_lo;
+    end else begin
+      req.addr[0] = instr.vs1_lo + EG_ADDR_W'(step);
+    end
+
+    req.valid = 1'b1;
+    if (!preload && ({1'b0, req.addr[1]} >= limit[OPND_VS2])) begin
+      req.valid = 1'b0;
+    end
+    if (vs1 && ({1'b0, req.addr[0]} >= limit[OPND_VS1])) begin
+      req.valid = 1'b0;
+    end
+    if (vd_first && ({1'b0, req.addr[0]} >= limit[OPND_VS3])) begin
+      req.valid = 1'b0;
+    end
+    if (vd_next && ({1'b0, req.addr[2]} >= limit[OPND_VS3])) begin
+      req.valid = 1'b0;
+    end
+    if (!preload && !instr.vm && (EG_LIMIT_W'(elem_base >> 5) >= limit[OPND_VM])) begin
+      req.valid = 1'b0;
+    end
+    return req;
+  endfunction
+
+  // A step that starts a destination group needs a new write-back slot
+  function automatic logic opens_group(fpu_instr_t instr, logic [STEP_W-1:0] step);
+    unique case (instr.kind)
+      KIND_NARROW: return !step[0] || (step == instr.first);
+      KIND_MASK:   return (step[3:0] == 4'd0) || (step == instr.first);
+      default:     return 1'b1;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

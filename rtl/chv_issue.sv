@@ -1,5 +1,5 @@
 // =============================================================================
-// chv_issue.sv : issue stage, CSRs and report queue
+// chv_issue.sv : issue stage, resolve and report
 // =============================================================================
 
 module chv_issue
@@ -81,53 +81,23 @@ module chv_issue
   output logic                                 o_access_pending
 );
 
-  localparam int unsigned RQ_PTR_W = RQ_IDX_W + 1;
-
   typedef logic [RQ_PTR_W-1:0] rq_ptr_t;
   typedef logic [RQ_IDX_W-1:0] rq_idx_t;
-
-  typedef enum logic [1:0] {
-    KIND_VEC     = 2'd0,
-    KIND_SCALAR  = 2'd1,
-    KIND_SERIAL  = 2'd2,
-    KIND_ILLEGAL = 2'd3
-  } slot_kind_e;
-
-  typedef enum logic [1:0] {
-    CSR_OP_RW = 2'b01,
-    CSR_OP_RS = 2'b10,
-    CSR_OP_RC = 2'b11
-  } csr_op_e;
-
-  // vimpl fields
-  localparam int unsigned     IMPL_VLENB_LSB = 8;
-  localparam int unsigned     IMPL_ZVE32X    = 16;
-  localparam int unsigned     IMPL_ZVFH      = 17;
-  localparam int unsigned     IMPL_HALF      = 24;
-  localparam logic [XLEN-1:0] VLENB_VALUE    = VLENB;
-
-  function automatic logic [XLEN-1:0] csr_apply(csr_op_e op, logic [XLEN-1:0] old_value,
-                                                logic [XLEN-1:0] operand);
-    case (op)
-      CSR_OP_RS: return old_value | operand;
-      CSR_OP_RC: return old_value & ~operand;
-      CSR_OP_RW: return operand;
-      default:   return operand;
-    endcase
-  endfunction
 
   // ===========================================================================
   // State
   // ===========================================================================
 
   // CSRs
-  logic [VL_W-1:0]        vl_r;
-  vtype_t                 vtype_r;
-  logic [VSTART_W-1:0]    vstart_r;
-  vxrm_e                  vxrm_r;
-  frm_e                   frm_r;
-  logic                   vxsat_r;
-  logic [4:0]             fflags_r;
+  logic [VL_W-1:0]        vl;
+  vtype_t                 vtype;
+  logic [VSTART_W-1:0]    vstart;
+  vxrm_e                  vxrm;
+  frm_e                   frm;
+  logic [VL_W-1:0]        setvl_vl;
+  logic [XLEN-1:0]        csr_old;
+  logic [XLEN-1:0]        serial_old;
+  logic [VSTART_W-1:0]    head_vstart;
 
   // Decode register D
   logic                   d_valid_r;
@@ -159,31 +129,22 @@ module chv_issue
   rq_ptr_t                head_r;
   rq_ptr_t                tail_r;
   rq_ptr_t                resolve_r;
-  rq_ptr_t                head_nxt;
-  rq_ptr_t                tail_nxt;
-  rq_ptr_t                resolve_nxt;
+  logic                   rq_room_next;
 
   // Report queue slots
-  slot_kind_e             slot_kind_r      [RQ_DEPTH];
-  logic [TAG_W-1:0]       slot_tag_r       [RQ_DEPTH];
-  logic [WIN_PTR_W-1:0]   slot_seq_ptr_r   [RQ_DEPTH];
-  logic                   slot_has_result_r[RQ_DEPTH];
-  logic [XLEN-1:0]        slot_payload_r   [RQ_DEPTH];
-  logic [VL_W-1:0]        slot_vl_r        [RQ_DEPTH];
-  vtype_t                 slot_vtype_r     [RQ_DEPTH];
-  logic [VSTART_W-1:0]    slot_vstart_r    [RQ_DEPTH];
-  vxrm_e                  slot_vxrm_r      [RQ_DEPTH];
-  frm_e                   slot_frm_r       [RQ_DEPTH];
+  logic [TAG_W-1:0]       head_tag;
+  logic [WIN_PTR_W-1:0]   head_seq_ptr;
+  logic                   head_has_result;
+  logic [XLEN-1:0]        head_payload;
+  rq_kind_e               resolve_kind;
+  logic [TAG_W-1:0]       resolve_tag;
+  logic [WIN_PTR_W-1:0]   resolve_seq_ptr;
 
   // Holds at D
   logic                   ff_wait_r;
   logic [WIN_IDX_W-1:0]   ff_entry_r;
   logic                   serial_wait_r;
   logic                   illegal_wait_r;
-  logic [11:0]            serial_addr_r;
-  csr_op_e                serial_op_r;
-  logic                   serial_write_r;
-  logic [XLEN-1:0]        serial_operand_r;
 
   // Resolve of an instruction that was still in D when it was resolved
   logic                   late_resolve_r;
@@ -216,11 +177,11 @@ module chv_issue
     .i_rs1         (d_rs1_r),
     .i_rs2         (d_rs2_r),
     .i_frs1        (d_frs1_r),
-    .i_vtype       (vtype_r),
-    .i_vl          (vl_r),
-    .i_vstart      (vstart_r),
-    .i_vxrm        (vxrm_r),
-    .i_frm         (frm_r),
+    .i_vtype       (vtype),
+    .i_vl          (vl),
+    .i_vstart      (vstart),
+    .i_vxrm        (vxrm),
+    .i_frm         (frm),
     .o_uop         (dec_uop),
     .o_class       (dec_class),
     .o_illegal     (dec_illegal),
@@ -234,7 +195,7 @@ module chv_issue
   logic                   d_setvl;
   logic                   d_csr;
   logic                   d_serial;
-  slot_kind_e             d_kind;
+  rq_kind_e               d_kind;
 
   assign d_vec    = !dec_illegal && dec_class == CLASS_VEC;
   assign d_setvl  = !dec_illegal && dec_class == CLASS_SETVL;
@@ -243,144 +204,15 @@ module chv_issue
 
   always_comb begin
     if (dec_illegal) begin
-      d_kind = KIND_ILLEGAL;
+      d_kind = RQ_ILLEGAL;
     end else if (d_vec) begin
-      d_kind = KIND_VEC;
+      d_kind = RQ_VEC;
     end else if (d_serial) begin
-      d_kind = KIND_SERIAL;
+      d_kind = RQ_SERIAL;
     end else begin
-      d_kind = KIND_SCALAR;
+      d_kind = RQ_SCALAR;
     end
   end
-
-  // ===========================================================================
-  // Configuration instructions
-  // ===========================================================================
-
-  logic [4:0]             d_rs1_field;
-  logic [4:0]             d_rd_field;
-  logic                   setvl_imm_avl;
-  logic [XLEN-1:0]        setvl_operand;
-  logic [XLEN-1:0]        setvl_avl;
-  vtype_t                 setvl_type;
-  logic [VL_W-1:0]        setvl_type_vlmax;
-  logic [VL_W-1:0]        current_vlmax;
-  logic                   setvl_keep_vl;
-  logic                   setvl_ill;
-  vtype_t                 setvl_vtype;
-  logic [VL_W-1:0]        setvl_vl;
-
-  assign d_rs1_field   = d_instr_r[19:15];
-  assign d_rd_field    = d_instr_r[11:7];
-  assign setvl_imm_avl = d_instr_r[31:30] == 2'b11;
-  assign setvl_avl     = setvl_imm_avl ? XLEN'(d_rs1_field) : d_rs1_r;
-  assign setvl_keep_vl = !setvl_imm_avl && d_rs1_field == '0 && d_rd_field == '0;
-
-  // vtype operand
-  always_comb begin
-    casez (d_instr_r[31:30])
-      2'b0?:   setvl_operand = XLEN'(d_instr_r[30:20]);
-      2'b11:   setvl_operand = XLEN'(d_instr_r[29:20]);
-      default: setvl_operand = d_rs2_r;
-    endcase
-  end
-
-  assign setvl_type = '{
-    vill:  1'b0,
-    vma:   setvl_operand[7],
-    vta:   setvl_operand[6],
-    vsew:  sew_e'(setvl_operand[5:3]),
-    vlmul: lmul_e'(setvl_operand[2:0])
-  };
-
-  assign setvl_type_vlmax = vlmax(setvl_type);
-  assign current_vlmax    = vtype_r.vill ? '0 : vlmax(vtype_r);
-
-  // The operand's own vill bit (31) is treated like the reserved bits 30:8.
-  always_comb begin
-    setvl_ill = setvl_operand[XLEN-1:8] != '0
-             || setvl_type.vsew > SEW_32
-             || setvl_type.vlmul == LMUL_RSV
-             || setvl_type.vlmul == LMUL_F8
-             || (setvl_type.vlmul == LMUL_F4 && setvl_type.vsew != SEW_8)
-             || (setvl_type.vlmul == LMUL_F2 && setvl_type.vsew == SEW_32)
-             || (setvl_keep_vl && setvl_type_vlmax != current_vlmax);
-  end
-
-  always_comb begin
-    if (setvl_ill) begin
-      setvl_vtype = VTYPE_ILL;
-      setvl_vl    = '0;
-    end else begin
-      setvl_vtype = setvl_type;
-      if (setvl_keep_vl) begin
-        setvl_vl = vl_r;
-      end else if (!setvl_imm_avl && d_rs1_field == '0) begin
-        setvl_vl = setvl_type_vlmax;
-      end else if (setvl_avl < XLEN'(setvl_type_vlmax)) begin
-        setvl_vl = VL_W'(setvl_avl);
-      end else begin
-        setvl_vl = setvl_type_vlmax;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // CSR access at D
-  // ===========================================================================
-
-  logic [11:0]            d_csr_addr;
-  csr_op_e                d_csr_op;
-  logic [XLEN-1:0]        d_csr_operand;
-  logic                   d_csr_write;
-  logic [XLEN-1:0]        d_csr_old;
-  logic [VSTART_W-1:0]    d_csr_new;
-
-  assign d_csr_addr    = d_instr_r[31:20];
-  assign d_csr_op      = csr_op_e'(d_instr_r[13:12]);
-  assign d_csr_operand = d_instr_r[14] ? XLEN'(d_rs1_field) : d_rs1_r;
-  assign d_csr_write   = d_csr_op == CSR_OP_RW || d_rs1_field != '0;
-  assign d_csr_new     = VSTART_W'(csr_apply(d_csr_op, d_csr_old, d_csr_operand));
-
-  always_comb begin
-    d_csr_old = '0;
-    case (d_csr_addr)
-      CSR_FRM:    d_csr_old = XLEN'(frm_r);
-      CSR_VSTART: d_csr_old = XLEN'(vstart_r);
-      CSR_VXRM:   d_csr_old = XLEN'(vxrm_r);
-      CSR_VL:     d_csr_old = XLEN'(vl_r);
-      CSR_VTYPE:  d_csr_old = {vtype_r.vill, (XLEN - 9)'(0), vtype_r.vma, vtype_r.vta,
-                               vtype_r.vsew, vtype_r.vlmul};
-      CSR_VLENB:  d_csr_old = VLENB_VALUE;
-      CSR_VIMPL: begin
-        d_csr_old[HART_ID_W-1:0]                = i_hart_id;
-        d_csr_old[IMPL_VLENB_LSB+:8]            = 8'(VLENB);
-        d_csr_old[IMPL_ZVE32X]                  = 1'b1;
-        d_csr_old[IMPL_ZVFH]                    = 1'b1;
-        d_csr_old[IMPL_HALF]                    = i_half_active;
-      end
-      default:    d_csr_old = '0;
-    endcase
-  end
-
-  // ===========================================================================
-  // Serial CSR access at report
-  // ===========================================================================
-
-  logic [XLEN-1:0]        serial_old;
-  logic [7:0]             serial_new;
-
-  always_comb begin
-    case (serial_addr_r)
-      CSR_FFLAGS: serial_old = XLEN'(fflags_r);
-      CSR_FCSR:   serial_old = XLEN'({frm_r, fflags_r});
-      CSR_VXSAT:  serial_old = XLEN'(vxsat_r);
-      CSR_VCSR:   serial_old = XLEN'({vxrm_r, vxsat_r});
-      default:    serial_old = '0;
-    endcase
-  end
-
-  assign serial_new = 8'(csr_apply(serial_op_r, serial_old, serial_operand_r));
 
   // ===========================================================================
   // Report queue status
@@ -390,7 +222,6 @@ module chv_issue
   rq_ptr_t                unresolved;
   rq_ptr_t                unissued;
   logic                   rq_empty;
-  logic                   rq_full;
   rq_idx_t                d_slot;
   rq_idx_t                head_slot;
   rq_idx_t                resolve_slot;
@@ -400,7 +231,6 @@ module chv_issue
   assign unresolved   = tail_r - resolve_r;
   assign unissued     = rq_ptr_t'(d_valid_r) + rq_ptr_t'(s_valid_r);
   assign rq_empty     = head_r == tail_r;
-  assign rq_full      = rq_count == rq_ptr_t'(RQ_DEPTH);
   assign d_slot       = rq_idx_t'(tail_r - rq_ptr_t'(1) - rq_ptr_t'(s_valid_r));
   assign head_slot    = head_r[RQ_IDX_W-1:0];
   assign resolve_slot = resolve_r[RQ_IDX_W-1:0];
@@ -409,7 +239,7 @@ module chv_issue
   // Report
   // ===========================================================================
 
-  slot_kind_e             head_kind;
+  rq_kind_e               head_kind;
   logic [WIN_IDX_W-1:0]   head_entry;
   logic                   head_issued;
   logic                   head_ready;
@@ -422,20 +252,19 @@ module chv_issue
   logic                   serial_report;
 
   // Reports are frozen while a stop is taken
-  assign head_kind    = slot_kind_r[head_slot];
-  assign head_entry   = slot_seq_ptr_r[head_slot][WIN_IDX_W-1:0];
+  assign head_entry   = head_seq_ptr[WIN_IDX_W-1:0];
   assign head_issued  = rq_count > unissued;
   assign head_ready   = !rq_empty && head_r != resolve_r && head_issued
                      && (!stop_hold || stop_ack || stop_ack_done);
-  assign head_done    = !rq_empty && head_r != resolve_r && head_issued && head_kind == KIND_SCALAR;
-  assign head_vec     = head_ready && head_kind == KIND_VEC;
-  assign head_illegal = head_ready && head_kind == KIND_ILLEGAL;
+  assign head_done    = !rq_empty && head_r != resolve_r && head_issued && head_kind == RQ_SCALAR;
+  assign head_vec     = head_ready && head_kind == RQ_VEC;
+  assign head_illegal = head_ready && head_kind == RQ_ILLEGAL;
 
   assign trap_vec      = head_vec && i_trapped[head_entry];
   assign commit_vec    = head_vec && i_commit_ok[head_entry] && !i_trapped[head_entry];
   assign trap_report   = trap_vec || head_illegal;
-  assign serial_report = head_ready && head_kind == KIND_SERIAL;
-  assign report_fire   = commit_vec || trap_report || (head_ready && head_kind == KIND_SCALAR)
+  assign serial_report = head_ready && head_kind == RQ_SERIAL;
+  assign report_fire   = commit_vec || trap_report || (head_ready && head_kind == RQ_SCALAR)
                       || serial_report;
 
   always_comb begin
@@ -446,25 +275,25 @@ module chv_issue
     o_report_result = '0;
     if (head_illegal) begin
       o_report_cause  = CAUSE_ILLEGAL_INSTR;
-      o_report_tval   = slot_payload_r[head_slot];
-      o_report_vstart = slot_vstart_r[head_slot];
+      o_report_tval   = head_payload;
+      o_report_vstart = head_vstart;
     end else if (trap_vec) begin
       o_report_cause  = i_trap_cause[head_entry];
       o_report_tval   = i_trap_tval[head_entry];
       o_report_vstart = i_trap_vstart[head_entry];
     end else begin
       case (head_kind)
-        KIND_VEC:     o_report_result = slot_has_result_r[head_slot] ? i_result[head_entry] : '0;
-        KIND_SERIAL:  o_report_result = serial_old;
-        KIND_SCALAR:  o_report_result = slot_payload_r[head_slot];
-        KIND_ILLEGAL: o_report_result = '0;
+        RQ_VEC:     o_report_result = head_has_result ? i_result[head_entry] : '0;
+        RQ_SERIAL:  o_report_result = serial_old;
+        RQ_SCALAR:  o_report_result = head_payload;
+        RQ_ILLEGAL: o_report_result = '0;
         default:      o_report_result = '0;
       endcase
     end
   end
 
   assign o_report_valid = i_rst_n && report_fire;
-  assign o_report_tag   = slot_tag_r[head_slot];
+  assign o_report_tag   = head_tag;
   assign o_commit       = i_rst_n && commit_vec;
   assign o_commit_entry = head_entry;
 
@@ -506,7 +335,7 @@ module chv_issue
   // trap-report cycle names a removed instruction and is dropped. During a
   // stop only the oldest slot survives, and a resolve in the stop-done cycle
   // names an instruction removed by it.
-  assign resolve_tag_match = slot_tag_r[resolve_slot] == resolve_tag_r;
+  assign resolve_tag_match = resolve_tag == resolve_tag_r;
   assign resolve_hit       = resolve_valid_r && resolve_r != tail_r && !trap_report && !stop_done
                           && (!stop_hold || resolve_r == head_r) && resolve_tag_match;
   assign resolve_pass      = resolve_hit && !resolve_kill_r;
@@ -523,7 +352,7 @@ module chv_issue
                     && resolve_tag_match;
 
   assign direct_resolve = resolve_pass && !resolve_unissued
-                       && slot_kind_r[resolve_slot] == KIND_VEC;
+                       && resolve_kind == RQ_VEC;
   assign d_resolved     = unresolved <= rq_ptr_t'(s_valid_r) || (resolve_pass && resolve_in_d);
 
   // Stop: younger slots go when the stop is taken, the oldest at stop done.
@@ -537,7 +366,7 @@ module chv_issue
   assign o_resolve_ok    = i_rst_n && !stop_hold
                         && (direct_resolve || (late_resolve_r && !trap_report));
   assign o_resolve_entry = late_resolve_r ? late_entry_r
-                                          : slot_seq_ptr_r[resolve_slot][WIN_IDX_W-1:0];
+                                          : resolve_seq_ptr[WIN_IDX_W-1:0];
 
   // The flush leaves a register one cycle after the removal. In between no
   // removed entry can write or send a memory request, because it is
@@ -552,11 +381,11 @@ module chv_issue
 
   always_comb begin
     if (trap_report || stop_remove_flush) begin
-      flush_ptr_nxt = slot_seq_ptr_r[head_slot];
+      flush_ptr_nxt = head_seq_ptr;
     end else if (kill_restore) begin
-      flush_ptr_nxt = slot_seq_ptr_r[resolve_slot];
+      flush_ptr_nxt = resolve_seq_ptr;
     end else begin
-      flush_ptr_nxt = slot_seq_ptr_r[head_slot] + WIN_PTR_W'(head_kind == KIND_VEC);
+      flush_ptr_nxt = head_seq_ptr + WIN_PTR_W'(head_kind == RQ_VEC);
     end
   end
 
@@ -633,7 +462,7 @@ module chv_issue
 
   assign d_valid_nxt = !d_remove && ((d_valid_r && !d_leave) || s_to_d || accept_to_d);
   assign s_valid_nxt = !s_remove && ((s_valid_r && !d_leave) || accept_to_s);
-  assign ready_nxt   = !s_valid_nxt && (tail_nxt - head_nxt) < rq_ptr_t'(RQ_DEPTH);
+  assign ready_nxt   = !s_valid_nxt && rq_room_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -688,81 +517,49 @@ module chv_issue
   // Report queue
   // ===========================================================================
 
+  logic [XLEN-1:0]        d_payload;
+
   always_comb begin
-    head_nxt    = head_r;
-    tail_nxt    = tail_r;
-    resolve_nxt = resolve_r;
-    if (trap_report) begin
-      head_nxt    = head_r + rq_ptr_t'(1);
-      tail_nxt    = head_r + rq_ptr_t'(1);
-      resolve_nxt = head_r + rq_ptr_t'(1);
-    end else if (stop_done) begin
-      head_nxt    = tail_r;
-      resolve_nxt = tail_r;
+    if (dec_illegal) begin
+      d_payload = d_instr_r;
+    end else if (d_setvl) begin
+      d_payload = XLEN'(setvl_vl);
     end else begin
-      if (report_fire) begin
-        head_nxt = head_r + rq_ptr_t'(1);
-      end
-      if (kill_hit) begin
-        tail_nxt = resolve_r;
-      end else if (stop_trim) begin
-        tail_nxt = head_r + rq_ptr_t'(1);
-      end else if (accept) begin
-        tail_nxt = tail_r + rq_ptr_t'(1);
-      end
-      if (stop_trim && (resolve_r != head_r || resolve_pass)) begin
-        resolve_nxt = head_r + rq_ptr_t'(1);
-      end else if (resolve_pass) begin
-        resolve_nxt = resolve_r + rq_ptr_t'(1);
-      end
+      d_payload = csr_old;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_r    <= '0;
-      tail_r    <= '0;
-      resolve_r <= '0;
-    end else begin
-      head_r    <= head_nxt;
-      tail_r    <= tail_nxt;
-      resolve_r <= resolve_nxt;
-    end
-  end
-
-  // Slot kinds
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int unsigned slot = 0; slot < RQ_DEPTH; slot++) begin
-        slot_kind_r[slot] <= KIND_SCALAR;
-      end
-    end else if (d_leave) begin
-      slot_kind_r[d_slot] <= d_kind;
-    end
-  end
-
-  // Tag at accept, snapshot and result when leaving D
-  always_ff @(posedge i_clk) begin
-    if (accept && !d_remove) begin
-      slot_tag_r[tail_r[RQ_IDX_W-1:0]] <= i_issue_tag;
-    end
-    if (d_leave) begin
-      slot_seq_ptr_r[d_slot]    <= i_alloc_ptr;
-      slot_has_result_r[d_slot] <= dec_uop.scalar_dst;
-      slot_vl_r[d_slot]         <= vl_r;
-      slot_vtype_r[d_slot]      <= vtype_r;
-      slot_vstart_r[d_slot]     <= vstart_r;
-      slot_vxrm_r[d_slot]       <= vxrm_r;
-      slot_frm_r[d_slot]        <= frm_r;
-      if (dec_illegal) begin
-        slot_payload_r[d_slot] <= d_instr_r;
-      end else if (d_setvl) begin
-        slot_payload_r[d_slot] <= XLEN'(setvl_vl);
-      end else begin
-        slot_payload_r[d_slot] <= d_csr_old;
-      end
-    end
-  end
+  chv_issue_rq u_rq (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_accept           (accept),
+    .i_report           (report_fire),
+    .i_trap             (trap_report),
+    .i_stop_done        (stop_done),
+    .i_stop_trim        (stop_trim),
+    .i_kill             (kill_hit),
+    .i_resolve_pass     (resolve_pass),
+    .o_head             (head_r),
+    .o_tail             (tail_r),
+    .o_resolve          (resolve_r),
+    .o_room_next        (rq_room_next),
+    .i_tag_write        (accept && !d_remove),
+    .i_tag              (i_issue_tag),
+    .i_leave            (d_leave),
+    .i_leave_slot       (d_slot),
+    .i_leave_kind       (d_kind),
+    .i_leave_seq_ptr    (i_alloc_ptr),
+    .i_leave_has_result (dec_uop.scalar_dst),
+    .i_leave_payload    (d_payload),
+    .o_head_kind        (head_kind),
+    .o_head_tag         (head_tag),
+    .o_head_seq_ptr     (head_seq_ptr),
+    .o_head_has_result  (head_has_result),
+    .o_head_payload     (head_payload),
+    .o_resolve_kind     (resolve_kind),
+    .o_resolve_tag      (resolve_tag),
+    .o_resolve_seq_ptr  (resolve_seq_ptr)
+  );
 
   // ===========================================================================
   // Holds at D
@@ -806,12 +603,6 @@ module chv_issue
     if (d_leave && d_vec && dec_fault_first) begin
       ff_entry_r <= i_alloc_ptr[WIN_IDX_W-1:0];
     end
-    if (d_leave && d_serial) begin
-      serial_addr_r    <= d_csr_addr;
-      serial_op_r      <= d_csr_op;
-      serial_write_r   <= d_csr_write;
-      serial_operand_r <= d_csr_operand;
-    end
   end
 
   // The sequencer sees the entry only after the allocation edge, so a resolve
@@ -831,16 +622,9 @@ module chv_issue
   end
 
   // ===========================================================================
-  // CSR update
+  // CSRs
   // ===========================================================================
 
-  logic [VL_W-1:0]        vl_nxt;
-  vtype_t                 vtype_nxt;
-  logic [VSTART_W-1:0]    vstart_nxt;
-  vxrm_e                  vxrm_nxt;
-  frm_e                   frm_nxt;
-  logic                   vxsat_nxt;
-  logic [4:0]             fflags_nxt;
   rq_idx_t                restore_slot;
   logic                   csr_restore;
 
@@ -866,98 +650,46 @@ module chv_issue
   assign csr_restore = trap_report || kill_restore || stop_trim_restore
                     || (stop_done && !rq_empty && head_issued);
 
-  always_comb begin
-    vl_nxt     = vl_r;
-    vtype_nxt  = vtype_r;
-    vstart_nxt = vstart_r;
-    vxrm_nxt   = vxrm_r;
-    frm_nxt    = frm_r;
-    vxsat_nxt  = vxsat_r;
-    fflags_nxt = fflags_r;
+  chv_issue_csr u_csr (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_hart_id       (i_hart_id),
+    .i_half_active   (i_half_active),
+    .i_instr         (d_instr_r),
+    .i_rs1           (d_rs1_r),
+    .i_rs2           (d_rs2_r),
+    .i_leave         (d_leave),
+    .i_leave_slot    (d_slot),
+    .i_vec           (d_vec),
+    .i_setvl         (d_setvl),
+    .i_csr           (d_csr),
+    .i_serial        (d_serial),
+    .o_setvl_vl      (setvl_vl),
+    .o_csr_old       (csr_old),
+    .o_vl            (vl),
+    .o_vtype         (vtype),
+    .o_vstart        (vstart),
+    .o_vxrm          (vxrm),
+    .o_frm           (frm),
+    .i_serial_report (serial_report),
+    .o_serial_old    (serial_old),
+    .i_restore       (csr_restore),
+    .i_restore_slot  (restore_slot),
+    .i_trap_vec      (trap_vec),
+    .i_trap_vstart   (i_trap_vstart[head_entry]),
+    .i_stop_done     (stop_done),
+    .i_stop_vstart   (stop_vstart),
+    .i_ff_done       (ff_done),
+    .i_ff_vl         (i_ff_vl_value),
+    .i_head_slot     (head_slot),
+    .o_head_vstart   (head_vstart),
+    .i_fflags_valid  (i_fflags_valid),
+    .i_fflags        (i_fflags),
+    .i_vxsat_set     (i_vxsat_set),
+    .i_fflags_set    (i_fflags_set)
+  );
 
-    // Restore on kill, trap or stop
-    if (csr_restore) begin
-      vl_nxt    = slot_vl_r[restore_slot];
-      vtype_nxt = slot_vtype_r[restore_slot];
-      vxrm_nxt  = slot_vxrm_r[restore_slot];
-      frm_nxt   = slot_frm_r[restore_slot];
-      if (trap_vec) begin
-        vstart_nxt = i_trap_vstart[head_entry];
-      end else begin
-        vstart_nxt = slot_vstart_r[restore_slot];
-      end
-    end
-    if (stop_done) begin
-      vstart_nxt = stop_vstart;
-    end
-
-    // Final vl of a fault-only-first load
-    if (ff_done) begin
-      vl_nxt = i_ff_vl_value;
-    end
-
-    // Serial CSR write at report
-    if (serial_report && serial_write_r) begin
-      case (serial_addr_r)
-        CSR_FFLAGS: fflags_nxt = serial_new[4:0];
-        CSR_FCSR: begin
-          fflags_nxt = serial_new[4:0];
-          frm_nxt    = frm_e'(serial_new[7:5]);
-        end
-        CSR_VXSAT:  vxsat_nxt = serial_new[0];
-        CSR_VCSR: begin
-          vxsat_nxt = serial_new[0];
-          vxrm_nxt  = vxrm_e'(serial_new[2:1]);
-        end
-        default: ;
-      endcase
-    end
-
-    // Effects of the instruction leaving D
-    if (d_leave) begin
-      if (d_setvl) begin
-        vl_nxt    = setvl_vl;
-        vtype_nxt = setvl_vtype;
-      end
-      if (d_vec || d_setvl) begin
-        vstart_nxt = '0;
-      end
-      if (d_csr && d_csr_write) begin
-        case (d_csr_addr)
-          CSR_VSTART: vstart_nxt = d_csr_new[VSTART_W-1:0];
-          CSR_VXRM:   vxrm_nxt   = vxrm_e'(d_csr_new[1:0]);
-          CSR_FRM:    frm_nxt    = frm_e'(d_csr_new[2:0]);
-          default: ;
-        endcase
-      end
-    end
-
-    // Flag accrual lands after any write in the same cycle
-    vxsat_nxt  = vxsat_nxt | i_vxsat_set;
-    fflags_nxt = fflags_nxt | i_fflags_set | (i_fflags_valid ? i_fflags : 5'b0);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      vl_r     <= '0;
-      vtype_r  <= VTYPE_ILL;
-      vstart_r <= '0;
-      vxrm_r   <= VXRM_RNU;
-      frm_r    <= FRM_RNE;
-      vxsat_r  <= 1'b0;
-      fflags_r <= '0;
-    end else begin
-      vl_r     <= vl_nxt;
-      vtype_r  <= vtype_nxt;
-      vstart_r <= vstart_nxt;
-      vxrm_r   <= vxrm_nxt;
-      frm_r    <= frm_nxt;
-      vxsat_r  <= vxsat_nxt;
-      fflags_r <= fflags_nxt;
-    end
-  end
-
-  assign o_frm = frm_r;
+  assign o_frm = frm;
 
   // ===========================================================================
   // Interrupt stop
@@ -968,8 +700,8 @@ module chv_issue
 
   // An instruction still in D has changed no CSR, so its issue vstart is the
   // current one.
-  assign stop_head_vec    = !rq_empty && head_issued && head_kind == KIND_VEC;
-  assign stop_head_vstart = (!rq_empty && head_issued) ? slot_vstart_r[head_slot] : vstart_r;
+  assign stop_head_vec    = !rq_empty && head_issued && head_kind == RQ_VEC;
+  assign stop_head_vstart = (!rq_empty && head_issued) ? head_vstart : vstart;
 
   chv_trap_ctrl u_trap_ctrl (
     .i_clk           (i_clk),
@@ -985,7 +717,7 @@ module chv_issue
     .i_head_vec      (stop_head_vec),
     .i_head_done     (head_done),
     .i_head_entry    (head_entry),
-    .i_head_tag      (slot_tag_r[head_slot]),
+    .i_head_tag      (head_tag),
     .i_head_vstart   (stop_head_vstart),
     .i_kill          (kill_hit),
     .i_head_killed   (head_killed),
@@ -1039,15 +771,6 @@ module chv_issue
   chv_issue_ready_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_issue_ready && !o_report_valid && !o_alloc_valid && !o_flush);
 
-  chv_issue_rq_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> !rq_full);
-
-  chv_issue_rq_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    report_fire |-> !rq_empty);
-
-  chv_issue_rq_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rq_count <= rq_ptr_t'(RQ_DEPTH) && (resolve_r - head_r) <= rq_count);
-
   chv_issue_d_has_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     d_valid_r |-> !rq_empty);
 
@@ -1056,7 +779,7 @@ module chv_issue
 
   chv_issue_one_report_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({commit_vec, trap_report, serial_report,
-              head_ready && head_kind == KIND_SCALAR}));
+              head_ready && head_kind == RQ_SCALAR}));
 
   chv_issue_commit_reported : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_commit |-> o_report_valid && !o_report_trap);
@@ -1085,7 +808,7 @@ module chv_issue
   chv_issue_stop_frozen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_hold |-> !o_issue_ready && !o_alloc_valid && !o_resolve_ok
                   && (!o_report_valid || (stop_ack && o_commit)
-                      || (stop_ack_done && head_kind == KIND_SCALAR)));
+                      || (stop_ack_done && head_kind == RQ_SCALAR)));
 
   chv_issue_stop_done_clear : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_done |=> rq_empty && !d_valid_r);

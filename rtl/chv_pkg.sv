@@ -40,6 +40,15 @@ package chv_pkg;
   localparam int unsigned HART_ID_W     = 8;
   localparam int unsigned COMMIT_BOUND  = 16;
   localparam int unsigned BOUND_W       = 8;
+  localparam int unsigned RQ_PTR_W      = RQ_IDX_W + 1;
+
+  // Report queue slot kinds
+  typedef enum logic [1:0] {
+    RQ_VEC     = 2'd0,
+    RQ_SCALAR  = 2'd1,
+    RQ_SERIAL  = 2'd2,
+    RQ_ILLEGAL = 2'd3
+  } rq_kind_e;
 
   // ===========================================================================
   // Memory and PMP
