@@ -35,8 +35,16 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	$(call check,lint-verilator,verilator --lint-only -Wall --top-module $(TOP) rtl/chv.vlt -F $(RTL_LIST))
 
+# Warning classes left off, with their reasons:
+#   unused             unused signals are checked by Verilator -Wall, with waivers in chv.vlt
+#   useless-cast       casts to named widths that equal the operand width in this geometry,
+#                      kept so that other geometries elaborate
+#   case-enum-explicit decoders over wide enumerations name the values they handle and leave
+#                      the others to a default
+SLANG_WAIVED := -Wno-unused -Wno-useless-cast -Wno-case-enum-explicit
+
 lint-slang:
-	$(call check,lint-slang,slang --top $(TOP) --error-limit 50 -Weverything -Wno-unused -F $(RTL_LIST))
+	$(call check,lint-slang,slang --top $(TOP) --error-limit 50 -Weverything $(SLANG_WAIVED) -F $(RTL_LIST))
 
 # =============================================================================
 # Elaboration by synthesis

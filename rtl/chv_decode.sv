@@ -382,7 +382,7 @@ module chv_decode
       scalar    = i_rs1;
       scalar2   = i_rs2;
     end else begin
-      unique case (funct3)
+      case (funct3)
         3'b011: begin
           src1_kind = SRC_IMM;
           scalar    = uimm ? {27'd0, vs1_field} : {{27{vs1_field[4]}}, vs1_field};
@@ -409,7 +409,7 @@ module chv_decode
   always_comb begin : eew_select
     eew = i_vtype.vsew;
     if (is_mem) eew = mem_eew;
-    else if (ext_factor != 2'd0) eew = sew_e'(i_vtype.vsew - {1'b0, ext_factor});
+    else if (ext_factor != 2'd0) eew = sew_e'(3'(i_vtype.vsew) - {1'b0, ext_factor});
     else if (move_whole && i_vtype.vill) eew = SEW_8;
   end
 

@@ -80,7 +80,7 @@ module chv_decode_rows
 
   always_comb begin : opi_table
     opi_row = ROW_NONE;
-    unique case (funct6)
+    case (funct6)
       6'b000000: opi_row = make_row(FORMS_VXI, UNIT_ALU, ALU_ADD, KIND_VVV);
       6'b000010: opi_row = make_row(FORMS_VX, UNIT_ALU, ALU_SUB, KIND_VVV);
       6'b000011: opi_row = make_row(FORMS_XI, UNIT_ALU, ALU_RSUB, KIND_VVV);
@@ -147,14 +147,14 @@ module chv_decode_rows
 
   // Unary groups selected by the vs1 field
   always_comb begin : opm_unary_tables
-    unique case (vs1_field)
+    case (vs1_field)
       5'b00000: wxunary_row = make_row(FORMS_V, UNIT_PERM, PERM_MV_X_S, KIND_MV_X_S);
       5'b10000: wxunary_row = make_row(FORMS_V, UNIT_PERM, PERM_CPOP, KIND_CPOP);
       5'b10001: wxunary_row = make_row(FORMS_V, UNIT_PERM, PERM_FIRST, KIND_CPOP);
       default:  wxunary_row = ROW_NONE;
     endcase
 
-    unique case (vs1_field)
+    case (vs1_field)
       5'b00100: xunary_row = make_row(FORMS_V, UNIT_ALU, ALU_ZEXT, KIND_EXT4);
       5'b00101: xunary_row = make_row(FORMS_V, UNIT_ALU, ALU_SEXT, KIND_EXT4);
       5'b00110: xunary_row = make_row(FORMS_V, UNIT_ALU, ALU_ZEXT, KIND_EXT2);
@@ -162,7 +162,7 @@ module chv_decode_rows
       default:  xunary_row = ROW_NONE;
     endcase
 
-    unique case (vs1_field)
+    case (vs1_field)
       5'b00001: munary_row = make_row(FORMS_V, UNIT_PERM, PERM_MSBF, KIND_MSBF);
       5'b00010: munary_row = make_row(FORMS_V, UNIT_PERM, PERM_MSOF, KIND_MSBF);
       5'b00011: munary_row = make_row(FORMS_V, UNIT_PERM, PERM_MSIF, KIND_MSBF);
@@ -174,7 +174,7 @@ module chv_decode_rows
 
   always_comb begin : opm_table
     opm_row = ROW_NONE;
-    unique case (funct6)
+    case (funct6)
       6'b000000: opm_row = make_row(FORMS_V, UNIT_ALU, ALU_REDSUM, KIND_RED);
       6'b000001: opm_row = make_row(FORMS_V, UNIT_ALU, ALU_REDAND, KIND_RED);
       6'b000010: opm_row = make_row(FORMS_V, UNIT_ALU, ALU_REDOR, KIND_RED);
@@ -244,7 +244,7 @@ module chv_decode_rows
 
   // Conversions selected by the vs1 field
   always_comb begin : opf_convert_table
-    unique case (vs1_field)
+    case (vs1_field)
       5'b00000: funary0_row = make_row(FORMS_V, UNIT_FPU, FPU_CVT_XU_F, KIND_UNARY);
       5'b00001: funary0_row = make_row(FORMS_V, UNIT_FPU, FPU_CVT_X_F, KIND_UNARY);
       5'b00010: funary0_row = make_row(FORMS_V, UNIT_FPU, FPU_CVT_F_XU, KIND_UNARY);
@@ -272,7 +272,7 @@ module chv_decode_rows
 
   always_comb begin : opf_table
     opf_row = ROW_NONE;
-    unique case (funct6)
+    case (funct6)
       6'b000000: opf_row = make_row(FORMS_VX, UNIT_FPU, FPU_ADD, KIND_VVV);
       6'b000001: opf_row = make_row(FORMS_V, UNIT_FPU, FPU_REDUSUM, KIND_RED);
       6'b000010: opf_row = make_row(FORMS_VX, UNIT_FPU, FPU_SUB, KIND_VVV);
@@ -332,9 +332,9 @@ module chv_decode_rows
 
   always_comb begin : mem_table
     mem_row = ROW_NONE;
-    unique case (mem_mop)
+    case (mem_mop)
       2'b00: begin
-        unique case (vs2_field)
+        case (vs2_field)
           5'b00000: begin
             if (is_store) mem_row = make_row(FORMS_VXI, UNIT_LSU, LSU_UNIT, KIND_STORE);
             else mem_row = make_row(FORMS_VXI, UNIT_LSU, LSU_UNIT, KIND_LOAD);
@@ -369,14 +369,14 @@ module chv_decode_rows
   end
 
   always_comb begin : mem_width_decode
-    unique case (mem_width)
+    case (mem_width)
       3'b000:  mem_eew_log2 = 4'sd0;
       3'b101:  mem_eew_log2 = 4'sd1;
       3'b110:  mem_eew_log2 = 4'sd2;
       default: mem_eew_log2 = 4'sd3;
     endcase
 
-    unique case (mem_nf)
+    case (mem_nf)
       3'b001:  mem_nregs_log2 = 2'd1;
       3'b011:  mem_nregs_log2 = 2'd2;
       3'b111:  mem_nregs_log2 = 2'd3;

@@ -170,7 +170,7 @@ module chv_decode_table
     vd_shape  = sew_shape(4'sd0);
     vs2_shape = sew_shape(4'sd0);
     vs1_shape = is_vv ? sew_shape(4'sd0) : SHAPE_NONE;
-    unique case (kind)
+    case (kind)
       KIND_NONE: begin
         vd_shape  = SHAPE_NONE;
         vs2_shape = SHAPE_NONE;
@@ -290,7 +290,7 @@ module chv_decode_table
     nregs_log2 = mem_nregs_log2;
     nregs_ok   = 1'b1;
     if (kind == KIND_MVNR) begin
-      unique case (vs1_field)
+      case (vs1_field)
         5'd0:    nregs_log2 = 2'd0;
         5'd1:    nregs_log2 = 2'd1;
         5'd3:    nregs_log2 = 2'd2;
@@ -338,14 +338,14 @@ module chv_decode_table
   // vfmv.f.s and vfmv.s.f do not round, so they ignore frm
   assign o_fp      = is_opf;
   assign o_fp_sew8 = (unit == UNIT_FPU) &&
-                     (op inside {FPU_WCVT_F_XU, FPU_WCVT_F_X, FPU_NCVT_XU_F, FPU_NCVT_X_F,
+                     (fpu_op_e'(op) inside {FPU_WCVT_F_XU, FPU_WCVT_F_X, FPU_NCVT_XU_F, FPU_NCVT_X_F,
                                      FPU_NCVT_RTZ_XU_F, FPU_NCVT_RTZ_X_F});
   assign o_fp_frm  = is_opf && !(kind inside {KIND_MV_X_S, KIND_MV_S_X});
 
   assign o_mem         = is_mem;
   assign o_store       = is_mem && is_store;
   assign o_fault_first = is_mem && (op == LSU_UNIT_FF);
-  assign o_mem_nregs   = (is_mem && mem_whole) ? 4'(1 << mem_nregs_log2) : 4'd0;
+  assign o_mem_nregs   = (is_mem && mem_whole) ? 4'(1'b1) << mem_nregs_log2 : 4'd0;
   assign o_mem_eew     = sew_e'(mem_eew_log2[2:0]);
 
   // ===========================================================================

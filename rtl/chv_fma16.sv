@@ -115,7 +115,7 @@ module chv_fma16
 
   assign product  = x_sig * y_sig;
   assign prod_exp = EXP_W'(x_exp) + EXP_W'(y_exp);
-  assign add_exp  = EXP_W'(z_exp) + EXP_W'(15);
+  assign add_exp  = EXP_W'(z_exp) + EXP_W'('d15);
   assign exp_diff = $signed(add_exp - prod_exp);
   // A zero product places the addend at the top, so it is never shifted into
   // the sticky bit by a large product exponent
@@ -134,7 +134,7 @@ module chv_fma16
     end else if (distance > (EXP_W + 1)'(signed'(FRAME_W))) begin
       right = SHIFT_W'(FRAME_W);
     end else begin
-      right = SHIFT_W'(distance);
+      right = SHIFT_W'($unsigned(distance));
     end
     lost      = placed & ~({FRAME_W{1'b1}} << right);
     add_frame = placed >> right;
@@ -169,7 +169,7 @@ module chv_fma16
     ctl1.entry          = i_entry;
     ctl1.tag            = i_tag;
     ctl1.rm             = i_rm;
-    ctl1.exp_ref        = add_top ? add_exp - EXP_W'(14) : prod_exp;
+    ctl1.exp_ref        = add_top ? add_exp - EXP_W'('d14) : prod_exp;
     ctl1.zero_sign      = i_mul_only ? prod_sign :
                           (prod_sign == add_sign) ? prod_sign : (i_rm == FRM_RDN);
     ctl1.special_result = F16_QNAN;
@@ -245,10 +245,10 @@ module chv_fma16
   // shift never takes the exponent below the smallest normal one
   always_comb begin
     logic [EXP_W-1:0] limit;
-    limit      = s1_r.exp_ref - EXP_W'(1);
+    limit      = s1_r.exp_ref - EXP_W'(1'b1);
     limit_mark = '0;
     if (limit < EXP_W'(FRAME_W)) begin
-      limit_mark[FRAME_W-1-int'(limit)] = 1'b1;
+      limit_mark[FRAME_W-1-32'(limit)] = 1'b1;
     end
   end
 
@@ -294,12 +294,12 @@ module chv_fma16
     logic [LZC_W-1:0][SHIFT_W-1:0]    zeros_up;
     found = {s2_sum_r | s2_limit_mark_r, 1'b1, (LZC_W - FRAME_W - 1)'(0)};
     zeros = '0;
-    for (int level = 0; level < SHIFT_W; level++) begin
+    for (int unsigned level = 0; level < SHIFT_W; level++) begin
       found_up = '0;
       zeros_up = '0;
-      for (int i = 0; i < (LZC_W >> (level + 1)); i++) begin
+      for (int unsigned i = 0; i < (LZC_W >> (level + 1)); i++) begin
         found_up[i] = found[2*i+1] | found[2*i];
-        zeros_up[i] = found[2*i+1] ? zeros[2*i+1] : (zeros[2*i] | SHIFT_W'(1 << level));
+        zeros_up[i] = found[2*i+1] ? zeros[2*i+1] : (zeros[2*i] | (SHIFT_W'(1'b1) << level));
       end
       found = found_up;
       zeros = zeros_up;
@@ -338,7 +338,7 @@ module chv_fma16
       round_flags = s2_r.special_flags;
     end else if (s2_sum_r == '0) begin
       rounded = {s2_r.zero_sign, 15'h0000};
-    end else if (packed_sum[EXP_W+9:10] >= (EXP_W)'(31)) begin
+    end else if (packed_sum[EXP_W+9:10] >= EXP_W'('d31)) begin
       rounded                = overflow16(s2_r.rm, s2_sign_r);
       round_flags[FFLAG_OF]  = 1'b1;
       round_flags[FFLAG_NX]  = 1'b1;

@@ -118,7 +118,7 @@ module chv_fpu
 
   // Destination groups
   always_comb begin
-    unique case (cur_r.kind)
+    case (cur_r.kind)
       KIND_NARROW: begin
         grp_first = !step_r[0] || (step_r == cur_r.first);
         grp_last  = step_r[0] || last_step;
@@ -243,7 +243,7 @@ module chv_fpu
     step.active    = preload ? '0 : active;
     step.src_size  = cur_r.src_size;
     step.dst_size  = cur_r.dst_size;
-    step.slot      = grp_first ? wb_tail : wb_tail - SLOT_W'(1);
+    step.slot      = grp_first ? wb_tail : wb_tail - SLOT_W'(1'b1);
     for (int unsigned j = 0; j < LANES; j++) begin
       logic [2:0] sub;
       step.elem[j] = ELEM_IDX_W'(elem_base + (ELEM_IDX_W + 1)'(j));
@@ -254,9 +254,9 @@ module chv_fpu
         step.dst_pos[j] = step.elem[j][4:0];
       end else if (cur_r.kind == KIND_NARROW) begin
         sub = ({1'b0, step_r[0], 1'b0} >> !cur_r.elem_lg) | 3'(j);
-        step.dst_pos[j] = 5'(sub << (3 + cur_r.dst_size));
+        step.dst_pos[j] = 5'(sub << (3'd3 + 3'(cur_r.dst_size)));
       end else begin
-        step.dst_pos[j] = 5'(j << (3 + cur_r.dst_size));
+        step.dst_pos[j] = 5'(j << (3'd3 + 3'(cur_r.dst_size)));
       end
     end
   end

@@ -86,7 +86,7 @@ module chv_fpu_cmp
   always_comb begin
     result = '0;
     flags  = '0;
-    unique case (i_op)
+    case (i_op)
       FPU_MIN, FPU_MAX: begin
         flags[FFLAG_NV] = any_snan;
         if (a_nan && b_nan) begin

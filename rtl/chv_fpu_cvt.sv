@@ -94,14 +94,14 @@ module chv_fpu_cvt
     fixed      = '0;
     carry_at_min = 1'b0;
 
-    unique case (i_op)
+    case (i_op)
       FPU_CVT_RTZ_XU_F, FPU_CVT_RTZ_X_F, FPU_WCVT_RTZ_XU_F, FPU_WCVT_RTZ_X_F,
       FPU_NCVT_RTZ_XU_F, FPU_NCVT_RTZ_X_F:
       pre.rm = FRM_RTZ;
       default: pre.rm = i_rm;
     endcase
 
-    unique case (i_op)
+    case (i_op)
       FPU_CVT_XU_F, FPU_CVT_X_F, FPU_CVT_RTZ_XU_F, FPU_CVT_RTZ_X_F: begin
         pre.conv     = CONV_TO_INT;
         pre.int_size = SIZE_16;
@@ -151,9 +151,9 @@ module chv_fpu_cvt
 
     // Integer or binary32 to binary16, normalized with the leading one at bit 25
     if (pre.conv == CONV_TO_F16 && !(i_op inside {FPU_NCVT_F_F, FPU_NCVT_ROD_F_F})) begin
-      unique case (pre.int_size)
-        SIZE_8:  magnitude = pre.int_signed ? 32'($signed(i_src[7:0])) : {24'd0, i_src[7:0]};
-        SIZE_16: magnitude = pre.int_signed ? 32'($signed(i_src[15:0])) : {16'd0, i_src[15:0]};
+      case (pre.int_size)
+        SIZE_8:  magnitude = pre.int_signed ? {{24{i_src[7]}}, i_src[7:0]} : {24'd0, i_src[7:0]};
+        SIZE_16: magnitude = pre.int_signed ? {{16{i_src[15]}}, i_src[15:0]} : {16'd0, i_src[15:0]};
         default: magnitude = i_src;
       endcase
       pre.sign = pre.int_signed && magnitude[31];
@@ -161,7 +161,7 @@ module chv_fpu_cvt
         magnitude = -magnitude;
       end
       lead = 6'd32;
-      for (int i = 0; i < 32; i++) begin
+      for (int unsigned i = 0; i < 32; i++) begin
         if (magnitude[i]) begin
           lead = 6'(31 - i);
         end
@@ -199,7 +199,7 @@ module chv_fpu_cvt
                                 pre.sig[13:0] != '0);
         if (exp_orig < 10'sd1) begin
           pre.tiny = !((exp_orig == 10'sd0) && carry_at_min);
-          right = (exp_orig < -10'sd26) ? 6'd27 : 6'(10'sd1 - exp_orig);
+          right = (exp_orig < -10'sd26) ? 6'd27 : 6'($unsigned(10'sd1 - exp_orig));
           lost  = pre.sig & ~({26{1'b1}} << right);
           pre.sig    = pre.sig >> right;
           pre.sticky = lost != '0;
@@ -223,7 +223,7 @@ module chv_fpu_cvt
         pre.direct = {i_src[15], 8'(i_src[14:10]) + 8'd112, i_src[9:0], 13'd0};
       end else if (i_src[9:0] != '0) begin
         sub_lead = 4'd10;
-        for (int i = 0; i < 10; i++) begin
+        for (int unsigned i = 0; i < 10; i++) begin
           if (i_src[i]) begin
             sub_lead = 4'(9 - i);
           end
@@ -299,11 +299,11 @@ module chv_fpu_cvt
     exp_field  = '0;
     rm_eff     = s1_r.round_odd ? FRM_RTZ : s1_r.rm;
 
-    unique case (s1_r.conv)
+    case (s1_r.conv)
       CONV_TO_INT: begin
         inc       = round_up(s1_r.rm, s1_r.sign, s1_r.int_part[0], s1_r.guard, s1_r.sticky);
         magnitude = {1'b0, s1_r.int_part} + 17'(inc);
-        unique case (s1_r.int_size)
+        case (s1_r.int_size)
           SIZE_8:  max_pos = s1_r.int_signed ? 32'h7F : 32'hFF;
           SIZE_16: max_pos = s1_r.int_signed ? 32'h7FFF : 32'hFFFF;
           default: max_pos = s1_r.int_signed ? 32'h7FFF_FFFF : 32'hFFFF_FFFF;
@@ -334,8 +334,8 @@ module chv_fpu_cvt
         guard      = s1_r.sig[14];
         sticky     = (s1_r.sig[13:0] != '0) | s1_r.sticky;
         inc        = round_up(rm_eff, s1_r.sign, sig[0], guard, sticky);
-        exp_field  = sig[10] ? 6'(s1_r.exp_b) : 6'd0;
-        packed_sum = {exp_field, sig[9:0]} + 17'(inc);
+        exp_field  = sig[10] ? 6'($unsigned(s1_r.exp_b)) : 6'd0;
+        packed_sum = 17'({exp_field, sig[9:0]}) + 17'(inc);
         if ((s1_r.exp_b > 10'sd30) || (packed_sum[16:10] >= 7'd31)) begin
           result          = {16'd0, overflow16(rm_eff, s1_r.sign)};
           flags[FFLAG_OF] = 1'b1;

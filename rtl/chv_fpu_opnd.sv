@@ -135,8 +135,8 @@ module chv_fpu_opnd
     for (int unsigned j = 0; j < LANES; j++) begin
       opnd_src[j] = (vs2_data >> {d_r.src_byte[lane_pick[j]], 3'b000}) & size_mask(d_r.src_size);
       opnd_a[j]   = opnd_src[j][15:0];
-      opnd_b[j]   = d_r.src1_vec ? vs1_data[lane_pick[j]*16+:16] : d_r.scalar;
-      opnd_c[j]   = d_r.vd_first ? vs1_data[lane_pick[j]*16+:16] : vd_data[lane_pick[j]*16+:16];
+      opnd_b[j]   = d_r.src1_vec ? vs1_data[{lane_pick[j], 4'b0000}+:16] : d_r.scalar;
+      opnd_c[j]   = d_r.vd_first ? vs1_data[{lane_pick[j], 4'b0000}+:16] : vd_data[{lane_pick[j], 4'b0000}+:16];
       lane_tag[j]       = '0;
       lane_tag[j].slot  = d_r.slot;
       lane_tag[j].pos   = d_r.dst_pos[j];

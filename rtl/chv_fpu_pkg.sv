@@ -215,7 +215,7 @@ package chv_fpu_pkg;
   // ===========================================================================
 
   function automatic logic [EG_W-1:0] size_mask(fpu_size_e size);
-    unique case (size)
+    case (size)
       SIZE_8:  return 32'h0000_00FF;
       SIZE_16: return 32'h0000_FFFF;
       SIZE_32: return 32'hFFFF_FFFF;
@@ -233,7 +233,7 @@ package chv_fpu_pkg;
 
   // Round-up decision from the kept LSB, guard, sticky and sign
   function automatic logic round_up(frm_e rm, logic sign, logic lsb, logic guard, logic sticky);
-    unique case (rm)
+    case (rm)
       FRM_RNE: return guard & (sticky | lsb);
       FRM_RDN: return sign & (guard | sticky);
       FRM_RUP: return !sign & (guard | sticky);
@@ -245,7 +245,7 @@ package chv_fpu_pkg;
   // Overflowed result: infinity or the largest finite value
   function automatic logic [15:0] overflow16(frm_e rm, logic sign);
     logic to_inf;
-    unique case (rm)
+    case (rm)
       FRM_RNE, FRM_RMM: to_inf = 1'b1;
       FRM_RDN:          to_inf = sign;
       FRM_RUP:          to_inf = !sign;
@@ -271,7 +271,7 @@ package chv_fpu_pkg;
                                            logic [15:0] c);
     fma_in_t f;
     f = '0;
-    unique case (op)
+    case (op)
       FPU_ADD:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
       FPU_SUB:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
       FPU_RSUB: f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
@@ -354,7 +354,7 @@ package chv_fpu_pkg;
 
   // A step that starts a destination group needs a new write-back slot
   function automatic logic opens_group(fpu_instr_t instr, logic [STEP_W-1:0] step);
-    unique case (instr.kind)
+    case (instr.kind)
       KIND_NARROW: return !step[0] || (step == instr.first);
       KIND_MASK:   return (step[3:0] == 4'd0) || (step == instr.first);
       default:     return 1'b1;

@@ -78,7 +78,7 @@ module chv_fpu_red
   // ===========================================================================
 
   function automatic logic [RED_IDX_W-1:0] tree_a(logic [2:0] op);
-    unique case (op)
+    case (op)
       3'd0:    return 4'd0;
       3'd1:    return 4'd2;
       3'd2:    return 4'd4;
@@ -91,7 +91,7 @@ module chv_fpu_red
   endfunction
 
   function automatic logic [RED_IDX_W-1:0] tree_b(logic [2:0] op);
-    unique case (op)
+    case (op)
       3'd0:    return 4'd1;
       3'd1:    return 4'd3;
       3'd2:    return 4'd5;
@@ -104,7 +104,7 @@ module chv_fpu_red
   endfunction
 
   function automatic logic [RED_IDX_W-1:0] tree_dst(logic [2:0] op);
-    unique case (op)
+    case (op)
       3'd0:    return 4'd8;
       3'd1:    return 4'd9;
       3'd2:    return 4'd10;
@@ -120,7 +120,7 @@ module chv_fpu_red
   logic [RED_REGS-1:0][15:0] current;
 
   always_comb begin
-    for (int k = 0; k < RED_REGS; k++) begin
+    for (int unsigned k = 0; k < RED_REGS; k++) begin
       logic arriving;
       arriving   = i_res_held && (i_res_dst == RED_IDX_W'(k));
       ready[k]   = !inflight_r[k] || arriving;

@@ -118,7 +118,7 @@ module chv_fpu_wb
   fpu_slot_t [ SLOTS-1:0] slots_upd;
   logic      [SLOT_W-1:0] open;
 
-  assign open = tail_r[SLOT_W-1:0] - SLOT_W'(1);
+  assign open = tail_r[SLOT_W-1:0] - SLOT_W'(1'b1);
 
   always_comb begin
     slots_kept = slots_r;
@@ -134,7 +134,7 @@ module chv_fpu_wb
           slots_kept[i].bit_en = slots_kept[i].bit_en |
               (size_mask(i_port_tag[p].size) << i_port_tag[p].pos);
           slots_kept[i].fflags = slots_kept[i].fflags | i_port_fflags[p];
-          hits = hits + PEND_W'(1);
+          hits = hits + PEND_W'(1'b1);
         end
       end
       slots_kept[i].pending = slots_kept[i].pending - hits;
@@ -177,10 +177,10 @@ module chv_fpu_wb
       slots_r <= slots_upd;
       if (pop) begin
         slots_r[head_r[SLOT_W-1:0]].valid <= 1'b0;
-        head_r <= head_r + (SLOT_W + 1)'(1);
+        head_r <= head_r + (SLOT_W + 1)'(1'b1);
       end
       if (i_push_valid) begin
-        tail_r <= tail_r + (SLOT_W + 1)'(1);
+        tail_r <= tail_r + (SLOT_W + 1)'(1'b1);
       end
     end
   end
@@ -194,7 +194,7 @@ module chv_fpu_wb
   vrf_wr_req_t            stay_req;
   vrf_wr_req_t            next_req;
 
-  assign after = head_r + (SLOT_W + 1)'(1);
+  assign after = head_r + (SLOT_W + 1)'(1'b1);
   assign o_free_next = (tail_r + (SLOT_W + 1)'(i_push_valid) - head_r - (SLOT_W + 1)'(pop))
                        < (SLOT_W + 1)'(SLOTS);
 

@@ -366,7 +366,7 @@ package chv_pkg;
 
   // Elements held by one element group
   function automatic logic [2:0] elems_per_eg(sew_e sew);
-    unique case (sew)
+    case (sew)
       SEW_8:   return 3'd4;
       SEW_16:  return 3'd2;
       default: return 3'd1;
@@ -375,7 +375,7 @@ package chv_pkg;
 
   // Registers in a group, at least one
   function automatic logic [3:0] lmul_regs(lmul_e lmul);
-    unique case (lmul)
+    case (lmul)
       LMUL_2:  return 4'd2;
       LMUL_4:  return 4'd4;
       LMUL_8:  return 4'd8;
@@ -386,7 +386,7 @@ package chv_pkg;
   function automatic logic [VL_W-1:0] vlmax(vtype_t vtype);
     logic [VL_W+3:0] elems;
     elems = (VL_W + 4)'(VLENB >> vtype.vsew[1:0]);
-    unique case (vtype.vlmul)
+    case (vtype.vlmul)
       LMUL_1:  vlmax = elems[VL_W-1:0];
       LMUL_2:  vlmax = VL_W'(elems << 1);
       LMUL_4:  vlmax = VL_W'(elems << 2);

@@ -306,7 +306,7 @@ module chv_top
   );
 
   always_comb begin
-    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+    for (int unsigned unit = 0; unit < NUM_UNITS; unit++) begin
       rd_evt[unit]       = rd_req[unit];
       rd_evt[unit].valid = rd_req[unit].valid & rd_gnt[unit];
       wr_evt[unit]       = wr_req[unit];

@@ -39,7 +39,7 @@ module chv_vrf
   age_t [NUM_UNITS-1:0] wr_age;
 
   always_comb begin
-    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+    for (int unsigned unit = 0; unit < NUM_UNITS; unit++) begin
       rd_age[unit] = i_rd_req[unit].entry - i_head;
       wr_age[unit] = i_wr_req[unit].entry - i_head;
     end
@@ -61,9 +61,9 @@ module chv_vrf
   logic   [WIN_DEPTH-1:0]                age_gnt;
 
   always_comb begin
-    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+    for (int unsigned unit = 0; unit < NUM_UNITS; unit++) begin
       rd_need[unit] = '0;
-      for (int slot = 0; slot < RD_SLOTS; slot++) begin
+      for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
         if (i_rd_req[unit].slot_valid[slot]) begin
           rd_need[unit][i_rd_req[unit].addr[slot][BANK_W-1:0]] += 2'd1;
         end
@@ -73,7 +73,7 @@ module chv_vrf
 
   // Bundle of each age
   always_comb begin
-    for (int age = 0; age < WIN_DEPTH; age++) begin
+    for (int unsigned age = 0; age < WIN_DEPTH; age++) begin
       age_sel[age]   = '0;
       age_valid[age] = 1'b0;
       age_need[age]  = '0;
@@ -95,16 +95,16 @@ module chv_vrf
 
     used    = '0;
     age_gnt = '0;
-    for (int age = 0; age < WIN_DEPTH; age++) begin
+    for (int unsigned age = 0; age < WIN_DEPTH; age++) begin
       fits = age_valid[age];
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         if (used[bank] + {1'b0, age_need[age][bank]} > 3'(PORTS)) begin
           fits = 1'b0;
         end
       end
       age_gnt[age] = fits;
       if (fits) begin
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
           used[bank] = used[bank] + {1'b0, age_need[age][bank]};
         end
       end
@@ -113,7 +113,7 @@ module chv_vrf
 
   always_comb begin
     rd_gnt = '0;
-    for (int age = 0; age < WIN_DEPTH; age++) begin
+    for (int unsigned age = 0; age < WIN_DEPTH; age++) begin
       if (age_gnt[age]) begin
         rd_gnt = rd_gnt | age_sel[age];
       end
@@ -138,8 +138,8 @@ module chv_vrf
     bank_rd_reg = '0;
     route_bank  = '0;
     route_port  = '0;
-    for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      for (int slot = 0; slot < RD_SLOTS; slot++) begin
+    for (int unsigned unit = 0; unit < NUM_UNITS; unit++) begin
+      for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
         bank = i_rd_req[unit].addr[slot][BANK_W-1:0];
         if (rd_gnt[unit] && i_rd_req[unit].slot_valid[slot]) begin
           route_bank[unit][slot]  = bank;
@@ -175,8 +175,8 @@ module chv_vrf
     bank_wr_reg    = '0;
     bank_wr_data   = '0;
     bank_wr_bit_en = '0;
-    for (int age = 0; age < WIN_DEPTH; age++) begin
-      for (int unit = 0; unit < NUM_UNITS; unit++) begin
+    for (int unsigned age = 0; age < WIN_DEPTH; age++) begin
+      for (int unsigned unit = 0; unit < NUM_UNITS; unit++) begin
         bank = i_wr_req[unit].addr[BANK_W-1:0];
         if (i_wr_req[unit].valid && wr_age[unit] == age_t'(age) && !bank_wr_en[bank]) begin
           wr_gnt[unit]         = 1'b1;
@@ -228,8 +228,8 @@ module chv_vrf
   end
 
   always_comb begin
-    for (int unit = 0; unit < NUM_UNITS; unit++) begin
-      for (int slot = 0; slot < RD_SLOTS; slot++) begin
+    for (int unsigned unit = 0; unit < NUM_UNITS; unit++) begin
+      for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
         o_rd_data[unit][slot] = bank_rd_data[route_bank_r[unit][slot]][route_port_r[unit][slot]];
       end
     end
@@ -244,7 +244,7 @@ module chv_vrf
   logic [VLEN-1:0] v0_r;
 
   always_ff @(posedge i_clk) begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
       if (bank_wr_en[bank] && bank_wr_reg[bank] == 5'd0) begin
         v0_r[bank*EG_W+:EG_W] <= (v0_r[bank*EG_W+:EG_W] & ~bank_wr_bit_en[bank])
                                | (bank_wr_data[bank] & bank_wr_bit_en[bank]);
@@ -261,7 +261,7 @@ module chv_vrf
   always_comb begin
     o_vxsat_set  = 1'b0;
     o_fflags_set = '0;
-    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+    for (int unsigned unit = 0; unit < NUM_UNITS; unit++) begin
       if (wr_gnt[unit]) begin
         o_vxsat_set  = o_vxsat_set | i_wr_req[unit].vxsat;
         o_fflags_set = o_fflags_set | i_wr_req[unit].fflags;
@@ -304,12 +304,12 @@ module chv_vrf
       for (int unit = NUM_UNITS - 1; unit >= 0; unit--) begin
         if (i_rd_req[unit].valid && rd_age[unit] == age_t'(age)) begin
           oldest_rd_valid = 1'b1;
-          oldest_rd_unit  = UNIT_IW'(unit);
+          oldest_rd_unit  = UNIT_IW'($unsigned(unit));
         end
       end
     end
-    for (int first = 0; first < NUM_UNITS; first++) begin
-      for (int second = first + 1; second < NUM_UNITS; second++) begin
+    for (int unsigned first = 0; first < NUM_UNITS; first++) begin
+      for (int unsigned second = first + 1; second < NUM_UNITS; second++) begin
         if (wr_gnt[first] && wr_gnt[second]
             && i_wr_req[first].addr[BANK_W-1:0] == i_wr_req[second].addr[BANK_W-1:0]) begin
           wr_bank_conflict = 1'b1;
