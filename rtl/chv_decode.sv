@@ -461,6 +461,8 @@ module chv_decode
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   logic legal_vec;
 
@@ -512,5 +514,6 @@ module chv_decode
     end
   end
 `endif
+  // verilator coverage_on
 
 endmodule

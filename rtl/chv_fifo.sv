@@ -82,6 +82,8 @@ module chv_fifo #(
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fifo_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_push |-> !o_full);
@@ -92,5 +94,6 @@ module chv_fifo #(
   chv_fifo_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(count_r) <= DEPTH);
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -386,6 +386,8 @@ module chv_fma16
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fma16_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -395,5 +397,6 @@ module chv_fma16
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> !$isunknown(o_result) && !$isunknown(o_fflags));
 `endif
+  // verilator coverage_on
 
 endmodule

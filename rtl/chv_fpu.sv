@@ -682,6 +682,8 @@ module chv_fpu
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   // Slot 0 carries the first accumulator EG of a scalar multiply-add
   chv_fpu_rd_vs1_limit :
@@ -740,5 +742,6 @@ module chv_fpu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown(o_disp_ready) && !$isunknown(o_rd_req.valid) && !$isunknown(o_wr_req.valid));
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -185,10 +185,13 @@ module chv_fpu_cmp
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fpu_cmp_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown(o_valid) && !$isunknown(o_busy));
 `endif
+  // verilator coverage_on
 
 endmodule

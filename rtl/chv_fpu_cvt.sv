@@ -390,10 +390,13 @@ module chv_fpu_cvt
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fpu_cvt_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown(o_valid) && !$isunknown(o_busy));
 `endif
+  // verilator coverage_on
 
 endmodule

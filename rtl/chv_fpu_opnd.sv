@@ -160,4 +160,17 @@ module chv_fpu_opnd
   assign o_opnd_src   = opnd_src;
   assign o_lane_tag   = lane_tag;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
+`ifndef SYNTHESIS
+  // Read data is live only in the cycle after the step was loaded
+  chv_fpu_opnd_live_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_live_r |-> d_valid_r && !d_beat_r);
+`endif
+  // verilator coverage_on
+
 endmodule

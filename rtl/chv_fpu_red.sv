@@ -278,6 +278,8 @@ module chv_fpu_red
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fpu_red_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -287,5 +289,6 @@ module chv_fpu_red
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fma_req |-> i_adv && (!inflight_r[o_fma_dst] || (i_res_valid && i_res_dst == o_fma_dst)));
 `endif
+  // verilator coverage_on
 
 endmodule

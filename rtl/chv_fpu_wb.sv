@@ -232,6 +232,8 @@ module chv_fpu_wb
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fpu_wb_may_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -254,5 +256,6 @@ module chv_fpu_wb
       o_wr_req
   ));
 `endif
+  // verilator coverage_on
 
 endmodule

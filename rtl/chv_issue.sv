@@ -287,7 +287,10 @@ module chv_issue
         RQ_SERIAL:  o_report_result = serial_old;
         RQ_SCALAR:  o_report_result = head_payload;
         RQ_ILLEGAL: o_report_result = '0;
+        // No encoding is left for the default
+        // verilator coverage_off
         default:      o_report_result = '0;
+        // verilator coverage_on
       endcase
     end
   end
@@ -741,6 +744,8 @@ module chv_issue
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   localparam int unsigned ORDER_W = 16;
 
@@ -826,5 +831,6 @@ module chv_issue
     !$isunknown({o_issue_ready, o_report_valid, o_alloc_valid, o_resolve_ok, o_commit,
                  o_flush}));
 `endif
+  // verilator coverage_on
 
 endmodule

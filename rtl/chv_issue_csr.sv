@@ -317,7 +317,10 @@ module chv_issue_csr
           vxsat_nxt = serial_new[0];
           vxrm_nxt  = vxrm_e'(serial_new[2:1]);
         end
+        // Decode marks only the four CSRs above as serial
+        // verilator coverage_off
         default: ;
+        // verilator coverage_on
       endcase
     end
 
@@ -375,6 +378,8 @@ module chv_issue_csr
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_issue_csr_serial_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_serial_report |-> !$isunknown(serial_write_r));
@@ -382,5 +387,6 @@ module chv_issue_csr
   chv_issue_csr_vtype_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !vtype_r.vill |-> vtype_r.vsew <= SEW_32 && vtype_r.vlmul != LMUL_RSV);
 `endif
+  // verilator coverage_on
 
 endmodule

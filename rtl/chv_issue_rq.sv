@@ -156,6 +156,8 @@ module chv_issue_rq
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   rq_ptr_t                count;
 
@@ -170,5 +172,6 @@ module chv_issue_rq
   chv_issue_rq_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     count <= rq_ptr_t'(RQ_DEPTH) && (resolve_r - head_r) <= count);
 `endif
+  // verilator coverage_on
 
 endmodule

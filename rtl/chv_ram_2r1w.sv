@@ -51,6 +51,8 @@ module chv_ram_2r1w #(
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_ram_wr_en_known : assert property (@(posedge i_clk)
     !$isunknown(i_wr_en));
@@ -58,5 +60,6 @@ module chv_ram_2r1w #(
   chv_ram_wr_addr_known : assert property (@(posedge i_clk)
     i_wr_en |-> !$isunknown(i_wr_addr));
 `endif
+  // verilator coverage_on
 
 endmodule

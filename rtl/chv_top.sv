@@ -482,6 +482,8 @@ module chv_top
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_report_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown(o_report_valid));
@@ -495,5 +497,6 @@ module chv_top
   chv_no_accept_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_issue_ready && !o_mem_req && !o_report_valid);
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -119,7 +119,10 @@ module chv_trap_ctrl
           state_nxt = ST_IDLE;
         end
       end
+      // Unused encodings of the state register
+      // verilator coverage_off
       default: state_nxt = ST_IDLE;
+      // verilator coverage_on
     endcase
   end
 
@@ -173,6 +176,8 @@ module chv_trap_ctrl
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   logic                   done_seen_r;
 
@@ -205,5 +210,6 @@ module chv_trap_ctrl
   chv_stop_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({o_hold, o_take, o_remove, o_ack, o_halt_req, o_stop_done}));
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -273,6 +273,8 @@ module chv_vrf
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   logic [NUM_UNITS-1:0] rd_req_valid;
   logic [NUM_UNITS-1:0] wr_req_valid;
@@ -318,5 +320,6 @@ module chv_vrf
     end
   end
 `endif
+  // verilator coverage_on
 
 endmodule
