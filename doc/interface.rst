@@ -384,8 +384,8 @@ and ceil(vl/8) elements.
 
 This release executes the vsetvl family, the CSR instructions above, every integer, fixed-point, multiply and divide
 instruction of Zve32x, the binary16 instructions of the Zvfh subset, the permutation and mask-scan instructions, and
-unit-stride, whole-register and mask loads and stores. Strided, indexed and fault-only-first accesses decode fully
-but raise an illegal-instruction trap in this release.
+unit-stride, strided, indexed (ordered and unordered), fault-only-first, whole-register and mask loads and stores.
+Segment accesses are outside the subset and trap by rule 1 of section 11.4.
 
 11.4 Legality
 -------------
@@ -429,7 +429,6 @@ and frm in effect when it issues.
    ``vfwcvt.f.xu.v``, ``vfwcvt.f.x.v``, ``vfncvt.xu.f.w``, ``vfncvt.x.f.w``, ``vfncvt.rtz.xu.f.w`` and
    ``vfncvt.rtz.x.f.w``.
 10. A floating-point instruction other than ``vfmv.f.s`` and ``vfmv.s.f`` issues with frm = 5, 6 or 7.
-11. The instruction belongs to a unit or an access mode that this release does not execute (section 11.3).
 
 The legality of CSR instructions is given in section 10. The vsetvl family is never illegal.
 
