@@ -12,7 +12,7 @@ include tools/tools.mk
 -include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test
+.PHONY: all lint lint-verilator lint-slang lint-format format elab test
 
 all: lint test elab
 
@@ -30,7 +30,7 @@ endef
 # Lint
 # =============================================================================
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(call check,lint-verilator,verilator --lint-only -Wall --top-module $(TOP) rtl/chv.vlt -F $(RTL_LIST))
@@ -45,6 +45,19 @@ SLANG_WAIVED := -Wno-unused -Wno-useless-cast -Wno-case-enum-explicit
 
 lint-slang:
 	$(call check,lint-slang,slang --top $(TOP) --error-limit 50 -Weverything $(SLANG_WAIVED) -F $(RTL_LIST))
+
+# Formatting by Verible with the settings in .verible-format. The check lists
+# every file of the RTL list that the formatter would change.
+FORMAT_FLAGS := .verible-format
+RTL_FILES     = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(shell cat $(RTL_LIST))))
+
+lint-format:
+	$(call check,lint-format,sh -c 'bad=0; for f in $(RTL_FILES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$f > /dev/null 2>&1 \
+	  || { echo "not formatted: $$f"; bad=1; }; done; exit $$bad')
+
+format:
+	@for f in $(RTL_FILES); do verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $$f; done
 
 # =============================================================================
 # Elaboration by synthesis

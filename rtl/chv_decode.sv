@@ -5,38 +5,38 @@
 module chv_decode
   import chv_pkg::*;
 (
-  input  logic         [    31:0] i_instr,
-  input  logic         [XLEN-1:0] i_rs1,
-  input  logic         [XLEN-1:0] i_rs2,
-  input  logic         [XLEN-1:0] i_frs1,
-  input  vtype_t                  i_vtype,
-  input  logic         [VL_W-1:0] i_vl,
-  input  logic     [VSTART_W-1:0] i_vstart,
-  input  vxrm_e                   i_vxrm,
-  input  frm_e                    i_frm,
-  output uop_t                    o_uop,
-  output instr_class_e            o_class,
-  output logic                    o_illegal,
-  output logic                    o_fault_first,
-  output logic                    o_mem,
-  output logic                    o_store,
-  output logic                    o_csr_serial
+  input  logic         [        31:0] i_instr,
+  input  logic         [    XLEN-1:0] i_rs1,
+  input  logic         [    XLEN-1:0] i_rs2,
+  input  logic         [    XLEN-1:0] i_frs1,
+  input  vtype_t                      i_vtype,
+  input  logic         [    VL_W-1:0] i_vl,
+  input  logic         [VSTART_W-1:0] i_vstart,
+  input  vxrm_e                       i_vxrm,
+  input  frm_e                        i_frm,
+  output uop_t                        o_uop,
+  output instr_class_e                o_class,
+  output logic                        o_illegal,
+  output logic                        o_fault_first,
+  output logic                        o_mem,
+  output logic                        o_store,
+  output logic                        o_csr_serial
 );
 
   // ===========================================================================
   // Constants and helpers
   // ===========================================================================
 
-  localparam logic signed [3:0] EEW_MIN_LOG2  = 4'sd0;
-  localparam logic signed [3:0] EEW_MAX_LOG2  = 4'sd2;
+  localparam logic signed [3:0] EEW_MIN_LOG2 = 4'sd0;
+  localparam logic signed [3:0] EEW_MAX_LOG2 = 4'sd2;
   localparam logic signed [3:0] EMUL_MIN_LOG2 = -4'sd3;
   localparam logic signed [3:0] EMUL_MAX_LOG2 = 4'sd3;
   localparam logic signed [3:0] MASK_EEW_LOG2 = -4'sd3;
-  localparam logic [15:0]       FP16_QNAN     = 16'h7E00;
+  localparam logic [15:0] FP16_QNAN = 16'h7E00;
 
   // Build masks widened to every encoding of their index
-  localparam logic [2**UNIT_W-1:0] UNIT_BUILT_MAP     = (2 ** UNIT_W)'(UNITS_BUILT);
-  localparam logic [7:0]           LSU_MODE_BUILT_MAP = 8'(LSU_MODES_BUILT);
+  localparam logic [2**UNIT_W-1:0] UNIT_BUILT_MAP = (2 ** UNIT_W)'(UNITS_BUILT);
+  localparam logic [7:0] LSU_MODE_BUILT_MAP = 8'(LSU_MODES_BUILT);
 
   // Register group of one operand, at least one register
   typedef struct packed {
@@ -45,34 +45,30 @@ module chv_decode
   } group_t;
 
   function automatic group_t make_group(logic used, logic [4:0] register, logic whole,
-                                        logic signed [3:0] eew_log2,
-                                        logic signed [3:0] emul_log2);
-    group_t     group;
-    logic [1:0] regs_log2;
-    logic [4:0] reg_mask;
-    regs_log2              = (emul_log2 < 4'sd0) ? 2'd0 : emul_log2[1:0];
-    reg_mask               = 5'((6'd1 << regs_log2) - 6'd1);
+                                        logic signed [3:0] eew_log2, logic signed [3:0] emul_log2);
+    group_t       group;
+    logic   [1:0] regs_log2;
+    logic   [4:0] reg_mask;
+    regs_log2 = (emul_log2 < 4'sd0) ? 2'd0 : emul_log2[1:0];
+    reg_mask = 5'((6'd1 << regs_log2) - 6'd1);
     group.legal            = !used || ((eew_log2 >= EEW_MIN_LOG2) && (eew_log2 <= EEW_MAX_LOG2) &&
                                        (emul_log2 >= EMUL_MIN_LOG2) &&
                                        (emul_log2 <= EMUL_MAX_LOG2) &&
                                        ((register & reg_mask) == 5'd0));
-    group.range.valid      = used;
-    group.range.whole      = used && whole;
-    group.range.lo         = used ? EG_ADDR_W'({register, 2'b00}) : '0;
-    group.range.hi         = used ? EG_ADDR_W'({register | reg_mask, 2'b11}) : '0;
+    group.range.valid = used;
+    group.range.whole = used && whole;
+    group.range.lo = used ? EG_ADDR_W'({register, 2'b00}) : '0;
+    group.range.hi = used ? EG_ADDR_W'({register | reg_mask, 2'b11}) : '0;
     return group;
   endfunction
 
   // A destination may overlap a source of another EEW only in the lowest part
   // of the source (narrower destination) or in the highest part of itself
   // (wider destination, source EMUL at least 1). Masks count as EEW 1.
-  function automatic logic overlap_legal(logic [EG_ADDR_W-1:0] dst_lo,
-                                         logic [EG_ADDR_W-1:0] dst_hi,
-                                         logic signed [3:0] dst_eew, logic src_valid,
-                                         logic [EG_ADDR_W-1:0] src_lo,
-                                         logic [EG_ADDR_W-1:0] src_hi,
-                                         logic signed [3:0] src_eew, logic src_fractional,
-                                         logic forbid);
+  function automatic logic overlap_legal(
+      logic [EG_ADDR_W-1:0] dst_lo, logic [EG_ADDR_W-1:0] dst_hi, logic signed [3:0] dst_eew,
+      logic src_valid, logic [EG_ADDR_W-1:0] src_lo, logic [EG_ADDR_W-1:0] src_hi,
+      logic signed [3:0] src_eew, logic src_fractional, logic forbid);
     logic overlap;
     overlap = src_valid && (dst_lo <= src_hi) && (src_lo <= dst_hi);
     if (!overlap) return 1'b1;
@@ -108,58 +104,58 @@ module chv_decode
   // Opcode tables
   // ===========================================================================
 
-  logic              known;
-  unit_e             unit;
-  logic [  OP_W-1:0] op;
-  logic              vd_used;
-  logic              vd_single;
-  logic              vd_fixed;
-  logic              vd_mask;
-  logic              vd_relative;
-  logic signed [3:0] vd_eew_code;
-  logic              vd_whole;
-  logic              vs1_used;
-  logic              vs1_single;
-  logic              vs1_fixed;
-  logic              vs1_mask;
-  logic              vs1_relative;
-  logic signed [3:0] vs1_eew_code;
-  logic              vs1_whole;
-  logic              vs2_used;
-  logic              vs2_single;
-  logic              vs2_fixed;
-  logic              vs2_mask;
-  logic              vs2_relative;
-  logic signed [3:0] vs2_eew_code;
-  logic              vs2_whole;
-  logic        [1:0] nregs_log2;
-  logic              vd_written;
-  logic              vd_read;
-  logic              mask_dst;
-  logic              scalar_dst;
-  logic              wide_dst;
-  logic              wide_src2;
-  logic        [1:0] ext_factor;
-  logic              carry;
-  logic              carry_in;
-  logic              reduction;
-  logic              vm_whole;
-  logic              needs_vstart0;
-  logic              no_overlap;
-  logic              v0_strict;
-  logic              vm_must_set;
-  logic              vm_must_clear;
-  logic              vtype_free;
-  logic              move_whole;
-  logic              uimm;
-  logic              fp;
-  logic              fp_sew8;
-  logic              fp_frm;
-  logic              is_mem;
-  logic              is_store;
-  logic              fault_first;
-  logic        [3:0] mem_nregs;
-  sew_e              mem_eew;
+  logic                   known;
+  unit_e                  unit;
+  logic        [OP_W-1:0] op;
+  logic                   vd_used;
+  logic                   vd_single;
+  logic                   vd_fixed;
+  logic                   vd_mask;
+  logic                   vd_relative;
+  logic signed [     3:0] vd_eew_code;
+  logic                   vd_whole;
+  logic                   vs1_used;
+  logic                   vs1_single;
+  logic                   vs1_fixed;
+  logic                   vs1_mask;
+  logic                   vs1_relative;
+  logic signed [     3:0] vs1_eew_code;
+  logic                   vs1_whole;
+  logic                   vs2_used;
+  logic                   vs2_single;
+  logic                   vs2_fixed;
+  logic                   vs2_mask;
+  logic                   vs2_relative;
+  logic signed [     3:0] vs2_eew_code;
+  logic                   vs2_whole;
+  logic        [     1:0] nregs_log2;
+  logic                   vd_written;
+  logic                   vd_read;
+  logic                   mask_dst;
+  logic                   scalar_dst;
+  logic                   wide_dst;
+  logic                   wide_src2;
+  logic        [     1:0] ext_factor;
+  logic                   carry;
+  logic                   carry_in;
+  logic                   reduction;
+  logic                   vm_whole;
+  logic                   needs_vstart0;
+  logic                   no_overlap;
+  logic                   v0_strict;
+  logic                   vm_must_set;
+  logic                   vm_must_clear;
+  logic                   vtype_free;
+  logic                   move_whole;
+  logic                   uimm;
+  logic                   fp;
+  logic                   fp_sew8;
+  logic                   fp_frm;
+  logic                   is_mem;
+  logic                   is_store;
+  logic                   fault_first;
+  logic        [     3:0] mem_nregs;
+  sew_e                   mem_eew;
 
   chv_decode_table u_table (
     .i_instr        (i_instr),
@@ -226,7 +222,7 @@ module chv_decode
   logic              vtype_ok;
 
   // Fractional LMUL must hold at least one SEW element within ELEN
-  assign sew_log2  = $signed({1'b0, i_vtype.vsew});
+  assign sew_log2 = $signed({1'b0, i_vtype.vsew});
   assign lmul_log2 = $signed({i_vtype.vlmul[2], i_vtype.vlmul});
   assign vtype_ok  = !i_vtype.vill && (i_vtype.vsew inside {SEW_8, SEW_16, SEW_32}) &&
                      (i_vtype.vlmul != LMUL_RSV) && (lmul_log2 >= sew_log2 - 4'sd2);
@@ -245,9 +241,9 @@ module chv_decode
   group_t            vs1_group;
   group_t            vs2_group;
 
-  assign vd_eew_log2   = vd_relative ? (sew_log2 + vd_eew_code) : vd_eew_code;
-  assign vs1_eew_log2  = vs1_relative ? (sew_log2 + vs1_eew_code) : vs1_eew_code;
-  assign vs2_eew_log2  = vs2_relative ? (sew_log2 + vs2_eew_code) : vs2_eew_code;
+  assign vd_eew_log2  = vd_relative ? (sew_log2 + vd_eew_code) : vd_eew_code;
+  assign vs1_eew_log2 = vs1_relative ? (sew_log2 + vs1_eew_code) : vs1_eew_code;
+  assign vs2_eew_log2 = vs2_relative ? (sew_log2 + vs2_eew_code) : vs2_eew_code;
 
   // EMUL = EEW / SEW * LMUL, or the whole-register count
   always_comb begin : emul_select
@@ -278,25 +274,41 @@ module chv_decode
   logic              overlap_ok;
   logic              v0_ok;
 
-  assign dst_range       = vd_written ? vd_group.range : '0;
-  assign vd_overlap_eew  = vd_mask ? MASK_EEW_LOG2 : vd_eew_log2;
+  assign dst_range = vd_written ? vd_group.range : '0;
+  assign vd_overlap_eew = vd_mask ? MASK_EEW_LOG2 : vd_eew_log2;
   assign vs1_overlap_eew = vs1_mask ? MASK_EEW_LOG2 : vs1_eew_log2;
   assign vs2_overlap_eew = vs2_mask ? MASK_EEW_LOG2 : vs2_eew_log2;
 
   // Reductions write a scalar and may overlap any source
-  assign overlap_ok = reduction || !dst_range.valid ||
-                      (overlap_legal(dst_range.lo, dst_range.hi, vd_overlap_eew,
-                                     vs1_group.range.valid, vs1_group.range.lo,
-                                     vs1_group.range.hi, vs1_overlap_eew, vs1_emul_log2 < 4'sd0,
-                                     no_overlap) &&
-                       overlap_legal(dst_range.lo, dst_range.hi, vd_overlap_eew,
-                                     vs2_group.range.valid, vs2_group.range.lo,
-                                     vs2_group.range.hi, vs2_overlap_eew, vs2_emul_log2 < 4'sd0,
-                                     no_overlap));
+  assign overlap_ok = reduction || !dst_range.valid || (overlap_legal(
+      dst_range.lo,
+      dst_range.hi,
+      vd_overlap_eew,
+      vs1_group.range.valid,
+      vs1_group.range.lo,
+      vs1_group.range.hi,
+      vs1_overlap_eew,
+      vs1_emul_log2 < 4'sd0,
+      no_overlap
+  ) && overlap_legal(
+      dst_range.lo,
+      dst_range.hi,
+      vd_overlap_eew,
+      vs2_group.range.valid,
+      vs2_group.range.lo,
+      vs2_group.range.hi,
+      vs2_overlap_eew,
+      vs2_emul_log2 < 4'sd0,
+      no_overlap
+  ));
 
   // v0 is read whenever vm is clear, as a mask, a carry or a merge selector
-  assign vm_range = '{valid: !vm_bit, whole: !vm_bit && vm_whole, lo: '0,
-                      hi: vm_bit ? '0 : EG_ADDR_W'(EGS_PER_REG - 1)};
+  assign vm_range = '{
+          valid: !vm_bit,
+          whole: !vm_bit && vm_whole,
+          lo: '0,
+          hi: vm_bit ? '0 : EG_ADDR_W'(EGS_PER_REG - 1)
+      };
   assign v0_ok    = vm_bit || !dst_range.valid || (dst_range.lo >= EG_ADDR_W'(EGS_PER_REG)) ||
                     reduction || (mask_dst && !v0_strict);
 
@@ -319,13 +331,13 @@ module chv_decode
   logic csr_writes;
   logic csr_illegal;
 
-  assign illegal_opcode  = !known;
-  assign illegal_vtype   = !vtype_free && !vtype_ok;
+  assign illegal_opcode = !known;
+  assign illegal_vtype = !vtype_free && !vtype_ok;
   assign illegal_fp      = fp && ((i_vtype.vsew != (fp_sew8 ? SEW_8 : SEW_16)) ||
                                   (fp_frm && (i_frm inside {FRM_RSV5, FRM_RSV6, FRM_DYN})));
-  assign illegal_vstart  = needs_vstart0 && (i_vstart != '0);
-  assign illegal_vm      = (vm_must_set && !vm_bit) || (vm_must_clear && vm_bit);
-  assign illegal_group   = !(vd_group.legal && vs1_group.legal && vs2_group.legal);
+  assign illegal_vstart = needs_vstart0 && (i_vstart != '0);
+  assign illegal_vm = (vm_must_set && !vm_bit) || (vm_must_clear && vm_bit);
+  assign illegal_group = !(vd_group.legal && vs1_group.legal && vs2_group.legal);
   assign illegal_overlap = !overlap_ok || !v0_ok;
   assign illegal_unbuilt = !UNIT_BUILT_MAP[unit] ||
                            ((unit == UNIT_LSU) && !LSU_MODE_BUILT_MAP[op[2:0]]);
@@ -339,8 +351,8 @@ module chv_decode
                                           CSR_VXRM, CSR_VCSR, CSR_VL, CSR_VTYPE, CSR_VLENB,
                                           CSR_VIMPL};
   assign csr_read_only = csr_addr inside {CSR_VL, CSR_VTYPE, CSR_VLENB, CSR_VIMPL};
-  assign csr_writes    = (funct3[1:0] == 2'b01) || (vs1_field != 5'd0);
-  assign csr_illegal   = !csr_known || (csr_read_only && csr_writes);
+  assign csr_writes = (funct3[1:0] == 2'b01) || (vs1_field != 5'd0);
+  assign csr_illegal = !csr_known || (csr_read_only && csr_writes);
 
   always_comb begin : class_select
     o_class   = CLASS_VEC;
@@ -354,8 +366,8 @@ module chv_decode
     end
   end
 
-  assign o_mem         = (o_class == CLASS_VEC) && is_mem && !o_illegal;
-  assign o_store       = o_mem && is_store;
+  assign o_mem = (o_class == CLASS_VEC) && is_mem && !o_illegal;
+  assign o_store = o_mem && is_store;
   assign o_fault_first = o_mem && fault_first;
   assign o_csr_serial  = (o_class == CLASS_CSR) && !o_illegal &&
                          (csr_addr inside {CSR_VXSAT, CSR_FFLAGS, CSR_VCSR, CSR_FCSR});
@@ -364,14 +376,13 @@ module chv_decode
   // Scalar operands
   // ===========================================================================
 
-  src_kind_e       src1_kind;
-  logic [XLEN-1:0] scalar;
-  logic [XLEN-1:0] scalar2;
-  logic [XLEN-1:0] fp_value;
+  src_kind_e            src1_kind;
+  logic      [XLEN-1:0] scalar;
+  logic      [XLEN-1:0] scalar2;
+  logic      [XLEN-1:0] fp_value;
 
   // A binary16 operand that is not NaN-boxed reads as the canonical NaN
-  assign fp_value = (i_frs1[31:16] == 16'hFFFF) ? {16'h0000, i_frs1[15:0]} :
-                                                  {16'h0000, FP16_QNAN};
+  assign fp_value = (i_frs1[31:16] == 16'hFFFF) ? {16'h0000, i_frs1[15:0]} : {16'h0000, FP16_QNAN};
 
   always_comb begin : scalar_select
     src1_kind = SRC_VEC;
@@ -476,30 +487,21 @@ module chv_decode
 
   always_comb begin
     if (inputs_known) begin
-      chv_decode_legal_unit :
-      assert final (!legal_vec || (o_uop.unit != UNIT_NONE));
-      chv_decode_setvl_legal :
-      assert final ((o_class != CLASS_SETVL) || !o_illegal);
-      chv_decode_dst_order :
-      assert final (!o_uop.dst.valid || (o_uop.dst.lo <= o_uop.dst.hi));
-      chv_decode_mem_lsu :
-      assert final (!o_mem || (o_uop.unit == UNIT_LSU));
-      chv_decode_store_is_mem :
-      assert final (!o_store || o_mem);
-      chv_decode_ff_is_load :
-      assert final (!o_fault_first || (o_mem && !o_store));
-      chv_decode_trap_free :
-      assert final (!legal_vec || (o_uop.trap_free == !o_mem));
+      chv_decode_legal_unit : assert final (!legal_vec || (o_uop.unit != UNIT_NONE));
+      chv_decode_setvl_legal : assert final ((o_class != CLASS_SETVL) || !o_illegal);
+      chv_decode_dst_order : assert final (!o_uop.dst.valid || (o_uop.dst.lo <= o_uop.dst.hi));
+      chv_decode_mem_lsu : assert final (!o_mem || (o_uop.unit == UNIT_LSU));
+      chv_decode_store_is_mem : assert final (!o_store || o_mem);
+      chv_decode_ff_is_load : assert final (!o_fault_first || (o_mem && !o_store));
+      chv_decode_trap_free : assert final (!legal_vec || (o_uop.trap_free == !o_mem));
       chv_decode_mask_dst_one_reg :
       assert final (!legal_vec || !o_uop.mask_dst ||
                     (o_uop.dst.hi == o_uop.dst.lo + EG_ADDR_W'(EGS_PER_REG - 1)));
-      chv_decode_dst_kind :
-      assert final (!legal_vec || !(o_uop.mask_dst && o_uop.scalar_dst));
+      chv_decode_dst_kind : assert final (!legal_vec || !(o_uop.mask_dst && o_uop.scalar_dst));
       chv_decode_dst_aligned :
       assert final (!legal_vec || !o_uop.dst.valid ||
                     ((o_uop.dst.lo & (o_uop.dst.hi - o_uop.dst.lo)) == '0));
-      chv_decode_tag_zero :
-      assert final (o_uop.tag == '0);
+      chv_decode_tag_zero : assert final (o_uop.tag == '0);
     end
   end
 
@@ -508,8 +510,7 @@ module chv_decode
       if (inputs_known) begin
         chv_decode_src_order :
         assert final (!o_uop.src[k].valid || (o_uop.src[k].lo <= o_uop.src[k].hi));
-        chv_decode_src_whole_valid :
-        assert final (!o_uop.src[k].whole || o_uop.src[k].valid);
+        chv_decode_src_whole_valid : assert final (!o_uop.src[k].whole || o_uop.src[k].valid);
       end
     end
   end

@@ -50,11 +50,11 @@ package chv_decode_pkg;
   } kind_e;
 
   // Operand forms, one bit each for .vv, .vx/.vf and .vi
-  localparam logic [2:0] FORMS_V   = 3'b001;
-  localparam logic [2:0] FORMS_X   = 3'b010;
-  localparam logic [2:0] FORMS_I   = 3'b100;
-  localparam logic [2:0] FORMS_VX  = 3'b011;
-  localparam logic [2:0] FORMS_XI  = 3'b110;
+  localparam logic [2:0] FORMS_V = 3'b001;
+  localparam logic [2:0] FORMS_X = 3'b010;
+  localparam logic [2:0] FORMS_I = 3'b100;
+  localparam logic [2:0] FORMS_VX = 3'b011;
+  localparam logic [2:0] FORMS_XI = 3'b110;
   localparam logic [2:0] FORMS_VXI = 3'b111;
 
   typedef struct packed {

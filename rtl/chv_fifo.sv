@@ -3,26 +3,26 @@
 // =============================================================================
 
 module chv_fifo #(
-  parameter int unsigned WIDTH   = 8,
-  parameter int unsigned DEPTH   = 2,
+  parameter  int unsigned WIDTH   = 8,
+  parameter  int unsigned DEPTH   = 2,
   localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
   input  logic               i_clk,
   input  logic               i_rst_n,
   input  logic               i_push,
-  input  logic [WIDTH-1:0]   i_push_data,
+  input  logic [  WIDTH-1:0] i_push_data,
   input  logic               i_pop,
-  output logic [WIDTH-1:0]   o_pop_data,
+  output logic [  WIDTH-1:0] o_pop_data,
   output logic               o_empty,
   output logic               o_full,
   output logic [COUNT_W-1:0] o_count
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] store_r;
-  logic [PTR_W-1:0]            rd_ptr_r;
-  logic [PTR_W-1:0]            wr_ptr_r;
-  logic [COUNT_W-1:0]          count_r;
+  logic [  DEPTH-1:0][WIDTH-1:0] store_r;
+  logic [  PTR_W-1:0]            rd_ptr_r;
+  logic [  PTR_W-1:0]            wr_ptr_r;
+  logic [COUNT_W-1:0]            count_r;
 
   // ===========================================================================
   // Pointers
@@ -47,7 +47,9 @@ module chv_fifo #(
       if (i_pop) begin
         rd_ptr_r <= next_ptr(rd_ptr_r);
       end
-      case ({i_push, i_pop})
+      case ({
+        i_push, i_pop
+      })
         2'b10:   count_r <= count_r + COUNT_W'(32'd1);
         2'b01:   count_r <= count_r - COUNT_W'(32'd1);
         default: count_r <= count_r;
@@ -74,9 +76,9 @@ module chv_fifo #(
       end
     end
   end
-  assign o_empty    = (count_r == '0);
-  assign o_full     = (32'(count_r) == DEPTH);
-  assign o_count    = count_r;
+  assign o_empty = (count_r == '0);
+  assign o_full  = (32'(count_r) == DEPTH);
+  assign o_count = count_r;
 
   // ===========================================================================
   // Assertions
@@ -85,14 +87,14 @@ module chv_fifo #(
   // Simulation checks, which synthesis drops
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_fifo_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> !o_full);
+  chv_fifo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full);
 
-  chv_fifo_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pop |-> !o_empty);
+  chv_fifo_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
 
-  chv_fifo_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(count_r) <= DEPTH);
+  chv_fifo_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
 `endif
   // verilator coverage_on
 

@@ -6,34 +6,34 @@ module chv_fpu
   import chv_pkg::*;
   import chv_fpu_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_half,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_half,
 
-    // Dispatch
-    input  logic                 i_disp_valid,
-    input  logic [WIN_IDX_W-1:0] i_disp_entry,
-    input  uop_t                 i_disp_uop,
-    output logic                 o_disp_ready,
+  // Dispatch
+  input  logic                 i_disp_valid,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
+  input  uop_t                 i_disp_uop,
+  output logic                 o_disp_ready,
 
-    // Sequencer state
-    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
-    input logic [WIN_DEPTH-1:0]                                 i_may_write,
-    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
-    input logic                                                 i_halt,
-    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+  // Sequencer state
+  input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+  input logic                                                 i_halt,
+  input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
 
-    // Register file
-    output vrf_rd_req_t                          o_rd_req,
-    input  logic                                 i_rd_gnt,
-    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
-    output vrf_wr_req_t                          o_wr_req,
-    input  logic                                 i_wr_gnt,
-    input  logic        [    VLEN-1:0]           i_v0,
+  // Register file
+  output vrf_rd_req_t                          o_rd_req,
+  input  logic                                 i_rd_gnt,
+  input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+  output vrf_wr_req_t                          o_wr_req,
+  input  logic                                 i_wr_gnt,
+  input  logic        [    VLEN-1:0]           i_v0,
 
-    // Events
-    output unit_evt_t o_evt
+  // Events
+  output unit_evt_t o_evt
 );
 
   // ===========================================================================
@@ -83,19 +83,19 @@ module chv_fpu
   logic                       grp_last;
   logic                       slot_free;
   logic                       issue;
-  logic       [  LANES-1:0]   lane_enter;
+  logic       [    LANES-1:0] lane_enter;
   logic                       fresh_valid;
   logic                       final_issue;
   logic                       none_push;
-  logic       [  LANES-1:0]   active;
-  logic       [     PEND_W-1:0] active_count;
+  logic       [    LANES-1:0] active;
+  logic       [   PEND_W-1:0] active_count;
   fpu_step_t                  step;
 
-  assign halting   = i_halt && cur_valid_r && (cur_r.entry == i_halt_entry);
+  assign halting = i_halt && cur_valid_r && (cur_r.entry == i_halt_entry);
 
-  assign elem_base  = (ELEM_IDX_W + 1)'(step_r) << cur_r.elem_lg;
-  assign preload    = (cur_r.kind == KIND_MACC) && cur_r.src1_vec && !preload_done_r;
-  assign last_step  = step_r == cur_r.last;
+  assign elem_base = (ELEM_IDX_W + 1)'(step_r) << cur_r.elem_lg;
+  assign preload = (cur_r.kind == KIND_MACC) && cur_r.src1_vec && !preload_done_r;
+  assign last_step = step_r == cur_r.last;
   assign rd_vd_next = (cur_r.kind == KIND_MACC) && (preload || !last_step);
 
   assign dst_addr = (cur_r.kind == KIND_RED) ? cur_r.dst_lo :
@@ -138,22 +138,22 @@ module chv_fpu
   // Read request
   // ===========================================================================
 
-  vrf_rd_req_t                req_r;
-  vrf_rd_req_t                req_nxt;
-  vrf_rd_req_t                cand_req;
-  vrf_rd_req_t                disp_req;
-  logic       [   STEP_W-1:0] cand_step;
-  logic                       cand_preload;
-  logic                       cand_done;
-  logic                       cand_ok;
-  logic                       disp_take;
-  logic                       disp_preload;
-  logic                       disp_ok;
-  logic                       step_single;
-  logic                       stage_free;
-  logic                       slot_room;
-  logic                       width_ok;
-  logic                       req_hold;
+  vrf_rd_req_t              req_r;
+  vrf_rd_req_t              req_nxt;
+  vrf_rd_req_t              cand_req;
+  vrf_rd_req_t              disp_req;
+  logic        [STEP_W-1:0] cand_step;
+  logic                     cand_preload;
+  logic                     cand_done;
+  logic                     cand_ok;
+  logic                     disp_take;
+  logic                     disp_preload;
+  logic                     disp_ok;
+  logic                     step_single;
+  logic                     stage_free;
+  logic                     slot_room;
+  logic                     width_ok;
+  logic                     req_hold;
 
   // The request is granted only when the operand stage and a write-back slot
   // are free in that cycle, so both are checked a cycle ahead. A reduction
@@ -161,7 +161,7 @@ module chv_fpu
   // only once the one before it has left.
   assign step_single = (step.kind != KIND_RED) &&
                        !(step.half && (step.src_size != SIZE_32) && (step.dst_size != SIZE_32));
-  assign stage_free  = issue ? step_single : (!d_valid_r || d_finish || (d_r.kind != KIND_RED));
+  assign stage_free = issue ? step_single : (!d_valid_r || d_finish || (d_r.kind != KIND_RED));
 
   // At half width nothing new starts while pipe 1 still drains full-width work.
   // A request loaded just before a switch to half width may still be granted,
@@ -169,26 +169,26 @@ module chv_fpu
   assign width_ok = !i_half || (!pipe1_busy && !lane_enter[1]);
 
   // Step that is current in the next cycle if nothing is dispatched
-  assign cand_step    = (req_r.valid && !preload && !last_step) ? step_r + STEP_W'(1'b1) : step_r;
+  assign cand_step = (req_r.valid && !preload && !last_step) ? step_r + STEP_W'(1'b1) : step_r;
   assign cand_preload = preload && !req_r.valid;
-  assign cand_done    = steps_done_r || (req_r.valid && !preload && last_step);
+  assign cand_done = steps_done_r || (req_r.valid && !preload && last_step);
 
   assign cand_ok = cur_valid_r && !cand_done && (cur_r.kind != KIND_NONE) && !halting &&
                    !i_flush_mask[cur_r.entry] && stage_free && width_ok &&
-                   (cand_preload || (cur_r.kind == KIND_RED) || !opens_group(cur_r, cand_step) ||
-                    slot_room);
+                   (cand_preload || (cur_r.kind == KIND_RED) || !opens_group(
+      cur_r, cand_step
+  ) || slot_room);
 
   // First step of a newly dispatched instruction
-  assign disp_take    = i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry];
+  assign disp_take = i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry];
   assign disp_preload = (disp_instr.kind == KIND_MACC) && disp_instr.src1_vec;
   assign disp_ok      = (disp_instr.kind != KIND_NONE) && stage_free && width_ok &&
                         (disp_preload || (disp_instr.kind == KIND_RED) || slot_room);
 
   always_comb begin
-    cand_req       = step_read(cur_r, cand_step, cand_preload, i_rd_limit[cur_r.entry]);
+    cand_req = step_read(cur_r, cand_step, cand_preload, i_rd_limit[cur_r.entry]);
     cand_req.valid = cand_req.valid && cand_ok;
-    disp_req       = step_read(disp_instr, disp_instr.first, disp_preload,
-                               i_rd_limit[i_disp_entry]);
+    disp_req = step_read(disp_instr, disp_instr.first, disp_preload, i_rd_limit[i_disp_entry]);
     disp_req.valid = disp_req.valid && disp_ok;
   end
 
@@ -218,7 +218,7 @@ module chv_fpu
 
   assign issue = req_r.valid && i_rd_gnt && !halting;
 
-  assign none_push   = cur_valid_r && (cur_r.kind == KIND_NONE) && slot_free && !halting;
+  assign none_push = cur_valid_r && (cur_r.kind == KIND_NONE) && slot_free && !halting;
   assign final_issue = (issue && !preload && last_step && (cur_r.kind != KIND_RED)) || none_push ||
                        red_push;
 
@@ -246,14 +246,14 @@ module chv_fpu
     step.slot      = grp_first ? wb_tail : wb_tail - SLOT_W'(1'b1);
     for (int unsigned j = 0; j < LANES; j++) begin
       logic [2:0] sub;
-      step.elem[j] = ELEM_IDX_W'(elem_base + (ELEM_IDX_W + 1)'(j));
-      sub = {1'b0, (step_r[0] & cur_r.vs2_shift), 1'b0} >> !cur_r.elem_lg;
-      sub = sub | 3'(j);
+      step.elem[j]     = ELEM_IDX_W'(elem_base + (ELEM_IDX_W + 1)'(j));
+      sub              = {1'b0, (step_r[0] & cur_r.vs2_shift), 1'b0} >> !cur_r.elem_lg;
+      sub              = sub | 3'(j);
       step.src_byte[j] = 2'(sub << cur_r.src_size);
       if (cur_r.kind == KIND_MASK) begin
         step.dst_pos[j] = step.elem[j][4:0];
       end else if (cur_r.kind == KIND_NARROW) begin
-        sub = ({1'b0, step_r[0], 1'b0} >> !cur_r.elem_lg) | 3'(j);
+        sub             = ({1'b0, step_r[0], 1'b0} >> !cur_r.elem_lg) | 3'(j);
         step.dst_pos[j] = 5'(sub << (3'd3 + 3'(cur_r.dst_size)));
       end else begin
         step.dst_pos[j] = 5'(j << (3'd3 + 3'(cur_r.dst_size)));
@@ -316,54 +316,54 @@ module chv_fpu
   logic                       beat_wants;
   logic                       pair_enter;
   logic                       red_elem_ready;
-  logic [1:0]                 adv;
+  logic     [      1:0]       adv;
   logic                       phase_r;
-  logic [15:0]                red_scalar;
-  logic [LANES-1:0][15:0]     opnd_a;
-  logic [LANES-1:0][15:0]     opnd_b;
-  logic [LANES-1:0][15:0]     opnd_c;
-  logic [LANES-1:0][31:0]     opnd_src;
+  logic     [     15:0]       red_scalar;
+  logic     [LANES-1:0][15:0] opnd_a;
+  logic     [LANES-1:0][15:0] opnd_b;
+  logic     [LANES-1:0][15:0] opnd_c;
+  logic     [LANES-1:0][31:0] opnd_src;
   fpu_tag_t [LANES-1:0]       lane_tag;
 
   chv_fpu_opnd u_opnd (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_flush_mask     (i_flush_mask),
-    .i_load           (issue && !i_flush_mask[cur_r.entry]),
-    .i_step           (step),
-    .i_rd_data        (i_rd_data),
-    .i_adv            (adv[0]),
-    .i_red_elem_ready (red_elem_ready),
-    .o_valid          (d_valid_r),
-    .o_step           (d_r),
-    .o_live           (d_live_r),
-    .o_finish         (d_finish),
-    .o_two_beats      (two_beats),
-    .o_beat_lane      (beat_lane),
-    .o_beat_go        (beat_go),
-    .o_pair_enter     (pair_enter),
-    .o_beat_wants     (beat_wants),
-    .o_red_scalar     (red_scalar),
-    .o_opnd_a         (opnd_a),
-    .o_opnd_b         (opnd_b),
-    .o_opnd_c         (opnd_c),
-    .o_opnd_src       (opnd_src),
-    .o_lane_tag       (lane_tag)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_flush_mask    (i_flush_mask),
+    .i_load          (issue && !i_flush_mask[cur_r.entry]),
+    .i_step          (step),
+    .i_rd_data       (i_rd_data),
+    .i_adv           (adv[0]),
+    .i_red_elem_ready(red_elem_ready),
+    .o_valid         (d_valid_r),
+    .o_step          (d_r),
+    .o_live          (d_live_r),
+    .o_finish        (d_finish),
+    .o_two_beats     (two_beats),
+    .o_beat_lane     (beat_lane),
+    .o_beat_go       (beat_go),
+    .o_pair_enter    (pair_enter),
+    .o_beat_wants    (beat_wants),
+    .o_red_scalar    (red_scalar),
+    .o_opnd_a        (opnd_a),
+    .o_opnd_b        (opnd_b),
+    .o_opnd_c        (opnd_c),
+    .o_opnd_src      (opnd_src),
+    .o_lane_tag      (lane_tag)
   );
 
   // ===========================================================================
   // Pipes
   // ===========================================================================
 
-  logic                       red_fma_req;
-  logic [               15:0] red_fma_a;
-  logic [               15:0] red_fma_b;
-  logic [      RED_IDX_W-1:0] red_fma_dst;
-  logic [          LANES-1:0] lane_src;
-  logic [          LANES-1:0] fma_valid_in;
-  fma_in_t [LANES-1:0]        fma_in;
-  fpu_tag_t [LANES-1:0]       fma_tag_in;
-  logic [LANES-1:0][WIN_IDX_W-1:0] in_entry;
+  logic                                    red_fma_req;
+  logic     [         15:0]                red_fma_a;
+  logic     [         15:0]                red_fma_b;
+  logic     [RED_IDX_W-1:0]                red_fma_dst;
+  logic     [    LANES-1:0]                lane_src;
+  logic     [    LANES-1:0]                fma_valid_in;
+  fma_in_t  [    LANES-1:0]                fma_in;
+  fpu_tag_t [    LANES-1:0]                fma_tag_in;
+  logic     [    LANES-1:0][WIN_IDX_W-1:0] in_entry;
 
   // Alternate the pipes after a switch to half width while pipe 1 drains,
   // giving pipe 0 the cycle when new work waits for it.
@@ -408,90 +408,90 @@ module chv_fpu
       in_entry[p]     = d_r.entry;
     end
     if (red_fma_req) begin
-      fma_in[0]              = fma_operands(FPU_ADD, red_fma_a, red_fma_b, 16'h0000);
-      fma_tag_in[0]          = '0;
-      fma_tag_in[0].to_red   = 1'b1;
-      fma_tag_in[0].red_dst  = red_fma_dst;
-      fma_valid_in[0]        = 1'b1;
-      in_entry[0]            = cur_r.entry;
+      fma_in[0]             = fma_operands(FPU_ADD, red_fma_a, red_fma_b, 16'h0000);
+      fma_tag_in[0]         = '0;
+      fma_tag_in[0].to_red  = 1'b1;
+      fma_tag_in[0].red_dst = red_fma_dst;
+      fma_valid_in[0]       = 1'b1;
+      in_entry[0]           = cur_r.entry;
     end
   end
 
-  logic [LANES-1:0]                 fma_out_valid;
-  fpu_tag_t [LANES-1:0]             fma_out_tag;
-  logic [LANES-1:0][15:0]           fma_out_result;
-  logic [LANES-1:0][4:0]            fma_out_fflags;
-  logic [LANES-1:0]                 fma_busy;
-  logic [LANES-1:0]                 fma_held;
-  logic [LANES-1:0]                 cmp_out_valid;
-  fpu_tag_t [LANES-1:0]             cmp_out_tag;
-  logic [LANES-1:0][15:0]           cmp_out_result;
-  logic [LANES-1:0][4:0]            cmp_out_fflags;
-  logic [LANES-1:0]                 cmp_busy;
-  logic [LANES-1:0]                 cvt_out_valid;
-  fpu_tag_t [LANES-1:0]             cvt_out_tag;
-  logic [LANES-1:0][31:0]           cvt_out_result;
-  logic [LANES-1:0][4:0]            cvt_out_fflags;
-  logic [LANES-1:0]                 cvt_busy;
+  logic     [LANES-1:0]       fma_out_valid;
+  fpu_tag_t [LANES-1:0]       fma_out_tag;
+  logic     [LANES-1:0][15:0] fma_out_result;
+  logic     [LANES-1:0][ 4:0] fma_out_fflags;
+  logic     [LANES-1:0]       fma_busy;
+  logic     [LANES-1:0]       fma_held;
+  logic     [LANES-1:0]       cmp_out_valid;
+  fpu_tag_t [LANES-1:0]       cmp_out_tag;
+  logic     [LANES-1:0][15:0] cmp_out_result;
+  logic     [LANES-1:0][ 4:0] cmp_out_fflags;
+  logic     [LANES-1:0]       cmp_busy;
+  logic     [LANES-1:0]       cvt_out_valid;
+  fpu_tag_t [LANES-1:0]       cvt_out_tag;
+  logic     [LANES-1:0][31:0] cvt_out_result;
+  logic     [LANES-1:0][ 4:0] cvt_out_fflags;
+  logic     [LANES-1:0]       cvt_busy;
 
   for (genvar p = 0; p < LANES; p++) begin : g_pipe
     chv_fma16 u_fma (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_adv       (adv[p]),
-        .i_flush_mask(i_flush_mask),
-        .i_valid     (fma_valid_in[p]),
-        .i_entry     (in_entry[p]),
-        .i_tag       (fma_tag_in[p]),
-        .i_x         (fma_in[p].x),
-        .i_y         (fma_in[p].y),
-        .i_z         (fma_in[p].z),
-        .i_neg_prod  (fma_in[p].neg_prod),
-        .i_neg_add   (fma_in[p].neg_add),
-        .i_mul_only  (fma_in[p].mul_only),
-        .i_rm        (d_r.rm),
-        .o_valid     (fma_out_valid[p]),
-        .o_tag       (fma_out_tag[p]),
-        .o_result    (fma_out_result[p]),
-        .o_fflags    (fma_out_fflags[p]),
-        .o_held      (fma_held[p]),
-        .o_busy      (fma_busy[p])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_adv       (adv[p]),
+      .i_flush_mask(i_flush_mask),
+      .i_valid     (fma_valid_in[p]),
+      .i_entry     (in_entry[p]),
+      .i_tag       (fma_tag_in[p]),
+      .i_x         (fma_in[p].x),
+      .i_y         (fma_in[p].y),
+      .i_z         (fma_in[p].z),
+      .i_neg_prod  (fma_in[p].neg_prod),
+      .i_neg_add   (fma_in[p].neg_add),
+      .i_mul_only  (fma_in[p].mul_only),
+      .i_rm        (d_r.rm),
+      .o_valid     (fma_out_valid[p]),
+      .o_tag       (fma_out_tag[p]),
+      .o_result    (fma_out_result[p]),
+      .o_fflags    (fma_out_fflags[p]),
+      .o_held      (fma_held[p]),
+      .o_busy      (fma_busy[p])
     );
 
     chv_fpu_cmp u_cmp (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_adv       (adv[p]),
-        .i_flush_mask(i_flush_mask),
-        .i_valid     (lane_enter[p] && (d_r.path == PATH_CMP)),
-        .i_entry     (d_r.entry),
-        .i_tag       (lane_tag[lane_src[p]]),
-        .i_op        (d_r.op),
-        .i_a         (opnd_a[p]),
-        .i_b         (opnd_b[p]),
-        .o_valid     (cmp_out_valid[p]),
-        .o_tag       (cmp_out_tag[p]),
-        .o_result    (cmp_out_result[p]),
-        .o_fflags    (cmp_out_fflags[p]),
-        .o_busy      (cmp_busy[p])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_adv       (adv[p]),
+      .i_flush_mask(i_flush_mask),
+      .i_valid     (lane_enter[p] && (d_r.path == PATH_CMP)),
+      .i_entry     (d_r.entry),
+      .i_tag       (lane_tag[lane_src[p]]),
+      .i_op        (d_r.op),
+      .i_a         (opnd_a[p]),
+      .i_b         (opnd_b[p]),
+      .o_valid     (cmp_out_valid[p]),
+      .o_tag       (cmp_out_tag[p]),
+      .o_result    (cmp_out_result[p]),
+      .o_fflags    (cmp_out_fflags[p]),
+      .o_busy      (cmp_busy[p])
     );
 
     chv_fpu_cvt u_cvt (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_adv       (adv[p]),
-        .i_flush_mask(i_flush_mask),
-        .i_valid     (lane_enter[p] && (d_r.path == PATH_CVT)),
-        .i_entry     (d_r.entry),
-        .i_tag       (lane_tag[lane_src[p]]),
-        .i_op        (d_r.op),
-        .i_rm        (d_r.rm),
-        .i_src       (opnd_src[p]),
-        .o_valid     (cvt_out_valid[p]),
-        .o_tag       (cvt_out_tag[p]),
-        .o_result    (cvt_out_result[p]),
-        .o_fflags    (cvt_out_fflags[p]),
-        .o_busy      (cvt_busy[p])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_adv       (adv[p]),
+      .i_flush_mask(i_flush_mask),
+      .i_valid     (lane_enter[p] && (d_r.path == PATH_CVT)),
+      .i_entry     (d_r.entry),
+      .i_tag       (lane_tag[lane_src[p]]),
+      .i_op        (d_r.op),
+      .i_rm        (d_r.rm),
+      .i_src       (opnd_src[p]),
+      .o_valid     (cvt_out_valid[p]),
+      .o_tag       (cvt_out_tag[p]),
+      .o_result    (cvt_out_result[p]),
+      .o_fflags    (cvt_out_fflags[p]),
+      .o_busy      (cvt_busy[p])
     );
   end
 
@@ -508,42 +508,41 @@ module chv_fpu
   logic        red_busy;
   logic        red_res_valid;
 
-  assign red_elem_valid  = d_valid_r && (d_r.kind == KIND_RED);
+  assign red_elem_valid = d_valid_r && (d_r.kind == KIND_RED);
   assign red_elem_active = d_r.active[beat_lane];
-  assign red_res_valid   = fma_out_valid[0] && fma_out_tag[0].to_red;
+  assign red_res_valid = fma_out_valid[0] && fma_out_tag[0].to_red;
   assign red_push        = cur_valid_r && (cur_r.kind == KIND_RED) && red_result_valid &&
                            slot_free && !halting;
 
   chv_fpu_red u_red (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_start       (i_disp_valid && o_disp_ready && (disp_instr.kind == KIND_RED)),
-      .i_clear       (cur_valid_r && (cur_r.kind == KIND_RED) &&
-                      (i_flush_mask[cur_r.entry] || halt_now)),
-      .i_op          (cur_r.op),
-      .i_scalar_valid(red_elem_valid && d_live_r && d_r.red_first),
-      .i_scalar      (red_scalar),
-      .i_elem_valid  (red_elem_valid),
-      .i_elem_active (red_elem_active),
-      .i_elem_index  (d_r.elem[beat_lane][2:0]),
-      .i_elem        (opnd_a[0]),
-      .o_elem_ready  (red_elem_ready),
-      .i_finish      (red_elem_valid && d_finish && d_r.red_last),
-      .o_fma_req     (red_fma_req),
-      .i_adv         (adv[0]),
-      .o_fma_a       (red_fma_a),
-      .o_fma_b       (red_fma_b),
-      .o_fma_dst     (red_fma_dst),
-      .i_res_held    (fma_held[0] && fma_out_tag[0].to_red),
-      .i_res_valid   (red_res_valid),
-      .i_res_dst     (fma_out_tag[0].red_dst),
-      .i_res_value   (fma_out_result[0]),
-      .i_res_fflags  (fma_out_fflags[0]),
-      .o_result_valid(red_result_valid),
-      .o_result      (red_result),
-      .o_fflags      (red_fflags),
-      .i_result_taken(red_push),
-      .o_busy        (red_busy)
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(i_disp_valid && o_disp_ready && (disp_instr.kind == KIND_RED)),
+    .i_clear(cur_valid_r && (cur_r.kind == KIND_RED) && (i_flush_mask[cur_r.entry] || halt_now)),
+    .i_op(cur_r.op),
+    .i_scalar_valid(red_elem_valid && d_live_r && d_r.red_first),
+    .i_scalar(red_scalar),
+    .i_elem_valid(red_elem_valid),
+    .i_elem_active(red_elem_active),
+    .i_elem_index(d_r.elem[beat_lane][2:0]),
+    .i_elem(opnd_a[0]),
+    .o_elem_ready(red_elem_ready),
+    .i_finish(red_elem_valid && d_finish && d_r.red_last),
+    .o_fma_req(red_fma_req),
+    .i_adv(adv[0]),
+    .o_fma_a(red_fma_a),
+    .o_fma_b(red_fma_b),
+    .o_fma_dst(red_fma_dst),
+    .i_res_held(fma_held[0] && fma_out_tag[0].to_red),
+    .i_res_valid(red_res_valid),
+    .i_res_dst(fma_out_tag[0].red_dst),
+    .i_res_value(fma_out_result[0]),
+    .i_res_fflags(fma_out_fflags[0]),
+    .o_result_valid(red_result_valid),
+    .o_result(red_result),
+    .o_fflags(red_fflags),
+    .i_result_taken(red_push),
+    .o_busy(red_busy)
   );
 
   // ===========================================================================
@@ -568,7 +567,7 @@ module chv_fpu
   logic                 halted_r;
   logic [WIN_IDX_W-1:0] halted_entry_r;
   logic                 halted_wrote_r;
-  logic [VSTART_W-1:0]  halted_vstart_r;
+  logic [ VSTART_W-1:0] halted_vstart_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -580,8 +579,7 @@ module chv_fpu
       halted_r       <= halt_now;
       halted_entry_r <= cur_r.entry;
       halted_wrote_r <= wrote_r && (cur_r.kind != KIND_RED);
-      if (wrote_r && (cur_r.kind != KIND_RED) &&
-          (VSTART_W'(elem_base) > cur_r.vstart)) begin
+      if (wrote_r && (cur_r.kind != KIND_RED) && (VSTART_W'(elem_base) > cur_r.vstart)) begin
         halted_vstart_r <= VSTART_W'(elem_base);
       end else begin
         halted_vstart_r <= cur_r.vstart;
@@ -595,13 +593,13 @@ module chv_fpu
 
   localparam int unsigned PORTS = 2 * LANES;
 
-  logic      [PORTS-1:0]       port_valid;
-  fpu_tag_t  [PORTS-1:0]       port_tag;
-  logic      [PORTS-1:0][31:0] port_value;
-  logic      [PORTS-1:0][ 4:0] port_fflags;
-  fpu_slot_t                   fresh;
-  logic                        done;
-  logic      [WIN_IDX_W-1:0]   done_entry;
+  logic      [    PORTS-1:0]       port_valid;
+  fpu_tag_t  [    PORTS-1:0]       port_tag;
+  logic      [    PORTS-1:0][31:0] port_value;
+  logic      [    PORTS-1:0][ 4:0] port_fflags;
+  fpu_slot_t                       fresh;
+  logic                            done;
+  logic      [WIN_IDX_W-1:0]       done_entry;
 
   // Pipe results on ports 0-1, side path on ports 2-3
   always_comb begin
@@ -638,34 +636,34 @@ module chv_fpu
   end
 
   chv_fpu_wb #(
-      .PORTS(PORTS)
+    .PORTS(PORTS)
   ) u_wb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_wr_limit   (i_wr_limit),
-      .i_may_write  (i_may_write),
-      .i_flush_mask (i_flush_mask),
-      .i_push       (fresh),
-      .i_push_valid (fresh_valid),
-      .i_join_valid (issue && !preload && (cur_r.kind != KIND_RED) && !grp_first),
-      .i_join_count (active_count),
-      .i_join_closed(grp_last),
-      .i_join_done  (last_step),
-      .i_close_open (halting && group_open_r),
-      .o_tail       (wb_tail),
-      .o_slot_free  (slot_free),
-      .o_free_next  (slot_room),
-      .o_empty      (wb_empty),
-      .i_port_valid (port_valid),
-      .i_port_tag   (port_tag),
-      .i_port_value (port_value),
-      .i_port_fflags(port_fflags),
-      .i_query_entry(cur_r.entry),
-      .o_query_hit  (wb_holds_cur),
-      .o_wr_req     (o_wr_req),
-      .i_wr_gnt     (i_wr_gnt),
-      .o_done       (done),
-      .o_done_entry (done_entry)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_wr_limit   (i_wr_limit),
+    .i_may_write  (i_may_write),
+    .i_flush_mask (i_flush_mask),
+    .i_push       (fresh),
+    .i_push_valid (fresh_valid),
+    .i_join_valid (issue && !preload && (cur_r.kind != KIND_RED) && !grp_first),
+    .i_join_count (active_count),
+    .i_join_closed(grp_last),
+    .i_join_done  (last_step),
+    .i_close_open (halting && group_open_r),
+    .o_tail       (wb_tail),
+    .o_slot_free  (slot_free),
+    .o_free_next  (slot_room),
+    .o_empty      (wb_empty),
+    .i_port_valid (port_valid),
+    .i_port_tag   (port_tag),
+    .i_port_value (port_value),
+    .i_port_fflags(port_fflags),
+    .i_query_entry(cur_r.entry),
+    .o_query_hit  (wb_holds_cur),
+    .o_wr_req     (o_wr_req),
+    .i_wr_gnt     (i_wr_gnt),
+    .o_done       (done),
+    .o_done_entry (done_entry)
   );
 
   always_comb begin
@@ -690,13 +688,17 @@ module chv_fpu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req.valid && o_rd_req.slot_valid[0] |->
       ({1'b0, o_rd_req.addr[0]} <
-       i_rd_limit[o_rd_req.entry][macc_scalar(cur_r) ? OPND_VS3 : OPND_VS1]));
+       i_rd_limit[o_rd_req.entry][macc_scalar(
+      cur_r
+  )?OPND_VS3 : OPND_VS1]));
 
   // The request always belongs to the current step
   chv_fpu_req_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req.valid |-> cur_valid_r && !steps_done_r && (o_rd_req.entry == cur_r.entry) &&
-      (o_rd_req.addr == step_read(cur_r, step_r, preload, i_rd_limit[cur_r.entry]).addr));
+      (o_rd_req.addr == step_read(
+      cur_r, step_r, preload, i_rd_limit[cur_r.entry]
+  ).addr));
 
   // A granted step must find the operand stage and a write-back slot free
   chv_fpu_req_stage_free :
@@ -730,8 +732,7 @@ module chv_fpu
 
   // Reductions use pipe 0 only
   chv_fpu_pipe1_no_red :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fma_held[1] |-> !fma_out_tag[1].to_red);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fma_held[1] |-> !fma_out_tag[1].to_red);
 
   // Every lane element belongs to a slot or to the current reduction
   chv_fpu_pipe0_owned :
@@ -739,8 +740,13 @@ module chv_fpu
     (fma_busy[0] || cmp_busy[0] || cvt_busy[0]) |-> !wb_empty || cur_valid_r);
 
   chv_fpu_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(o_disp_ready) && !$isunknown(o_rd_req.valid) && !$isunknown(o_wr_req.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      o_disp_ready
+  ) && !$isunknown(
+      o_rd_req.valid
+  ) && !$isunknown(
+      o_wr_req.valid
+  ));
 `endif
   // verilator coverage_on
 

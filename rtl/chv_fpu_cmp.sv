@@ -6,27 +6,27 @@ module chv_fpu_cmp
   import chv_pkg::*;
   import chv_fpu_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Lane control
-    input logic                 i_adv,
-    input logic [WIN_DEPTH-1:0] i_flush_mask,
+  // Lane control
+  input logic                 i_adv,
+  input logic [WIN_DEPTH-1:0] i_flush_mask,
 
-    // Operands, a from vs2 and b from vs1 or the scalar
-    input logic                 i_valid,
-    input logic [WIN_IDX_W-1:0] i_entry,
-    input fpu_tag_t             i_tag,
-    input fpu_op_e              i_op,
-    input logic [         15:0] i_a,
-    input logic [         15:0] i_b,
+  // Operands, a from vs2 and b from vs1 or the scalar
+  input logic                     i_valid,
+  input logic     [WIN_IDX_W-1:0] i_entry,
+  input fpu_tag_t                 i_tag,
+  input fpu_op_e                  i_op,
+  input logic     [         15:0] i_a,
+  input logic     [         15:0] i_b,
 
-    // Result
-    output logic                 o_valid,
-    output fpu_tag_t             o_tag,
-    output logic [         15:0] o_result,
-    output logic [          4:0] o_fflags,
-    output logic                 o_busy
+  // Result
+  output logic            o_valid,
+  output fpu_tag_t        o_tag,
+  output logic     [15:0] o_result,
+  output logic     [ 4:0] o_fflags,
+  output logic            o_busy
 );
 
   // ===========================================================================
@@ -60,15 +60,15 @@ module chv_fpu_cmp
     frac_zero = value[9:0] == '0;
     cls       = '0;
     if (exp_max && !frac_zero) begin
-      cls[value[9] ? 9 : 8] = 1'b1;
+      cls[value[9]?9 : 8] = 1'b1;
     end else if (exp_max) begin
-      cls[value[15] ? 0 : 7] = 1'b1;
+      cls[value[15]?0 : 7] = 1'b1;
     end else if (exp_zero && frac_zero) begin
-      cls[value[15] ? 3 : 4] = 1'b1;
+      cls[value[15]?3 : 4] = 1'b1;
     end else if (exp_zero) begin
-      cls[value[15] ? 2 : 5] = 1'b1;
+      cls[value[15]?2 : 5] = 1'b1;
     end else begin
-      cls[value[15] ? 1 : 6] = 1'b1;
+      cls[value[15]?1 : 6] = 1'b1;
     end
     return cls;
   endfunction
@@ -128,7 +128,7 @@ module chv_fpu_cmp
         result[0]       = !less && !a_nan && !b_nan;
         flags[FFLAG_NV] = a_nan | b_nan;
       end
-      default: result = {6'd0, classify(i_a)};
+      default:   result = {6'd0, classify(i_a)};
     endcase
   end
 
@@ -136,16 +136,16 @@ module chv_fpu_cmp
   // Stages 1 and 2: registers
   // ===========================================================================
 
-  logic                 s1_valid_r;
-  logic [WIN_IDX_W-1:0] s1_entry_r;
-  fpu_tag_t             s1_tag_r;
-  logic [         15:0] s1_result_r;
-  logic [          4:0] s1_flags_r;
-  logic                 s2_valid_r;
-  logic [WIN_IDX_W-1:0] s2_entry_r;
-  fpu_tag_t             s2_tag_r;
-  logic [         15:0] s2_result_r;
-  logic [          4:0] s2_flags_r;
+  logic                     s1_valid_r;
+  logic     [WIN_IDX_W-1:0] s1_entry_r;
+  fpu_tag_t                 s1_tag_r;
+  logic     [         15:0] s1_result_r;
+  logic     [          4:0] s1_flags_r;
+  logic                     s2_valid_r;
+  logic     [WIN_IDX_W-1:0] s2_entry_r;
+  fpu_tag_t                 s2_tag_r;
+  logic     [         15:0] s2_result_r;
+  logic     [          4:0] s2_flags_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,8 +189,11 @@ module chv_fpu_cmp
   // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fpu_cmp_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(o_valid) && !$isunknown(o_busy));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      o_valid
+  ) && !$isunknown(
+      o_busy
+  ));
 `endif
   // verilator coverage_on
 

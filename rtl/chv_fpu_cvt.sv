@@ -6,27 +6,27 @@ module chv_fpu_cvt
   import chv_pkg::*;
   import chv_fpu_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Lane control
-    input logic                 i_adv,
-    input logic [WIN_DEPTH-1:0] i_flush_mask,
+  // Lane control
+  input logic                 i_adv,
+  input logic [WIN_DEPTH-1:0] i_flush_mask,
 
-    // Source element, zero-extended
-    input logic                 i_valid,
-    input logic [WIN_IDX_W-1:0] i_entry,
-    input fpu_tag_t             i_tag,
-    input fpu_op_e              i_op,
-    input frm_e                 i_rm,
-    input logic [         31:0] i_src,
+  // Source element, zero-extended
+  input logic                     i_valid,
+  input logic     [WIN_IDX_W-1:0] i_entry,
+  input fpu_tag_t                 i_tag,
+  input fpu_op_e                  i_op,
+  input frm_e                     i_rm,
+  input logic     [         31:0] i_src,
 
-    // Result
-    output logic                 o_valid,
-    output fpu_tag_t             o_tag,
-    output logic [         31:0] o_result,
-    output logic [          4:0] o_fflags,
-    output logic                 o_busy
+  // Result
+  output logic            o_valid,
+  output fpu_tag_t        o_tag,
+  output logic     [31:0] o_result,
+  output logic     [ 4:0] o_fflags,
+  output logic            o_busy
 );
 
   // ===========================================================================
@@ -34,64 +34,64 @@ module chv_fpu_cvt
   // ===========================================================================
 
   typedef enum logic [1:0] {
-    CONV_TO_INT   = 2'd0,
-    CONV_TO_F16   = 2'd1,
-    CONV_DIRECT   = 2'd2
+    CONV_TO_INT = 2'd0,
+    CONV_TO_F16 = 2'd1,
+    CONV_DIRECT = 2'd2
   } conv_e;
 
   typedef struct packed {
-    conv_e       conv;
-    frm_e        rm;
-    logic        round_odd;
-    logic        int_signed;
-    fpu_size_e   int_size;
-    logic        sign;
+    conv_e             conv;
+    frm_e              rm;
+    logic              round_odd;
+    logic              int_signed;
+    fpu_size_e         int_size;
+    logic              sign;
     // to integer
-    logic [15:0] int_part;
-    logic        int_nan;
-    logic        int_inf;
+    logic [15:0]       int_part;
+    logic              int_nan;
+    logic              int_inf;
     // to binary16
     logic signed [9:0] exp_b;
-    logic [25:0] sig;
-    logic        sticky;
-    logic        tiny;
+    logic [25:0]       sig;
+    logic              sticky;
+    logic              tiny;
     // direct result
-    logic [31:0] direct;
-    logic [4:0]  direct_flags;
-    logic        guard;
+    logic [31:0]       direct;
+    logic [4:0]        direct_flags;
+    logic              guard;
   } conv_pre_t;
 
   conv_pre_t pre;
 
   always_comb begin
-    logic [10:0] f16_sig;
-    logic [4:0]  f16_exp;
-    logic [40:0] fixed;
-    logic [31:0] magnitude;
-    logic [5:0]  lead;
-    logic [31:0] norm;
-    logic [7:0]  f32_exp;
-    logic [22:0] f32_frac;
-    logic signed [9:0] exp_orig;
-    logic [5:0]  right;
-    logic [25:0] lost;
-    logic        carry_at_min;
-    logic [3:0]  sub_lead;
+    logic        [10:0] f16_sig;
+    logic        [ 4:0] f16_exp;
+    logic        [40:0] fixed;
+    logic        [31:0] magnitude;
+    logic        [ 5:0] lead;
+    logic        [31:0] norm;
+    logic        [ 7:0] f32_exp;
+    logic        [22:0] f32_frac;
+    logic signed [ 9:0] exp_orig;
+    logic        [ 5:0] right;
+    logic        [25:0] lost;
+    logic               carry_at_min;
+    logic        [ 3:0] sub_lead;
 
-    pre        = '0;
-    pre.rm     = i_rm;
-    f16_exp    = (i_src[14:10] == '0) ? 5'd1 : i_src[14:10];
-    f16_sig    = {i_src[14:10] != '0, i_src[9:0]};
-    magnitude  = '0;
-    lead       = '0;
-    norm       = '0;
-    f32_exp    = i_src[30:23];
-    f32_frac   = i_src[22:0];
-    exp_orig   = '0;
-    right      = '0;
-    lost       = '0;
-    sub_lead   = '0;
-    fixed      = '0;
+    pre          = '0;
+    pre.rm       = i_rm;
+    f16_exp      = (i_src[14:10] == '0) ? 5'd1 : i_src[14:10];
+    f16_sig      = {i_src[14:10] != '0, i_src[9:0]};
+    magnitude    = '0;
+    lead         = '0;
+    norm         = '0;
+    f32_exp      = i_src[30:23];
+    f32_frac     = i_src[22:0];
+    exp_orig     = '0;
+    right        = '0;
+    lost         = '0;
+    sub_lead     = '0;
+    fixed        = '0;
     carry_at_min = 1'b0;
 
     case (i_op)
@@ -152,7 +152,7 @@ module chv_fpu_cvt
     // Integer or binary32 to binary16, normalized with the leading one at bit 25
     if (pre.conv == CONV_TO_F16 && !(i_op inside {FPU_NCVT_F_F, FPU_NCVT_ROD_F_F})) begin
       case (pre.int_size)
-        SIZE_8:  magnitude = pre.int_signed ? {{24{i_src[7]}}, i_src[7:0]} : {24'd0, i_src[7:0]};
+        SIZE_8: magnitude = pre.int_signed ? {{24{i_src[7]}}, i_src[7:0]} : {24'd0, i_src[7:0]};
         SIZE_16: magnitude = pre.int_signed ? {{16{i_src[15]}}, i_src[15:0]} : {16'd0, i_src[15:0]};
         default: magnitude = i_src;
       endcase
@@ -184,8 +184,8 @@ module chv_fpu_cvt
       if (f32_exp == 8'hFF) begin
         pre.conv = CONV_DIRECT;
         if (f32_frac != '0) begin
-          pre.direct                     = {16'd0, F16_QNAN};
-          pre.direct_flags[FFLAG_NV]     = !f32_frac[22];
+          pre.direct                 = {16'd0, F16_QNAN};
+          pre.direct_flags[FFLAG_NV] = !f32_frac[22];
         end else begin
           pre.direct = {16'd0, i_src[31], 15'h7C00};
         end
@@ -195,17 +195,17 @@ module chv_fpu_cvt
       end else begin
         // Subnormal range: shift right with sticky, and note tininess after rounding
         carry_at_min = (pre.sig[25:15] == '1) &&
-                       round_up(pre.round_odd ? FRM_RTZ : i_rm, pre.sign, pre.sig[15], pre.sig[14],
-                                pre.sig[13:0] != '0);
+            round_up(pre.round_odd ? FRM_RTZ : i_rm, pre.sign, pre.sig[15], pre.sig[14],
+                     pre.sig[13:0] != '0);
         if (exp_orig < 10'sd1) begin
-          pre.tiny = !((exp_orig == 10'sd0) && carry_at_min);
-          right = (exp_orig < -10'sd26) ? 6'd27 : 6'($unsigned(10'sd1 - exp_orig));
-          lost  = pre.sig & ~({26{1'b1}} << right);
+          pre.tiny   = !((exp_orig == 10'sd0) && carry_at_min);
+          right      = (exp_orig < -10'sd26) ? 6'd27 : 6'($unsigned(10'sd1 - exp_orig));
+          lost       = pre.sig & ~({26{1'b1}} << right);
           pre.sig    = pre.sig >> right;
           pre.sticky = lost != '0;
           pre.exp_b  = '0;
         end else begin
-          pre.exp_b  = exp_orig;
+          pre.exp_b = exp_orig;
         end
       end
     end
@@ -239,10 +239,10 @@ module chv_fpu_cvt
   // Stage 1 registers
   // ===========================================================================
 
-  logic                 s1_valid_r;
-  logic [WIN_IDX_W-1:0] s1_entry_r;
-  fpu_tag_t             s1_tag_r;
-  conv_pre_t            s1_r;
+  logic                      s1_valid_r;
+  logic      [WIN_IDX_W-1:0] s1_entry_r;
+  fpu_tag_t                  s1_tag_r;
+  conv_pre_t                 s1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,7 +281,7 @@ module chv_fpu_cvt
     logic        guard;
     logic        sticky;
     logic [16:0] packed_sum;
-    logic [5:0]  exp_field;
+    logic [ 5:0] exp_field;
     frm_e        rm_eff;
 
     result     = '0;
@@ -323,11 +323,11 @@ module chv_fpu_cvt
           invalid = 1'b1;
           result  = min_neg;
         end else begin
-          result = s1_r.sign ? -32'(magnitude) : 32'(magnitude);
+          result          = s1_r.sign ? -32'(magnitude) : 32'(magnitude);
           flags[FFLAG_NX] = s1_r.guard | s1_r.sticky;
         end
         flags[FFLAG_NV] = invalid;
-        result = result & size_mask(s1_r.int_size);
+        result          = result & size_mask(s1_r.int_size);
       end
       CONV_TO_F16: begin
         sig        = s1_r.sig[25:15];
@@ -354,11 +354,11 @@ module chv_fpu_cvt
     endcase
   end
 
-  logic                 s2_valid_r;
-  logic [WIN_IDX_W-1:0] s2_entry_r;
-  fpu_tag_t             s2_tag_r;
-  logic [         31:0] s2_result_r;
-  logic [          4:0] s2_flags_r;
+  logic                     s2_valid_r;
+  logic     [WIN_IDX_W-1:0] s2_entry_r;
+  fpu_tag_t                 s2_tag_r;
+  logic     [         31:0] s2_result_r;
+  logic     [          4:0] s2_flags_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -394,8 +394,11 @@ module chv_fpu_cvt
   // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fpu_cvt_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(o_valid) && !$isunknown(o_busy));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      o_valid
+  ) && !$isunknown(
+      o_busy
+  ));
 `endif
   // verilator coverage_on
 

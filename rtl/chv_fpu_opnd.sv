@@ -6,65 +6,65 @@ module chv_fpu_opnd
   import chv_pkg::*;
   import chv_fpu_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic [WIN_DEPTH-1:0]                 i_flush_mask,
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic [WIN_DEPTH-1:0] i_flush_mask,
 
   // Step from the granted read
-  input  logic                                 i_load,
-  input  fpu_step_t                            i_step,
-  input  logic [RD_SLOTS-1:0][EG_W-1:0]        i_rd_data,
+  input logic                               i_load,
+  input fpu_step_t                          i_step,
+  input logic      [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
 
   // Beat control
-  input  logic                                 i_adv,
-  input  logic                                 i_red_elem_ready,
-  output logic                                 o_valid,
-  output fpu_step_t                            o_step,
-  output logic                                 o_live,
-  output logic                                 o_finish,
-  output logic                                 o_two_beats,
-  output logic                                 o_beat_lane,
-  output logic                                 o_beat_go,
-  output logic                                 o_pair_enter,
-  output logic                                 o_beat_wants,
+  input  logic      i_adv,
+  input  logic      i_red_elem_ready,
+  output logic      o_valid,
+  output fpu_step_t o_step,
+  output logic      o_live,
+  output logic      o_finish,
+  output logic      o_two_beats,
+  output logic      o_beat_lane,
+  output logic      o_beat_go,
+  output logic      o_pair_enter,
+  output logic      o_beat_wants,
 
   // Lane operands
-  output logic [15:0]                          o_red_scalar,
-  output logic [LANES-1:0][15:0]               o_opnd_a,
-  output logic [LANES-1:0][15:0]               o_opnd_b,
-  output logic [LANES-1:0][15:0]               o_opnd_c,
-  output logic [LANES-1:0][31:0]               o_opnd_src,
-  output fpu_tag_t [LANES-1:0]                 o_lane_tag
+  output logic     [     15:0]       o_red_scalar,
+  output logic     [LANES-1:0][15:0] o_opnd_a,
+  output logic     [LANES-1:0][15:0] o_opnd_b,
+  output logic     [LANES-1:0][15:0] o_opnd_c,
+  output logic     [LANES-1:0][31:0] o_opnd_src,
+  output fpu_tag_t [LANES-1:0]       o_lane_tag
 );
 
-  logic                       d_valid_r;
-  fpu_step_t                  d_r;
-  logic                       d_live_r;
-  logic                       d_beat_r;
-  logic                       d_finish;
+  logic                 d_valid_r;
+  fpu_step_t            d_r;
+  logic                 d_live_r;
+  logic                 d_beat_r;
+  logic                 d_finish;
 
   // ===========================================================================
   // Operand stage
   // ===========================================================================
 
-  logic [EG_W-1:0] hold1_r;
-  logic [EG_W-1:0] hold2_r;
-  logic [EG_W-1:0] hold3_r;
-  logic [EG_W-1:0] vd_next_r;
-  logic [EG_W-1:0] vs1_data;
-  logic [EG_W-1:0] vs2_data;
-  logic [EG_W-1:0] vd_data;
-  logic            two_beats;
-  logic            beat_lane;
-  logic            beat_wants;
-  logic            beat_go;
-  logic            pair_enter;
+  logic      [EG_W-1:0] hold1_r;
+  logic      [EG_W-1:0] hold2_r;
+  logic      [EG_W-1:0] hold3_r;
+  logic      [EG_W-1:0] vd_next_r;
+  logic      [EG_W-1:0] vs1_data;
+  logic      [EG_W-1:0] vs2_data;
+  logic      [EG_W-1:0] vd_data;
+  logic                 two_beats;
+  logic                 beat_lane;
+  logic                 beat_wants;
+  logic                 beat_go;
+  logic                 pair_enter;
 
-  assign vs1_data  = d_live_r ? i_rd_data[0] : hold1_r;
-  assign vs2_data  = d_live_r ? i_rd_data[1] : hold2_r;
-  assign vd_data   = d_live_r ? vd_next_r : hold3_r;
-  assign two_beats = d_r.half && (d_r.src_size != SIZE_32) && (d_r.dst_size != SIZE_32);
-  assign beat_lane = two_beats && d_beat_r;
+  assign vs1_data   = d_live_r ? i_rd_data[0] : hold1_r;
+  assign vs2_data   = d_live_r ? i_rd_data[1] : hold2_r;
+  assign vd_data    = d_live_r ? vd_next_r : hold3_r;
+  assign two_beats  = d_r.half && (d_r.src_size != SIZE_32) && (d_r.dst_size != SIZE_32);
+  assign beat_lane  = two_beats && d_beat_r;
 
   // A full-width step enters both pipes in one cycle
   assign pair_enter = d_valid_r && !d_r.preload && !two_beats;
@@ -134,13 +134,13 @@ module chv_fpu_opnd
   always_comb begin
     for (int unsigned j = 0; j < LANES; j++) begin
       opnd_src[j] = (vs2_data >> {d_r.src_byte[lane_pick[j]], 3'b000}) & size_mask(d_r.src_size);
-      opnd_a[j]   = opnd_src[j][15:0];
-      opnd_b[j]   = d_r.src1_vec ? vs1_data[{lane_pick[j], 4'b0000}+:16] : d_r.scalar;
+      opnd_a[j] = opnd_src[j][15:0];
+      opnd_b[j] = d_r.src1_vec ? vs1_data[{lane_pick[j], 4'b0000}+:16] : d_r.scalar;
       opnd_c[j]   = d_r.vd_first ? vs1_data[{lane_pick[j], 4'b0000}+:16] : vd_data[{lane_pick[j], 4'b0000}+:16];
-      lane_tag[j]       = '0;
-      lane_tag[j].slot  = d_r.slot;
-      lane_tag[j].pos   = d_r.dst_pos[j];
-      lane_tag[j].size  = d_r.dst_size;
+      lane_tag[j] = '0;
+      lane_tag[j].slot = d_r.slot;
+      lane_tag[j].pos = d_r.dst_pos[j];
+      lane_tag[j].size = d_r.dst_size;
     end
   end
 
@@ -168,8 +168,8 @@ module chv_fpu_opnd
   // verilator coverage_off
 `ifndef SYNTHESIS
   // Read data is live only in the cycle after the step was loaded
-  chv_fpu_opnd_live_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    d_live_r |-> d_valid_r && !d_beat_r);
+  chv_fpu_opnd_live_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_live_r |-> d_valid_r && !d_beat_r);
 `endif
   // verilator coverage_on
 

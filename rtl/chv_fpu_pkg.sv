@@ -10,12 +10,12 @@ package chv_fpu_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned LANES     = 2;
-  localparam int unsigned STEP_W    = 7;
-  localparam int unsigned SLOTS     = 8;
-  localparam int unsigned SLOT_W    = $clog2(SLOTS);
-  localparam int unsigned PEND_W    = 4;
-  localparam int unsigned RED_REGS  = 16;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned STEP_W = 7;
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned PEND_W = 4;
+  localparam int unsigned RED_REGS = 16;
   localparam int unsigned RED_IDX_W = $clog2(RED_REGS);
 
   localparam logic [15:0] F16_ONE = 16'h3C00;
@@ -78,26 +78,26 @@ package chv_fpu_pkg;
 
   // Step in the operand stage
   typedef struct packed {
-    logic [WIN_IDX_W-1:0] entry;
-    fpu_op_e              op;
-    fpu_kind_e            kind;
-    fpu_path_e            path;
-    frm_e                 rm;
-    logic                 src1_vec;
-    logic [15:0]          scalar;
-    logic                 half;
-    logic                 preload;
-    logic                 vd_first;
-    logic                 vd_next;
-    logic                 red_first;
-    logic                 red_last;
-    logic [LANES-1:0]     active;
+    logic [WIN_IDX_W-1:0]             entry;
+    fpu_op_e                          op;
+    fpu_kind_e                        kind;
+    fpu_path_e                        path;
+    frm_e                             rm;
+    logic                             src1_vec;
+    logic [15:0]                      scalar;
+    logic                             half;
+    logic                             preload;
+    logic                             vd_first;
+    logic                             vd_next;
+    logic                             red_first;
+    logic                             red_last;
+    logic [LANES-1:0]                 active;
     logic [LANES-1:0][ELEM_IDX_W-1:0] elem;
-    logic [LANES-1:0][1:0] src_byte;
-    logic [LANES-1:0][4:0] dst_pos;
-    fpu_size_e            src_size;
-    fpu_size_e            dst_size;
-    logic [SLOT_W-1:0]    slot;
+    logic [LANES-1:0][1:0]            src_byte;
+    logic [LANES-1:0][4:0]            dst_pos;
+    fpu_size_e                        src_size;
+    fpu_size_e                        dst_size;
+    logic [SLOT_W-1:0]                slot;
   } fpu_step_t;
 
   // Tag carried by an element through a lane
@@ -130,14 +130,14 @@ package chv_fpu_pkg;
   // The uop carries fields of other units.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic fpu_instr_t fpu_decode(uop_t uop, logic [WIN_IDX_W-1:0] entry);
-    fpu_instr_t      instr;
-    fpu_op_e         op;
-    logic            none;
-    logic [VL_W-1:0] vl_minus;
+    fpu_instr_t            instr;
+    fpu_op_e               op;
+    logic                  none;
+    logic       [VL_W-1:0] vl_minus;
 
-    op       = fpu_op_e'(uop.op);
-    none     = uop.vl <= VL_W'(uop.vstart);
-    vl_minus = uop.vl - VL_W'(1'b1);
+    op             = fpu_op_e'(uop.op);
+    none           = uop.vl <= VL_W'(uop.vstart);
+    vl_minus       = uop.vl - VL_W'(1'b1);
 
     instr          = '0;
     instr.entry    = entry;
@@ -180,8 +180,7 @@ package chv_fpu_pkg;
       instr.elem_lg   = 1'b0;
       instr.dst_shift = 3'd1;
       instr.src_size  = SIZE_32;
-    end else if (op inside {FPU_NCVT_XU_F, FPU_NCVT_X_F, FPU_NCVT_RTZ_XU_F,
-                            FPU_NCVT_RTZ_X_F}) begin
+    end else if (op inside {FPU_NCVT_XU_F, FPU_NCVT_X_F, FPU_NCVT_RTZ_XU_F, FPU_NCVT_RTZ_X_F}) begin
       instr.kind      = KIND_NARROW;
       instr.dst_shift = 3'd1;
       instr.dst_size  = SIZE_8;
@@ -203,8 +202,7 @@ package chv_fpu_pkg;
     end
 
     // Step range
-    instr.first = (instr.kind == KIND_RED) ? '0 :
-                       STEP_W'(uop.vstart >> instr.elem_lg);
+    instr.first = (instr.kind == KIND_RED) ? '0 : STEP_W'(uop.vstart >> instr.elem_lg);
     instr.last  = STEP_W'(vl_minus >> instr.elem_lg);
     return instr;
   endfunction
@@ -272,19 +270,19 @@ package chv_fpu_pkg;
     fma_in_t f;
     f = '0;
     case (op)
-      FPU_ADD:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
-      FPU_SUB:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
-      FPU_RSUB: f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
-      FPU_MUL:  f = '{x: a, y: b, z: 16'h0000, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b1};
-      FPU_MACC: f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_ADD:   f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_SUB:   f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_RSUB:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_MUL:   f = '{x: a, y: b, z: 16'h0000, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b1};
+      FPU_MACC:  f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
       FPU_NMACC: f = '{x: b, y: a, z: c, neg_prod: 1'b1, neg_add: 1'b1, mul_only: 1'b0};
-      FPU_MSAC: f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_MSAC:  f = '{x: b, y: a, z: c, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
       FPU_NMSAC: f = '{x: b, y: a, z: c, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
-      FPU_MADD: f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      FPU_MADD:  f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
       FPU_NMADD: f = '{x: b, y: c, z: a, neg_prod: 1'b1, neg_add: 1'b1, mul_only: 1'b0};
-      FPU_MSUB: f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
+      FPU_MSUB:  f = '{x: b, y: c, z: a, neg_prod: 1'b0, neg_add: 1'b1, mul_only: 1'b0};
       FPU_NMSUB: f = '{x: b, y: c, z: a, neg_prod: 1'b1, neg_add: 1'b0, mul_only: 1'b0};
-      default:  f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
+      default:   f = '{x: a, y: F16_ONE, z: b, neg_prod: 1'b0, neg_add: 1'b0, mul_only: 1'b0};
     endcase
     return f;
   endfunction
@@ -307,24 +305,24 @@ package chv_fpu_pkg;
   function automatic vrf_rd_req_t step_read(fpu_instr_t instr, logic [STEP_W-1:0] step,
                                             logic preload,
                                             logic [NUM_SRC-1:0][EG_LIMIT_W-1:0] limit);
-    vrf_rd_req_t         req;
-    logic                vs1;
-    logic                vd_first;
-    logic                vd_next;
-    logic [ELEM_IDX_W:0] elem_base;
+    vrf_rd_req_t                req;
+    logic                       vs1;
+    logic                       vd_first;
+    logic                       vd_next;
+    logic        [ELEM_IDX_W:0] elem_base;
 
     elem_base = (ELEM_IDX_W + 1)'(step) << instr.elem_lg;
-    vs1       = !preload && ((instr.kind == KIND_RED) ? (step == instr.first) : instr.src1_vec);
-    vd_first  = macc_scalar(instr) && (step == instr.first);
-    vd_next   = (instr.kind == KIND_MACC) && (preload || (step != instr.last));
+    vs1 = !preload && ((instr.kind == KIND_RED) ? (step == instr.first) : instr.src1_vec);
+    vd_first = macc_scalar(instr) && (step == instr.first);
+    vd_next = (instr.kind == KIND_MACC) && (preload || (step != instr.last));
 
-    req               = '0;
-    req.entry         = instr.entry;
+    req = '0;
+    req.entry = instr.entry;
     req.slot_valid[0] = vs1 || vd_first;
     req.slot_valid[1] = !preload;
     req.slot_valid[2] = vd_next;
-    req.addr[1]       = instr.vs2_lo + EG_ADDR_W'(step >> instr.vs2_shift);
-    req.addr[2]       = instr.dst_lo + EG_ADDR_W'(step) + EG_ADDR_W'(!preload);
+    req.addr[1] = instr.vs2_lo + EG_ADDR_W'(step >> instr.vs2_shift);
+    req.addr[2] = instr.dst_lo + EG_ADDR_W'(step) + EG_ADDR_W'(!preload);
     if (vd_first) begin
       req.addr[0] = instr.dst_lo + EG_ADDR_W'(step);
     end else if (instr.kind == KIND_RED) begin

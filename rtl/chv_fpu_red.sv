@@ -6,40 +6,40 @@ module chv_fpu_red
   import chv_pkg::*;
   import chv_fpu_pkg::*;
 (
-    input logic    i_clk,
-    input logic    i_rst_n,
-    input logic    i_start,
-    input logic    i_clear,
-    input fpu_op_e i_op,
+  input logic    i_clk,
+  input logic    i_rst_n,
+  input logic    i_start,
+  input logic    i_clear,
+  input fpu_op_e i_op,
 
-    // Elements from the operand stage
-    input  logic              i_scalar_valid,
-    input  logic [      15:0] i_scalar,
-    input  logic              i_elem_valid,
-    input  logic              i_elem_active,
-    input  logic [       2:0] i_elem_index,
-    input  logic [      15:0] i_elem,
-    output logic              o_elem_ready,
-    input  logic              i_finish,
+  // Elements from the operand stage
+  input  logic        i_scalar_valid,
+  input  logic [15:0] i_scalar,
+  input  logic        i_elem_valid,
+  input  logic        i_elem_active,
+  input  logic [ 2:0] i_elem_index,
+  input  logic [15:0] i_elem,
+  output logic        o_elem_ready,
+  input  logic        i_finish,
 
-    // Additions through FMA pipe 0
-    output logic                 o_fma_req,
-    input  logic                 i_adv,
-    output logic [         15:0] o_fma_a,
-    output logic [         15:0] o_fma_b,
-    output logic [RED_IDX_W-1:0] o_fma_dst,
-    input  logic                 i_res_held,
-    input  logic                 i_res_valid,
-    input  logic [RED_IDX_W-1:0] i_res_dst,
-    input  logic [         15:0] i_res_value,
-    input  logic [          4:0] i_res_fflags,
+  // Additions through FMA pipe 0
+  output logic                 o_fma_req,
+  input  logic                 i_adv,
+  output logic [         15:0] o_fma_a,
+  output logic [         15:0] o_fma_b,
+  output logic [RED_IDX_W-1:0] o_fma_dst,
+  input  logic                 i_res_held,
+  input  logic                 i_res_valid,
+  input  logic [RED_IDX_W-1:0] i_res_dst,
+  input  logic [         15:0] i_res_value,
+  input  logic [          4:0] i_res_fflags,
 
-    // Final value
-    output logic        o_result_valid,
-    output logic [15:0] o_result,
-    output logic [ 4:0] o_fflags,
-    input  logic        i_result_taken,
-    output logic        o_busy
+  // Final value
+  output logic        o_result_valid,
+  output logic [15:0] o_result,
+  output logic [ 4:0] o_fflags,
+  input  logic        i_result_taken,
+  output logic        o_busy
 );
 
   // ===========================================================================
@@ -57,12 +57,12 @@ module chv_fpu_red
     RED_WAIT  = 2'd3
   } red_state_e;
 
-  red_state_e                    state_r;
+  red_state_e                      state_r;
   logic       [RED_REGS-1:0][15:0] value_r;
   logic       [RED_REGS-1:0]       empty_r;
   logic       [RED_REGS-1:0]       inflight_r;
-  logic       [           4:0]     fflags_r;
-  logic       [           2:0]     tree_op_r;
+  logic       [         4:0]       fflags_r;
+  logic       [         2:0]       tree_op_r;
   logic                            unordered;
   logic                            ordered;
   logic                            min_op;
@@ -182,8 +182,8 @@ module chv_fpu_red
     end
   end
 
-  assign tree_go  = (state_r == RED_TREE) && ready[ta] && ready[tb];
-  assign tree_add = tree_go && !empty_r[ta] && !empty_r[tb];
+  assign tree_go   = (state_r == RED_TREE) && ready[ta] && ready[tb];
+  assign tree_add  = tree_go && !empty_r[ta] && !empty_r[tb];
 
   assign o_fma_req = elem_add || tree_add;
   assign o_fma_a   = elem_add ? current[elem_dst] : current[ta];
@@ -269,10 +269,11 @@ module chv_fpu_red
   // ===========================================================================
 
   assign o_result_valid = (state_r == RED_WAIT) && !inflight_r[ACC];
-  assign o_result       = (!(unordered || ordered) && is_nan16(value_r[ACC][14:0])) ? F16_QNAN :
-                          value_r[ACC];
-  assign o_fflags       = fflags_r;
-  assign o_busy         = inflight_r != '0;
+  assign o_result = (!(unordered || ordered) && is_nan16(
+      value_r[ACC][14:0]
+  )) ? F16_QNAN : value_r[ACC];
+  assign o_fflags = fflags_r;
+  assign o_busy = inflight_r != '0;
 
   // ===========================================================================
   // Assertions
@@ -282,8 +283,7 @@ module chv_fpu_red
   // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fpu_red_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(elem_add && tree_add));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(elem_add && tree_add));
 
   chv_fpu_red_no_reissue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,44 +6,44 @@ module chv_fpu_wb
   import chv_pkg::*;
   import chv_fpu_pkg::*;
 #(
-    parameter int unsigned PORTS = 2 * LANES
+  parameter int unsigned PORTS = 2 * LANES
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Sequencer state
-    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
-    input logic [WIN_DEPTH-1:0]                 i_may_write,
-    input logic [WIN_DEPTH-1:0]                 i_flush_mask,
+  // Sequencer state
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                 i_flush_mask,
 
-    // Slot allocation and the open group
-    input  fpu_slot_t              i_push,
-    input  logic                   i_push_valid,
-    input  logic                   i_join_valid,
-    input  logic      [PEND_W-1:0] i_join_count,
-    input  logic                   i_join_closed,
-    input  logic                   i_join_done,
-    input  logic                   i_close_open,
-    output logic      [SLOT_W-1:0] o_tail,
-    output logic                   o_slot_free,
-    output logic                   o_free_next,
-    output logic                   o_empty,
+  // Slot allocation and the open group
+  input  fpu_slot_t              i_push,
+  input  logic                   i_push_valid,
+  input  logic                   i_join_valid,
+  input  logic      [PEND_W-1:0] i_join_count,
+  input  logic                   i_join_closed,
+  input  logic                   i_join_done,
+  input  logic                   i_close_open,
+  output logic      [SLOT_W-1:0] o_tail,
+  output logic                   o_slot_free,
+  output logic                   o_free_next,
+  output logic                   o_empty,
 
-    // Lane results
-    input logic     [PORTS-1:0]       i_port_valid,
-    input fpu_tag_t [PORTS-1:0]       i_port_tag,
-    input logic     [PORTS-1:0][31:0] i_port_value,
-    input logic     [PORTS-1:0][ 4:0] i_port_fflags,
+  // Lane results
+  input logic     [PORTS-1:0]       i_port_valid,
+  input fpu_tag_t [PORTS-1:0]       i_port_tag,
+  input logic     [PORTS-1:0][31:0] i_port_value,
+  input logic     [PORTS-1:0][ 4:0] i_port_fflags,
 
-    // Slots held for one entry
-    input  logic [WIN_IDX_W-1:0] i_query_entry,
-    output logic                 o_query_hit,
+  // Slots held for one entry
+  input  logic [WIN_IDX_W-1:0] i_query_entry,
+  output logic                 o_query_hit,
 
-    // Register write and completion
-    output vrf_wr_req_t                 o_wr_req,
-    input  logic                        i_wr_gnt,
-    output logic                        o_done,
-    output logic        [WIN_IDX_W-1:0] o_done_entry
+  // Register write and completion
+  output vrf_wr_req_t                 o_wr_req,
+  input  logic                        i_wr_gnt,
+  output logic                        o_done,
+  output logic        [WIN_IDX_W-1:0] o_done_entry
 );
 
   // ===========================================================================
@@ -177,7 +177,7 @@ module chv_fpu_wb
       slots_r <= slots_upd;
       if (pop) begin
         slots_r[head_r[SLOT_W-1:0]].valid <= 1'b0;
-        head_r <= head_r + (SLOT_W + 1)'(1'b1);
+        head_r                            <= head_r + (SLOT_W + 1)'(1'b1);
       end
       if (i_push_valid) begin
         tail_r <= tail_r + (SLOT_W + 1)'(1'b1);

@@ -5,54 +5,54 @@
 module chv_issue_csr
   import chv_pkg::*;
 (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  logic [HART_ID_W-1:0]    i_hart_id,
-  input  logic                    i_half_active,
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic [HART_ID_W-1:0] i_hart_id,
+  input logic                 i_half_active,
 
   // Instruction in D, whose opcode field plays no part here
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [31:0]             i_instr,
+  input  logic [        31:0] i_instr,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [XLEN-1:0]         i_rs1,
-  input  logic [XLEN-1:0]         i_rs2,
-  input  logic                    i_leave,
-  input  logic [RQ_IDX_W-1:0]     i_leave_slot,
-  input  logic                    i_vec,
-  input  logic                    i_setvl,
-  input  logic                    i_csr,
-  input  logic                    i_serial,
-  output logic [VL_W-1:0]         o_setvl_vl,
-  output logic [XLEN-1:0]         o_csr_old,
+  input  logic [    XLEN-1:0] i_rs1,
+  input  logic [    XLEN-1:0] i_rs2,
+  input  logic                i_leave,
+  input  logic [RQ_IDX_W-1:0] i_leave_slot,
+  input  logic                i_vec,
+  input  logic                i_setvl,
+  input  logic                i_csr,
+  input  logic                i_serial,
+  output logic [    VL_W-1:0] o_setvl_vl,
+  output logic [    XLEN-1:0] o_csr_old,
 
   // Current values
-  output logic [VL_W-1:0]         o_vl,
-  output vtype_t                  o_vtype,
-  output logic [VSTART_W-1:0]     o_vstart,
-  output vxrm_e                   o_vxrm,
-  output frm_e                    o_frm,
+  output logic   [    VL_W-1:0] o_vl,
+  output vtype_t                o_vtype,
+  output logic   [VSTART_W-1:0] o_vstart,
+  output vxrm_e                 o_vxrm,
+  output frm_e                  o_frm,
 
   // Serial access at report
-  input  logic                    i_serial_report,
-  output logic [XLEN-1:0]         o_serial_old,
+  input  logic            i_serial_report,
+  output logic [XLEN-1:0] o_serial_old,
 
   // Restore and late updates
-  input  logic                    i_restore,
-  input  logic [RQ_IDX_W-1:0]     i_restore_slot,
-  input  logic                    i_trap_vec,
-  input  logic [VSTART_W-1:0]     i_trap_vstart,
-  input  logic                    i_stop_done,
-  input  logic [VSTART_W-1:0]     i_stop_vstart,
-  input  logic                    i_ff_done,
-  input  logic [VL_W-1:0]         i_ff_vl,
-  input  logic [RQ_IDX_W-1:0]     i_head_slot,
-  output logic [VSTART_W-1:0]     o_head_vstart,
+  input  logic                i_restore,
+  input  logic [RQ_IDX_W-1:0] i_restore_slot,
+  input  logic                i_trap_vec,
+  input  logic [VSTART_W-1:0] i_trap_vstart,
+  input  logic                i_stop_done,
+  input  logic [VSTART_W-1:0] i_stop_vstart,
+  input  logic                i_ff_done,
+  input  logic [    VL_W-1:0] i_ff_vl,
+  input  logic [RQ_IDX_W-1:0] i_head_slot,
+  output logic [VSTART_W-1:0] o_head_vstart,
 
   // Flag accrual
-  input  logic                    i_fflags_valid,
-  input  logic [4:0]              i_fflags,
-  input  logic                    i_vxsat_set,
-  input  logic [4:0]              i_fflags_set
+  input logic       i_fflags_valid,
+  input logic [4:0] i_fflags,
+  input logic       i_vxsat_set,
+  input logic [4:0] i_fflags_set
 );
 
   typedef enum logic [1:0] {
@@ -62,11 +62,11 @@ module chv_issue_csr
   } csr_op_e;
 
   // vimpl fields
-  localparam int unsigned     IMPL_VLENB_LSB = 8;
-  localparam int unsigned     IMPL_ZVE32X    = 16;
-  localparam int unsigned     IMPL_ZVFH      = 17;
-  localparam int unsigned     IMPL_HALF      = 24;
-  localparam logic [XLEN-1:0] VLENB_VALUE    = VLENB;
+  localparam int unsigned IMPL_VLENB_LSB = 8;
+  localparam int unsigned IMPL_ZVE32X = 16;
+  localparam int unsigned IMPL_ZVFH = 17;
+  localparam int unsigned IMPL_HALF = 24;
+  localparam logic [XLEN-1:0] VLENB_VALUE = VLENB;
 
   function automatic logic [XLEN-1:0] csr_apply(csr_op_e op, logic [XLEN-1:0] old_value,
                                                 logic [XLEN-1:0] operand);
@@ -82,43 +82,43 @@ module chv_issue_csr
   // State
   // ===========================================================================
 
-  logic [VL_W-1:0]        vl_r;
+  logic    [    VL_W-1:0] vl_r;
   vtype_t                 vtype_r;
-  logic [VSTART_W-1:0]    vstart_r;
+  logic    [VSTART_W-1:0] vstart_r;
   vxrm_e                  vxrm_r;
   frm_e                   frm_r;
   logic                   vxsat_r;
-  logic [4:0]             fflags_r;
+  logic    [         4:0] fflags_r;
 
   // Snapshots taken when an instruction leaves D
-  logic [VL_W-1:0]        slot_vl_r        [RQ_DEPTH];
+  logic    [    VL_W-1:0] slot_vl_r        [RQ_DEPTH];
   vtype_t                 slot_vtype_r     [RQ_DEPTH];
-  logic [VSTART_W-1:0]    slot_vstart_r    [RQ_DEPTH];
+  logic    [VSTART_W-1:0] slot_vstart_r    [RQ_DEPTH];
   vxrm_e                  slot_vxrm_r      [RQ_DEPTH];
   frm_e                   slot_frm_r       [RQ_DEPTH];
 
   // Serial access waiting for its report
-  logic [11:0]            serial_addr_r;
+  logic    [        11:0] serial_addr_r;
   csr_op_e                serial_op_r;
   logic                   serial_write_r;
-  logic [XLEN-1:0]        serial_operand_r;
+  logic    [    XLEN-1:0] serial_operand_r;
 
   // ===========================================================================
   // Configuration instructions
   // ===========================================================================
 
-  logic [4:0]             rs1_field;
-  logic [4:0]             rd_field;
+  logic    [         4:0] rs1_field;
+  logic    [         4:0] rd_field;
   logic                   setvl_imm_avl;
-  logic [XLEN-1:0]        setvl_operand;
-  logic [XLEN-1:0]        setvl_avl;
+  logic    [    XLEN-1:0] setvl_operand;
+  logic    [    XLEN-1:0] setvl_avl;
   vtype_t                 setvl_type;
-  logic [VL_W-1:0]        setvl_type_vlmax;
-  logic [VL_W-1:0]        current_vlmax;
+  logic    [    VL_W-1:0] setvl_type_vlmax;
+  logic    [    VL_W-1:0] current_vlmax;
   logic                   setvl_keep_vl;
   logic                   setvl_ill;
   vtype_t                 setvl_vtype;
-  logic [VL_W-1:0]        setvl_vl;
+  logic    [    VL_W-1:0] setvl_vl;
 
   assign rs1_field     = i_instr[19:15];
   assign rd_field      = i_instr[11:7];
@@ -136,15 +136,15 @@ module chv_issue_csr
   end
 
   assign setvl_type = '{
-    vill:  1'b0,
-    vma:   setvl_operand[7],
-    vta:   setvl_operand[6],
-    vsew:  sew_e'(setvl_operand[5:3]),
-    vlmul: lmul_e'(setvl_operand[2:0])
-  };
+          vill: 1'b0,
+          vma: setvl_operand[7],
+          vta: setvl_operand[6],
+          vsew: sew_e'(setvl_operand[5:3]),
+          vlmul: lmul_e'(setvl_operand[2:0])
+      };
 
   assign setvl_type_vlmax = vlmax(setvl_type);
-  assign current_vlmax    = vtype_r.vill ? '0 : vlmax(vtype_r);
+  assign current_vlmax = vtype_r.vill ? '0 : vlmax(vtype_r);
 
   // The operand's own vill bit (31) is treated like the reserved bits 30:8.
   always_comb begin
@@ -181,12 +181,12 @@ module chv_issue_csr
   // CSR access at D
   // ===========================================================================
 
-  logic [11:0]            csr_addr;
+  logic    [        11:0] csr_addr;
   csr_op_e                csr_op;
-  logic [XLEN-1:0]        csr_operand;
+  logic    [    XLEN-1:0] csr_operand;
   logic                   csr_write;
-  logic [XLEN-1:0]        csr_old;
-  logic [VSTART_W-1:0]    csr_new;
+  logic    [    XLEN-1:0] csr_old;
+  logic    [VSTART_W-1:0] csr_new;
 
   assign csr_addr    = i_instr[31:20];
   assign csr_op      = csr_op_e'(i_instr[13:12]);
@@ -197,13 +197,15 @@ module chv_issue_csr
   always_comb begin
     csr_old = '0;
     case (csr_addr)
-      CSR_FRM:    csr_old = XLEN'(frm_r);
+      CSR_FRM: csr_old = XLEN'(frm_r);
       CSR_VSTART: csr_old = XLEN'(vstart_r);
-      CSR_VXRM:   csr_old = XLEN'(vxrm_r);
-      CSR_VL:     csr_old = XLEN'(vl_r);
-      CSR_VTYPE:  csr_old = {vtype_r.vill, (XLEN - 9)'(0), vtype_r.vma, vtype_r.vta,
-                             vtype_r.vsew, vtype_r.vlmul};
-      CSR_VLENB:  csr_old = VLENB_VALUE;
+      CSR_VXRM: csr_old = XLEN'(vxrm_r);
+      CSR_VL: csr_old = XLEN'(vl_r);
+      CSR_VTYPE:
+      csr_old = {
+        vtype_r.vill, (XLEN - 9)'(0), vtype_r.vma, vtype_r.vta, vtype_r.vsew, vtype_r.vlmul
+      };
+      CSR_VLENB: csr_old = VLENB_VALUE;
       CSR_VIMPL: begin
         csr_old[HART_ID_W-1:0]     = i_hart_id;
         csr_old[IMPL_VLENB_LSB+:8] = 8'(VLENB);
@@ -211,7 +213,7 @@ module chv_issue_csr
         csr_old[IMPL_ZVFH]         = 1'b1;
         csr_old[IMPL_HALF]         = i_half_active;
       end
-      default:    csr_old = '0;
+      default: csr_old = '0;
     endcase
   end
 
@@ -221,8 +223,8 @@ module chv_issue_csr
   // Serial CSR access at report
   // ===========================================================================
 
-  logic [XLEN-1:0]        serial_old;
-  logic [7:0]             serial_new;
+  logic [XLEN-1:0] serial_old;
+  logic [     7:0] serial_new;
 
   always_ff @(posedge i_clk) begin
     if (i_leave && i_serial) begin
@@ -266,13 +268,13 @@ module chv_issue_csr
   // Update
   // ===========================================================================
 
-  logic [VL_W-1:0]        vl_nxt;
-  vtype_t                 vtype_nxt;
-  logic [VSTART_W-1:0]    vstart_nxt;
-  vxrm_e                  vxrm_nxt;
-  frm_e                   frm_nxt;
-  logic                   vxsat_nxt;
-  logic [4:0]             fflags_nxt;
+  logic   [    VL_W-1:0] vl_nxt;
+  vtype_t                vtype_nxt;
+  logic   [VSTART_W-1:0] vstart_nxt;
+  vxrm_e                 vxrm_nxt;
+  frm_e                  frm_nxt;
+  logic                  vxsat_nxt;
+  logic   [         4:0] fflags_nxt;
 
   always_comb begin
     vl_nxt     = vl_r;
@@ -319,7 +321,7 @@ module chv_issue_csr
         end
         // Decode marks only the four CSRs above as serial
         // verilator coverage_off
-        default: ;
+        default:    ;
         // verilator coverage_on
       endcase
     end
@@ -336,9 +338,9 @@ module chv_issue_csr
       if (i_csr && csr_write) begin
         case (csr_addr)
           CSR_VSTART: vstart_nxt = csr_new[VSTART_W-1:0];
-          CSR_VXRM:   vxrm_nxt   = vxrm_e'(csr_new[1:0]);
-          CSR_FRM:    frm_nxt    = frm_e'(csr_new[2:0]);
-          default: ;
+          CSR_VXRM:   vxrm_nxt = vxrm_e'(csr_new[1:0]);
+          CSR_FRM:    frm_nxt = frm_e'(csr_new[2:0]);
+          default:    ;
         endcase
       end
     end
@@ -381,10 +383,13 @@ module chv_issue_csr
   // Simulation checks, which synthesis drops
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_issue_csr_serial_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_serial_report |-> !$isunknown(serial_write_r));
+  chv_issue_csr_serial_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_serial_report |-> !$isunknown(
+      serial_write_r
+  ));
 
-  chv_issue_csr_vtype_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_csr_vtype_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !vtype_r.vill |-> vtype_r.vsew <= SEW_32 && vtype_r.vlmul != LMUL_RSV);
 `endif
   // verilator coverage_on

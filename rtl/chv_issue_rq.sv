@@ -5,63 +5,63 @@
 module chv_issue_rq
   import chv_pkg::*;
 (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Pointer updates
-  input  logic                    i_accept,
-  input  logic                    i_report,
-  input  logic                    i_trap,
-  input  logic                    i_stop_done,
-  input  logic                    i_stop_trim,
-  input  logic                    i_kill,
-  input  logic                    i_resolve_pass,
-  output logic [RQ_PTR_W-1:0]     o_head,
-  output logic [RQ_PTR_W-1:0]     o_tail,
-  output logic [RQ_PTR_W-1:0]     o_resolve,
-  output logic                    o_room_next,
+  input  logic                i_accept,
+  input  logic                i_report,
+  input  logic                i_trap,
+  input  logic                i_stop_done,
+  input  logic                i_stop_trim,
+  input  logic                i_kill,
+  input  logic                i_resolve_pass,
+  output logic [RQ_PTR_W-1:0] o_head,
+  output logic [RQ_PTR_W-1:0] o_tail,
+  output logic [RQ_PTR_W-1:0] o_resolve,
+  output logic                o_room_next,
 
   // Slot writes
-  input  logic                    i_tag_write,
-  input  logic [TAG_W-1:0]        i_tag,
-  input  logic                    i_leave,
-  input  logic [RQ_IDX_W-1:0]     i_leave_slot,
-  input  rq_kind_e                i_leave_kind,
-  input  logic [WIN_PTR_W-1:0]    i_leave_seq_ptr,
-  input  logic                    i_leave_has_result,
-  input  logic [XLEN-1:0]         i_leave_payload,
+  input logic                     i_tag_write,
+  input logic     [    TAG_W-1:0] i_tag,
+  input logic                     i_leave,
+  input logic     [ RQ_IDX_W-1:0] i_leave_slot,
+  input rq_kind_e                 i_leave_kind,
+  input logic     [WIN_PTR_W-1:0] i_leave_seq_ptr,
+  input logic                     i_leave_has_result,
+  input logic     [     XLEN-1:0] i_leave_payload,
 
   // Oldest slot
-  output rq_kind_e                o_head_kind,
-  output logic [TAG_W-1:0]        o_head_tag,
-  output logic [WIN_PTR_W-1:0]    o_head_seq_ptr,
-  output logic                    o_head_has_result,
-  output logic [XLEN-1:0]         o_head_payload,
+  output rq_kind_e                 o_head_kind,
+  output logic     [    TAG_W-1:0] o_head_tag,
+  output logic     [WIN_PTR_W-1:0] o_head_seq_ptr,
+  output logic                     o_head_has_result,
+  output logic     [     XLEN-1:0] o_head_payload,
 
   // Oldest unresolved slot
-  output rq_kind_e                o_resolve_kind,
-  output logic [TAG_W-1:0]        o_resolve_tag,
-  output logic [WIN_PTR_W-1:0]    o_resolve_seq_ptr
+  output rq_kind_e                 o_resolve_kind,
+  output logic     [    TAG_W-1:0] o_resolve_tag,
+  output logic     [WIN_PTR_W-1:0] o_resolve_seq_ptr
 );
 
   typedef logic [RQ_PTR_W-1:0] rq_ptr_t;
   typedef logic [RQ_IDX_W-1:0] rq_idx_t;
 
-  rq_ptr_t                head_r;
-  rq_ptr_t                tail_r;
-  rq_ptr_t                resolve_r;
-  rq_ptr_t                head_nxt;
-  rq_ptr_t                tail_nxt;
-  rq_ptr_t                resolve_nxt;
+  rq_ptr_t                  head_r;
+  rq_ptr_t                  tail_r;
+  rq_ptr_t                  resolve_r;
+  rq_ptr_t                  head_nxt;
+  rq_ptr_t                  tail_nxt;
+  rq_ptr_t                  resolve_nxt;
 
-  rq_kind_e               slot_kind_r      [RQ_DEPTH];
-  logic [TAG_W-1:0]       slot_tag_r       [RQ_DEPTH];
-  logic [WIN_PTR_W-1:0]   slot_seq_ptr_r   [RQ_DEPTH];
-  logic                   slot_has_result_r[RQ_DEPTH];
-  logic [XLEN-1:0]        slot_payload_r   [RQ_DEPTH];
+  rq_kind_e                 slot_kind_r      [RQ_DEPTH];
+  logic     [    TAG_W-1:0] slot_tag_r       [RQ_DEPTH];
+  logic     [WIN_PTR_W-1:0] slot_seq_ptr_r   [RQ_DEPTH];
+  logic                     slot_has_result_r[RQ_DEPTH];
+  logic     [     XLEN-1:0] slot_payload_r   [RQ_DEPTH];
 
-  rq_idx_t                head_slot;
-  rq_idx_t                resolve_slot;
+  rq_idx_t                  head_slot;
+  rq_idx_t                  resolve_slot;
 
   // ===========================================================================
   // Pointers
@@ -140,8 +140,8 @@ module chv_issue_rq
     end
   end
 
-  assign head_slot    = head_r[RQ_IDX_W-1:0];
-  assign resolve_slot = resolve_r[RQ_IDX_W-1:0];
+  assign head_slot         = head_r[RQ_IDX_W-1:0];
+  assign resolve_slot      = resolve_r[RQ_IDX_W-1:0];
 
   assign o_head_kind       = slot_kind_r[head_slot];
   assign o_head_tag        = slot_tag_r[head_slot];
@@ -159,17 +159,19 @@ module chv_issue_rq
   // Simulation checks, which synthesis drops
   // verilator coverage_off
 `ifndef SYNTHESIS
-  rq_ptr_t                count;
+  rq_ptr_t count;
 
   assign count = tail_r - head_r;
 
-  chv_issue_rq_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_rq_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_accept |-> count < rq_ptr_t'(RQ_DEPTH));
 
-  chv_issue_rq_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_report |-> head_r != tail_r);
+  chv_issue_rq_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_report |-> head_r != tail_r);
 
-  chv_issue_rq_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_rq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     count <= rq_ptr_t'(RQ_DEPTH) && (resolve_r - head_r) <= count);
 `endif
   // verilator coverage_on

@@ -8,39 +8,39 @@ package chv_pkg;
   // Geometry
   // ===========================================================================
 
-  localparam int unsigned VLEN          = 128;
-  localparam int unsigned ELEN          = 32;
-  localparam int unsigned VLENB         = VLEN / 8;
-  localparam int unsigned NUM_VREGS     = 32;
-  localparam int unsigned EG_W          = 32;
-  localparam int unsigned EG_BYTES      = EG_W / 8;
-  localparam int unsigned EGS_PER_REG   = VLEN / EG_W;
-  localparam int unsigned NUM_EGS       = NUM_VREGS * EGS_PER_REG;
-  localparam int unsigned EG_ADDR_W     = $clog2(NUM_EGS);
-  localparam int unsigned EG_LIMIT_W    = EG_ADDR_W + 1;
-  localparam int unsigned NUM_BANKS     = EGS_PER_REG;
-  localparam int unsigned BANK_DEPTH    = NUM_VREGS;
-  localparam int unsigned NUM_SLICES    = 4;
-  localparam int unsigned SLICE_W       = EG_W / NUM_SLICES;
+  localparam int unsigned VLEN = 128;
+  localparam int unsigned ELEN = 32;
+  localparam int unsigned VLENB = VLEN / 8;
+  localparam int unsigned NUM_VREGS = 32;
+  localparam int unsigned EG_W = 32;
+  localparam int unsigned EG_BYTES = EG_W / 8;
+  localparam int unsigned EGS_PER_REG = VLEN / EG_W;
+  localparam int unsigned NUM_EGS = NUM_VREGS * EGS_PER_REG;
+  localparam int unsigned EG_ADDR_W = $clog2(NUM_EGS);
+  localparam int unsigned EG_LIMIT_W = EG_ADDR_W + 1;
+  localparam int unsigned NUM_BANKS = EGS_PER_REG;
+  localparam int unsigned BANK_DEPTH = NUM_VREGS;
+  localparam int unsigned NUM_SLICES = 4;
+  localparam int unsigned SLICE_W = EG_W / NUM_SLICES;
 
-  localparam int unsigned VL_W          = $clog2(VLEN) + 1;
-  localparam int unsigned VSTART_W      = $clog2(VLEN);
-  localparam int unsigned ELEM_IDX_W    = $clog2(VLEN);
+  localparam int unsigned VL_W = $clog2(VLEN) + 1;
+  localparam int unsigned VSTART_W = $clog2(VLEN);
+  localparam int unsigned ELEM_IDX_W = $clog2(VLEN);
 
   // ===========================================================================
   // Window, report queue and tags
   // ===========================================================================
 
-  localparam int unsigned WIN_DEPTH     = 4;
-  localparam int unsigned WIN_IDX_W     = $clog2(WIN_DEPTH);
-  localparam int unsigned WIN_PTR_W     = WIN_IDX_W + 1;
-  localparam int unsigned RQ_DEPTH      = 8;
-  localparam int unsigned RQ_IDX_W      = $clog2(RQ_DEPTH);
-  localparam int unsigned TAG_W         = 5;
-  localparam int unsigned HART_ID_W     = 8;
-  localparam int unsigned COMMIT_BOUND  = 16;
-  localparam int unsigned BOUND_W       = 8;
-  localparam int unsigned RQ_PTR_W      = RQ_IDX_W + 1;
+  localparam int unsigned WIN_DEPTH = 4;
+  localparam int unsigned WIN_IDX_W = $clog2(WIN_DEPTH);
+  localparam int unsigned WIN_PTR_W = WIN_IDX_W + 1;
+  localparam int unsigned RQ_DEPTH = 8;
+  localparam int unsigned RQ_IDX_W = $clog2(RQ_DEPTH);
+  localparam int unsigned TAG_W = 5;
+  localparam int unsigned HART_ID_W = 8;
+  localparam int unsigned COMMIT_BOUND = 16;
+  localparam int unsigned BOUND_W = 8;
+  localparam int unsigned RQ_PTR_W = RQ_IDX_W + 1;
 
   // Report queue slot kinds
   typedef enum logic [1:0] {
@@ -54,37 +54,37 @@ package chv_pkg;
   // Memory and PMP
   // ===========================================================================
 
-  localparam int unsigned ADDR_W        = 32;
-  localparam int unsigned XLEN          = 32;
+  localparam int unsigned ADDR_W = 32;
+  localparam int unsigned XLEN = 32;
   localparam int unsigned MEM_OUTSTANDING = 2;
-  localparam int unsigned MEM_RESP_DEPTH  = 3;
+  localparam int unsigned MEM_RESP_DEPTH = 3;
 
   // ===========================================================================
   // CSR addresses
   // ===========================================================================
 
-  localparam logic [11:0] CSR_FFLAGS    = 12'h001;
-  localparam logic [11:0] CSR_FRM       = 12'h002;
-  localparam logic [11:0] CSR_FCSR      = 12'h003;
-  localparam logic [11:0] CSR_VSTART    = 12'h008;
-  localparam logic [11:0] CSR_VXSAT     = 12'h009;
-  localparam logic [11:0] CSR_VXRM      = 12'h00A;
-  localparam logic [11:0] CSR_VCSR      = 12'h00F;
-  localparam logic [11:0] CSR_VL        = 12'hC20;
-  localparam logic [11:0] CSR_VTYPE     = 12'hC21;
-  localparam logic [11:0] CSR_VLENB     = 12'hC22;
-  localparam logic [11:0] CSR_VIMPL     = 12'hFC0;
+  localparam logic [11:0] CSR_FFLAGS = 12'h001;
+  localparam logic [11:0] CSR_FRM = 12'h002;
+  localparam logic [11:0] CSR_FCSR = 12'h003;
+  localparam logic [11:0] CSR_VSTART = 12'h008;
+  localparam logic [11:0] CSR_VXSAT = 12'h009;
+  localparam logic [11:0] CSR_VXRM = 12'h00A;
+  localparam logic [11:0] CSR_VCSR = 12'h00F;
+  localparam logic [11:0] CSR_VL = 12'hC20;
+  localparam logic [11:0] CSR_VTYPE = 12'hC21;
+  localparam logic [11:0] CSR_VLENB = 12'hC22;
+  localparam logic [11:0] CSR_VIMPL = 12'hFC0;
 
   // ===========================================================================
   // Major opcodes and trap causes
   // ===========================================================================
 
-  localparam logic [6:0] OPC_LOAD_FP    = 7'b0000111;
-  localparam logic [6:0] OPC_STORE_FP   = 7'b0100111;
-  localparam logic [6:0] OPC_OP_V       = 7'b1010111;
-  localparam logic [6:0] OPC_SYSTEM     = 7'b1110011;
+  localparam logic [6:0] OPC_LOAD_FP = 7'b0000111;
+  localparam logic [6:0] OPC_STORE_FP = 7'b0100111;
+  localparam logic [6:0] OPC_OP_V = 7'b1010111;
+  localparam logic [6:0] OPC_SYSTEM = 7'b1110011;
 
-  localparam int unsigned CAUSE_W       = 4;
+  localparam int unsigned CAUSE_W = 4;
 
   typedef enum logic [CAUSE_W-1:0] {
     CAUSE_ILLEGAL_INSTR  = 4'd2,
@@ -128,7 +128,13 @@ package chv_pkg;
     lmul_e vlmul;
   } vtype_t;
 
-  localparam vtype_t VTYPE_ILL = '{vill: 1'b1, vma: 1'b0, vta: 1'b0, vsew: SEW_8, vlmul: LMUL_1};
+  localparam vtype_t VTYPE_ILL = '{
+      vill: 1'b1,
+      vma: 1'b0,
+      vta: 1'b0,
+      vsew: SEW_8,
+      vlmul: LMUL_1
+  };
 
   typedef enum logic [1:0] {
     VXRM_RNU = 2'd0,
@@ -138,14 +144,14 @@ package chv_pkg;
   } vxrm_e;
 
   typedef enum logic [2:0] {
-    FRM_RNE = 3'd0,
-    FRM_RTZ = 3'd1,
-    FRM_RDN = 3'd2,
-    FRM_RUP = 3'd3,
-    FRM_RMM = 3'd4,
+    FRM_RNE  = 3'd0,
+    FRM_RTZ  = 3'd1,
+    FRM_RDN  = 3'd2,
+    FRM_RUP  = 3'd3,
+    FRM_RMM  = 3'd4,
     FRM_RSV5 = 3'd5,
     FRM_RSV6 = 3'd6,
-    FRM_DYN = 3'd7
+    FRM_DYN  = 3'd7
   } frm_e;
 
   // fflags bit positions
@@ -160,7 +166,7 @@ package chv_pkg;
   // ===========================================================================
 
   localparam int unsigned NUM_UNITS = 5;
-  localparam int unsigned UNIT_W    = 3;
+  localparam int unsigned UNIT_W = 3;
 
   typedef enum logic [UNIT_W-1:0] {
     UNIT_ALU  = 3'd0,
@@ -178,56 +184,157 @@ package chv_pkg;
 
   // Integer and fixed-point unit
   typedef enum logic [OP_W-1:0] {
-    ALU_ADD, ALU_SUB, ALU_RSUB,
-    ALU_ADC, ALU_SBC, ALU_MADC, ALU_MSBC,
-    ALU_AND, ALU_OR, ALU_XOR,
-    ALU_SLL, ALU_SRL, ALU_SRA,
-    ALU_NSRL, ALU_NSRA,
-    ALU_MSEQ, ALU_MSNE, ALU_MSLTU, ALU_MSLT, ALU_MSLEU, ALU_MSLE, ALU_MSGTU, ALU_MSGT,
-    ALU_MINU, ALU_MIN, ALU_MAXU, ALU_MAX,
-    ALU_SADDU, ALU_SADD, ALU_SSUBU, ALU_SSUB,
-    ALU_AADDU, ALU_AADD, ALU_ASUBU, ALU_ASUB,
-    ALU_SSRL, ALU_SSRA,
-    ALU_NCLIPU, ALU_NCLIP,
-    ALU_WADDU, ALU_WADD, ALU_WSUBU, ALU_WSUB,
-    ALU_ZEXT, ALU_SEXT,
-    ALU_MAND, ALU_MNAND, ALU_MANDN, ALU_MXOR, ALU_MOR, ALU_MNOR, ALU_MORN, ALU_MXNOR,
-    ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR,
-    ALU_REDMINU, ALU_REDMIN, ALU_REDMAXU, ALU_REDMAX,
-    ALU_WREDSUMU, ALU_WREDSUM
+    ALU_ADD,
+    ALU_SUB,
+    ALU_RSUB,
+    ALU_ADC,
+    ALU_SBC,
+    ALU_MADC,
+    ALU_MSBC,
+    ALU_AND,
+    ALU_OR,
+    ALU_XOR,
+    ALU_SLL,
+    ALU_SRL,
+    ALU_SRA,
+    ALU_NSRL,
+    ALU_NSRA,
+    ALU_MSEQ,
+    ALU_MSNE,
+    ALU_MSLTU,
+    ALU_MSLT,
+    ALU_MSLEU,
+    ALU_MSLE,
+    ALU_MSGTU,
+    ALU_MSGT,
+    ALU_MINU,
+    ALU_MIN,
+    ALU_MAXU,
+    ALU_MAX,
+    ALU_SADDU,
+    ALU_SADD,
+    ALU_SSUBU,
+    ALU_SSUB,
+    ALU_AADDU,
+    ALU_AADD,
+    ALU_ASUBU,
+    ALU_ASUB,
+    ALU_SSRL,
+    ALU_SSRA,
+    ALU_NCLIPU,
+    ALU_NCLIP,
+    ALU_WADDU,
+    ALU_WADD,
+    ALU_WSUBU,
+    ALU_WSUB,
+    ALU_ZEXT,
+    ALU_SEXT,
+    ALU_MAND,
+    ALU_MNAND,
+    ALU_MANDN,
+    ALU_MXOR,
+    ALU_MOR,
+    ALU_MNOR,
+    ALU_MORN,
+    ALU_MXNOR,
+    ALU_REDSUM,
+    ALU_REDAND,
+    ALU_REDOR,
+    ALU_REDXOR,
+    ALU_REDMINU,
+    ALU_REDMIN,
+    ALU_REDMAXU,
+    ALU_REDMAX,
+    ALU_WREDSUMU,
+    ALU_WREDSUM
   } alu_op_e;
 
   // Multiplier and divider
   typedef enum logic [OP_W-1:0] {
-    MUL_MUL, MUL_MULH, MUL_MULHU, MUL_MULHSU,
-    MUL_MACC, MUL_NMSAC, MUL_MADD, MUL_NMSUB,
-    MUL_WMUL, MUL_WMULU, MUL_WMULSU,
-    MUL_WMACC, MUL_WMACCU, MUL_WMACCSU, MUL_WMACCUS,
+    MUL_MUL,
+    MUL_MULH,
+    MUL_MULHU,
+    MUL_MULHSU,
+    MUL_MACC,
+    MUL_NMSAC,
+    MUL_MADD,
+    MUL_NMSUB,
+    MUL_WMUL,
+    MUL_WMULU,
+    MUL_WMULSU,
+    MUL_WMACC,
+    MUL_WMACCU,
+    MUL_WMACCSU,
+    MUL_WMACCUS,
     MUL_SMUL,
-    MUL_DIVU, MUL_DIV, MUL_REMU, MUL_REM
+    MUL_DIVU,
+    MUL_DIV,
+    MUL_REMU,
+    MUL_REM
   } mul_op_e;
 
   // FP16 unit
   typedef enum logic [OP_W-1:0] {
-    FPU_ADD, FPU_SUB, FPU_RSUB, FPU_MUL,
-    FPU_MACC, FPU_NMACC, FPU_MSAC, FPU_NMSAC,
-    FPU_MADD, FPU_NMADD, FPU_MSUB, FPU_NMSUB,
-    FPU_MIN, FPU_MAX, FPU_SGNJ, FPU_SGNJN, FPU_SGNJX,
-    FPU_MFEQ, FPU_MFNE, FPU_MFLT, FPU_MFLE, FPU_MFGT, FPU_MFGE,
+    FPU_ADD,
+    FPU_SUB,
+    FPU_RSUB,
+    FPU_MUL,
+    FPU_MACC,
+    FPU_NMACC,
+    FPU_MSAC,
+    FPU_NMSAC,
+    FPU_MADD,
+    FPU_NMADD,
+    FPU_MSUB,
+    FPU_NMSUB,
+    FPU_MIN,
+    FPU_MAX,
+    FPU_SGNJ,
+    FPU_SGNJN,
+    FPU_SGNJX,
+    FPU_MFEQ,
+    FPU_MFNE,
+    FPU_MFLT,
+    FPU_MFLE,
+    FPU_MFGT,
+    FPU_MFGE,
     FPU_CLASS,
-    FPU_REDOSUM, FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX,
-    FPU_CVT_XU_F, FPU_CVT_X_F, FPU_CVT_F_XU, FPU_CVT_F_X,
-    FPU_CVT_RTZ_XU_F, FPU_CVT_RTZ_X_F,
-    FPU_WCVT_F_F, FPU_WCVT_XU_F, FPU_WCVT_X_F, FPU_WCVT_F_XU, FPU_WCVT_F_X,
-    FPU_WCVT_RTZ_XU_F, FPU_WCVT_RTZ_X_F,
-    FPU_NCVT_F_F, FPU_NCVT_ROD_F_F, FPU_NCVT_XU_F, FPU_NCVT_X_F,
-    FPU_NCVT_F_XU, FPU_NCVT_F_X, FPU_NCVT_RTZ_XU_F, FPU_NCVT_RTZ_X_F
+    FPU_REDOSUM,
+    FPU_REDUSUM,
+    FPU_REDMIN,
+    FPU_REDMAX,
+    FPU_CVT_XU_F,
+    FPU_CVT_X_F,
+    FPU_CVT_F_XU,
+    FPU_CVT_F_X,
+    FPU_CVT_RTZ_XU_F,
+    FPU_CVT_RTZ_X_F,
+    FPU_WCVT_F_F,
+    FPU_WCVT_XU_F,
+    FPU_WCVT_X_F,
+    FPU_WCVT_F_XU,
+    FPU_WCVT_F_X,
+    FPU_WCVT_RTZ_XU_F,
+    FPU_WCVT_RTZ_X_F,
+    FPU_NCVT_F_F,
+    FPU_NCVT_ROD_F_F,
+    FPU_NCVT_XU_F,
+    FPU_NCVT_X_F,
+    FPU_NCVT_F_XU,
+    FPU_NCVT_F_X,
+    FPU_NCVT_RTZ_XU_F,
+    FPU_NCVT_RTZ_X_F
   } fpu_op_e;
 
   // Load-store unit
   typedef enum logic [OP_W-1:0] {
-    LSU_UNIT, LSU_UNIT_FF, LSU_STRIDED, LSU_INDEXED_UNORD, LSU_INDEXED_ORD,
-    LSU_WHOLE, LSU_MASK
+    LSU_UNIT,
+    LSU_UNIT_FF,
+    LSU_STRIDED,
+    LSU_INDEXED_UNORD,
+    LSU_INDEXED_ORD,
+    LSU_WHOLE,
+    LSU_MASK
   } lsu_op_e;
 
   // Load-store addressing modes in the build
@@ -235,10 +342,25 @@ package chv_pkg;
 
   // Permutation unit
   typedef enum logic [OP_W-1:0] {
-    PERM_SLIDEUP, PERM_SLIDEDOWN, PERM_SLIDE1UP, PERM_SLIDE1DOWN,
-    PERM_RGATHER, PERM_RGATHEREI16, PERM_COMPRESS,
-    PERM_MERGE, PERM_MV, PERM_MV_X_S, PERM_MV_S_X, PERM_MVNR,
-    PERM_CPOP, PERM_FIRST, PERM_MSBF, PERM_MSIF, PERM_MSOF, PERM_IOTA, PERM_ID
+    PERM_SLIDEUP,
+    PERM_SLIDEDOWN,
+    PERM_SLIDE1UP,
+    PERM_SLIDE1DOWN,
+    PERM_RGATHER,
+    PERM_RGATHEREI16,
+    PERM_COMPRESS,
+    PERM_MERGE,
+    PERM_MV,
+    PERM_MV_X_S,
+    PERM_MV_S_X,
+    PERM_MVNR,
+    PERM_CPOP,
+    PERM_FIRST,
+    PERM_MSBF,
+    PERM_MSIF,
+    PERM_MSOF,
+    PERM_IOTA,
+    PERM_ID
   } perm_op_e;
 
   typedef enum logic [1:0] {
@@ -279,34 +401,34 @@ package chv_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    unit_e                unit;
-    logic [OP_W-1:0]      op;
-    logic                 vm;
-    logic [4:0]           vd;
-    logic [4:0]           vs1;
-    logic [4:0]           vs2;
-    src_kind_e            src1_kind;
-    logic [XLEN-1:0]      scalar;
-    logic [XLEN-1:0]      scalar2;
-    vtype_t               vtype;
-    logic [VL_W-1:0]      vl;
-    logic [VSTART_W-1:0]  vstart;
-    vxrm_e                vxrm;
-    frm_e                 frm;
-    sew_e                 eew;
-    logic                 wide_dst;
-    logic                 wide_src2;
-    logic [1:0]           ext_factor;
-    logic                 mask_dst;
-    logic                 scalar_dst;
-    logic                 carry_in;
-    logic                 mem_store;
-    logic [3:0]           mem_nregs;
-    logic                 trap_free;
+    unit_e                   unit;
+    logic [OP_W-1:0]         op;
+    logic                    vm;
+    logic [4:0]              vd;
+    logic [4:0]              vs1;
+    logic [4:0]              vs2;
+    src_kind_e               src1_kind;
+    logic [XLEN-1:0]         scalar;
+    logic [XLEN-1:0]         scalar2;
+    vtype_t                  vtype;
+    logic [VL_W-1:0]         vl;
+    logic [VSTART_W-1:0]     vstart;
+    vxrm_e                   vxrm;
+    frm_e                    frm;
+    sew_e                    eew;
+    logic                    wide_dst;
+    logic                    wide_src2;
+    logic [1:0]              ext_factor;
+    logic                    mask_dst;
+    logic                    scalar_dst;
+    logic                    carry_in;
+    logic                    mem_store;
+    logic [3:0]              mem_nregs;
+    logic                    trap_free;
     eg_range_t [NUM_SRC-1:0] src;
-    eg_range_t            dst;
-    logic [31:0]          instr;
-    logic [TAG_W-1:0]     tag;
+    eg_range_t               dst;
+    logic [31:0]             instr;
+    logic [TAG_W-1:0]        tag;
   } uop_t;
 
   // ===========================================================================
@@ -316,10 +438,10 @@ package chv_pkg;
   localparam int unsigned RD_SLOTS = 3;
 
   typedef struct packed {
-    logic                                 valid;
-    logic [WIN_IDX_W-1:0]                 entry;
-    logic [RD_SLOTS-1:0]                  slot_valid;
-    logic [RD_SLOTS-1:0][EG_ADDR_W-1:0]   addr;
+    logic                               valid;
+    logic [WIN_IDX_W-1:0]               entry;
+    logic [RD_SLOTS-1:0]                slot_valid;
+    logic [RD_SLOTS-1:0][EG_ADDR_W-1:0] addr;
   } vrf_rd_req_t;
 
   typedef struct packed {

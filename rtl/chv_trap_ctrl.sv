@@ -5,44 +5,44 @@
 module chv_trap_ctrl
   import chv_pkg::*;
 (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Request from the core
-  input  logic                 i_stop_req,
+  input logic i_stop_req,
 
   // Control of the issue unit
-  output logic                 o_hold,
-  output logic                 o_take,
-  output logic                 o_remove,
-  output logic                 o_ack,
-  output logic                 o_ack_done,
-  input  logic                 i_acked,
+  output logic o_hold,
+  output logic o_take,
+  output logic o_remove,
+  output logic o_ack,
+  output logic o_ack_done,
+  input  logic i_acked,
 
   // Oldest unreported instruction (O)
-  input  logic                 i_head_valid,
-  input  logic                 i_head_vec,
-  input  logic                 i_head_done,
-  input  logic [WIN_IDX_W-1:0] i_head_entry,
-  input  logic [TAG_W-1:0]     i_head_tag,
-  input  logic [VSTART_W-1:0]  i_head_vstart,
-  input  logic                 i_kill,
-  input  logic                 i_head_killed,
-  input  logic                 i_seq_empty,
+  input logic                 i_head_valid,
+  input logic                 i_head_vec,
+  input logic                 i_head_done,
+  input logic [WIN_IDX_W-1:0] i_head_entry,
+  input logic [    TAG_W-1:0] i_head_tag,
+  input logic [ VSTART_W-1:0] i_head_vstart,
+  input logic                 i_kill,
+  input logic                 i_head_killed,
+  input logic                 i_seq_empty,
 
   // Halt handshake with the sequencer
   output logic                 o_halt_req,
   output logic [WIN_IDX_W-1:0] o_halt_entry,
   input  logic                 i_halted,
   input  logic                 i_halted_wrote,
-  input  logic [VSTART_W-1:0]  i_halted_vstart,
+  input  logic [ VSTART_W-1:0] i_halted_vstart,
   input  logic                 i_halted_done,
 
   // Stop done
-  output logic                 o_stop_done,
-  output logic                 o_stop_restart,
-  output logic [TAG_W-1:0]     o_stop_tag,
-  output logic [VSTART_W-1:0]  o_stop_vstart
+  output logic                o_stop_done,
+  output logic                o_stop_restart,
+  output logic [   TAG_W-1:0] o_stop_tag,
+  output logic [VSTART_W-1:0] o_stop_vstart
 );
 
   typedef enum logic [2:0] {
@@ -62,8 +62,8 @@ module chv_trap_ctrl
   state_e                 state_r;
   state_e                 state_nxt;
   logic                   wrote_r;
-  logic [VSTART_W-1:0]    halt_vstart_r;
-  logic [WIN_IDX_W-1:0]   halt_entry_r;
+  logic   [ VSTART_W-1:0] halt_vstart_r;
+  logic   [WIN_IDX_W-1:0] halt_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -121,7 +121,7 @@ module chv_trap_ctrl
       end
       // Unused encodings of the state register
       // verilator coverage_off
-      default: state_nxt = ST_IDLE;
+      default:   state_nxt = ST_IDLE;
       // verilator coverage_on
     endcase
   end
@@ -159,13 +159,13 @@ module chv_trap_ctrl
   // Outputs
   // ===========================================================================
 
-  assign o_hold       = stop_req_r || state_r inside {ST_HALT, ST_ACK, ST_REMOVE, ST_DRAIN};
-  assign o_remove     = state_r == ST_REMOVE;
-  assign o_ack        = state_r == ST_ACK;
+  assign o_hold         = stop_req_r || state_r inside {ST_HALT, ST_ACK, ST_REMOVE, ST_DRAIN};
+  assign o_remove       = state_r == ST_REMOVE;
+  assign o_ack          = state_r == ST_ACK;
   // The request stays up while the entry is removed, so that the sequencer
   // cannot dispatch it before the flush arrives
-  assign o_halt_req   = state_r inside {ST_HALT, ST_REMOVE};
-  assign o_halt_entry = halt_entry_r;
+  assign o_halt_req     = state_r inside {ST_HALT, ST_REMOVE};
+  assign o_halt_entry   = halt_entry_r;
 
   assign o_stop_done    = i_rst_n && state_r == ST_DRAIN && i_seq_empty;
   assign o_stop_restart = i_head_valid && !i_head_killed;
@@ -179,7 +179,7 @@ module chv_trap_ctrl
   // Simulation checks, which synthesis drops
   // verilator coverage_off
 `ifndef SYNTHESIS
-  logic                   done_seen_r;
+  logic done_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || o_take) begin
@@ -189,26 +189,32 @@ module chv_trap_ctrl
     end
   end
 
-  chv_stop_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_stop_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {ST_HALT, ST_ACK, ST_REMOVE, ST_DRAIN} |-> stop_req_r);
 
-  chv_stop_done_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_stop_done |-> !done_seen_r);
+  chv_stop_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop_done |-> !done_seen_r);
 
-  chv_stop_done_empty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_stop_done |-> i_seq_empty && o_hold);
+  chv_stop_done_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop_done |-> i_seq_empty && o_hold);
 
-  chv_stop_halt_vector : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_stop_halt_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_halt_req |-> i_head_valid && i_head_vec);
 
-  chv_stop_halt_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_stop_halt_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_halt_req |-> o_halt_entry == i_head_entry);
 
-  chv_stop_vstart_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_stop_vstart_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stop_done && o_stop_restart |-> o_stop_vstart >= i_head_vstart);
 
-  chv_stop_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_hold, o_take, o_remove, o_ack, o_halt_req, o_stop_done}));
+  chv_stop_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_hold, o_take, o_remove, o_ack, o_halt_req, o_stop_done}
+  ));
 `endif
   // verilator coverage_on
 

@@ -5,31 +5,31 @@
 module chv_vrf
   import chv_pkg::*;
 (
-  input  logic                                          i_clk,
-  input  logic                                          i_rst_n,
-  input  logic [WIN_IDX_W-1:0]                          i_head,
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic [WIN_IDX_W-1:0] i_head,
 
   // Read bundles, one per unit
-  input  vrf_rd_req_t [NUM_UNITS-1:0]                   i_rd_req,
-  output logic [NUM_UNITS-1:0]                          o_rd_gnt,
-  output logic [NUM_UNITS-1:0][RD_SLOTS-1:0][EG_W-1:0]  o_rd_data,
+  input  vrf_rd_req_t [NUM_UNITS-1:0]                         i_rd_req,
+  output logic        [NUM_UNITS-1:0]                         o_rd_gnt,
+  output logic        [NUM_UNITS-1:0][RD_SLOTS-1:0][EG_W-1:0] o_rd_data,
 
   // Writes, one per unit
-  input  vrf_wr_req_t [NUM_UNITS-1:0]                   i_wr_req,
-  output logic [NUM_UNITS-1:0]                          o_wr_gnt,
+  input  vrf_wr_req_t [NUM_UNITS-1:0] i_wr_req,
+  output logic        [NUM_UNITS-1:0] o_wr_gnt,
 
   // Mask shadow and flag accrual
-  output logic [VLEN-1:0]                               o_v0,
-  output logic                                          o_vxsat_set,
-  output logic [4:0]                                    o_fflags_set
+  output logic [VLEN-1:0] o_v0,
+  output logic            o_vxsat_set,
+  output logic [     4:0] o_fflags_set
 );
 
-  localparam int unsigned BANK_W  = $clog2(NUM_BANKS);
-  localparam int unsigned PORTS   = 2;
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned PORTS = 2;
   localparam int unsigned UNIT_IW = $clog2(NUM_UNITS);
 
   typedef logic [WIN_IDX_W-1:0] age_t;
-  typedef logic [1:0]           count_t;
+  typedef logic [1:0] count_t;
 
   // ===========================================================================
   // Request ages
@@ -126,10 +126,10 @@ module chv_vrf
   // Read port assignment
   // ===========================================================================
 
-  logic [NUM_BANKS-1:0][PORTS-1:0]              bank_rd_en;
-  logic [NUM_BANKS-1:0][PORTS-1:0][4:0]         bank_rd_reg;
+  logic [NUM_BANKS-1:0][   PORTS-1:0]             bank_rd_en;
+  logic [NUM_BANKS-1:0][   PORTS-1:0][       4:0] bank_rd_reg;
   logic [NUM_UNITS-1:0][RD_SLOTS-1:0][BANK_W-1:0] route_bank;
-  logic [NUM_UNITS-1:0][RD_SLOTS-1:0]           route_port;
+  logic [NUM_UNITS-1:0][RD_SLOTS-1:0]             route_port;
 
   always_comb begin
     logic [BANK_W-1:0] bank;
@@ -142,15 +142,15 @@ module chv_vrf
       for (int unsigned slot = 0; slot < RD_SLOTS; slot++) begin
         bank = i_rd_req[unit].addr[slot][BANK_W-1:0];
         if (rd_gnt[unit] && i_rd_req[unit].slot_valid[slot]) begin
-          route_bank[unit][slot]  = bank;
+          route_bank[unit][slot] = bank;
           if (!bank_rd_en[bank][0]) begin
-            bank_rd_en[bank][0]     = 1'b1;
-            bank_rd_reg[bank][0]    = i_rd_req[unit].addr[slot][EG_ADDR_W-1:BANK_W];
-            route_port[unit][slot]  = 1'b0;
+            bank_rd_en[bank][0]    = 1'b1;
+            bank_rd_reg[bank][0]   = i_rd_req[unit].addr[slot][EG_ADDR_W-1:BANK_W];
+            route_port[unit][slot] = 1'b0;
           end else begin
-            bank_rd_en[bank][1]     = 1'b1;
-            bank_rd_reg[bank][1]    = i_rd_req[unit].addr[slot][EG_ADDR_W-1:BANK_W];
-            route_port[unit][slot]  = 1'b1;
+            bank_rd_en[bank][1]    = 1'b1;
+            bank_rd_reg[bank][1]   = i_rd_req[unit].addr[slot][EG_ADDR_W-1:BANK_W];
+            route_port[unit][slot] = 1'b1;
           end
         end
       end
@@ -161,11 +161,11 @@ module chv_vrf
   // Write arbitration
   // ===========================================================================
 
-  logic [NUM_UNITS-1:0]                 wr_gnt;
-  logic [NUM_BANKS-1:0]                 bank_wr_en;
-  logic [NUM_BANKS-1:0][4:0]            bank_wr_reg;
-  logic [NUM_BANKS-1:0][EG_W-1:0]       bank_wr_data;
-  logic [NUM_BANKS-1:0][EG_W-1:0]       bank_wr_bit_en;
+  logic [NUM_UNITS-1:0]           wr_gnt;
+  logic [NUM_BANKS-1:0]           bank_wr_en;
+  logic [NUM_BANKS-1:0][     4:0] bank_wr_reg;
+  logic [NUM_BANKS-1:0][EG_W-1:0] bank_wr_data;
+  logic [NUM_BANKS-1:0][EG_W-1:0] bank_wr_bit_en;
 
   always_comb begin
     logic [BANK_W-1:0] bank;
@@ -199,14 +199,14 @@ module chv_vrf
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     chv_vrf_bank u_bank (
-      .i_clk       (i_clk),
-      .i_rd_en     (bank_rd_en[bank]),
-      .i_rd_reg    (bank_rd_reg[bank]),
-      .o_rd_data   (bank_rd_data[bank]),
-      .i_wr_en     (bank_wr_en[bank]),
-      .i_wr_reg    (bank_wr_reg[bank]),
-      .i_wr_data   (bank_wr_data[bank]),
-      .i_wr_bit_en (bank_wr_bit_en[bank])
+      .i_clk      (i_clk),
+      .i_rd_en    (bank_rd_en[bank]),
+      .i_rd_reg   (bank_rd_reg[bank]),
+      .o_rd_data  (bank_rd_data[bank]),
+      .i_wr_en    (bank_wr_en[bank]),
+      .i_wr_reg   (bank_wr_reg[bank]),
+      .i_wr_data  (bank_wr_data[bank]),
+      .i_wr_bit_en(bank_wr_bit_en[bank])
     );
   end
 
@@ -279,20 +279,26 @@ module chv_vrf
   logic [NUM_UNITS-1:0] rd_req_valid;
   logic [NUM_UNITS-1:0] wr_req_valid;
   logic                 oldest_rd_valid;
-  logic [UNIT_IW-1:0]   oldest_rd_unit;
+  logic [  UNIT_IW-1:0] oldest_rd_unit;
   logic                 wr_bank_conflict;
 
-  chv_vrf_grant_needs_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_vrf_grant_needs_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((o_rd_gnt & ~rd_req_valid) == '0) && ((o_wr_gnt & ~wr_req_valid) == '0));
 
-  chv_vrf_oldest_read_granted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_vrf_oldest_read_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     oldest_rd_valid |-> o_rd_gnt[oldest_rd_unit]);
 
-  chv_vrf_one_write_per_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_bank_conflict == 1'b0);
+  chv_vrf_one_write_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_bank_conflict == 1'b0);
 
-  chv_vrf_grants_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(o_rd_gnt) && !$isunknown(o_wr_gnt));
+  chv_vrf_grants_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      o_rd_gnt
+  ) && !$isunknown(
+      o_wr_gnt
+  ));
 
   always_comb begin
     oldest_rd_valid  = 1'b0;
