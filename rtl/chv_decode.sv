@@ -222,8 +222,9 @@ module chv_decode
   logic              vtype_ok;
 
   // Fractional LMUL must hold at least one SEW element within ELEN
-  assign sew_log2 = $signed({1'b0, i_vtype.vsew});
+  assign sew_log2  = $signed({1'b0, i_vtype.vsew});
   assign lmul_log2 = $signed({i_vtype.vlmul[2], i_vtype.vlmul});
+
   assign vtype_ok  = !i_vtype.vill && (i_vtype.vsew inside {SEW_8, SEW_16, SEW_32}) &&
                      (i_vtype.vlmul != LMUL_RSV) && (lmul_log2 >= sew_log2 - 4'sd2);
 
@@ -274,13 +275,15 @@ module chv_decode
   logic              overlap_ok;
   logic              v0_ok;
 
-  assign dst_range = vd_written ? vd_group.range : '0;
-  assign vd_overlap_eew = vd_mask ? MASK_EEW_LOG2 : vd_eew_log2;
+  assign dst_range       = vd_written ? vd_group.range : '0;
+  assign vd_overlap_eew  = vd_mask ? MASK_EEW_LOG2 : vd_eew_log2;
   assign vs1_overlap_eew = vs1_mask ? MASK_EEW_LOG2 : vs1_eew_log2;
   assign vs2_overlap_eew = vs2_mask ? MASK_EEW_LOG2 : vs2_eew_log2;
 
-  // Reductions write a scalar and may overlap any source
-  assign overlap_ok = reduction || !dst_range.valid || (overlap_legal(
+  logic vs1_overlap_ok;
+  logic vs2_overlap_ok;
+
+  assign vs1_overlap_ok = overlap_legal(
       dst_range.lo,
       dst_range.hi,
       vd_overlap_eew,
@@ -290,7 +293,9 @@ module chv_decode
       vs1_overlap_eew,
       vs1_emul_log2 < 4'sd0,
       no_overlap
-  ) && overlap_legal(
+  );
+
+  assign vs2_overlap_ok = overlap_legal(
       dst_range.lo,
       dst_range.hi,
       vd_overlap_eew,
@@ -300,15 +305,19 @@ module chv_decode
       vs2_overlap_eew,
       vs2_emul_log2 < 4'sd0,
       no_overlap
-  ));
+  );
+
+  // Reductions write a scalar and may overlap any source
+  assign overlap_ok = reduction || !dst_range.valid || (vs1_overlap_ok && vs2_overlap_ok);
 
   // v0 is read whenever vm is clear, as a mask, a carry or a merge selector
-  assign vm_range = '{
-          valid: !vm_bit,
-          whole: !vm_bit && vm_whole,
-          lo: '0,
-          hi: vm_bit ? '0 : EG_ADDR_W'(EGS_PER_REG - 1)
-      };
+  always_comb begin
+    vm_range       = '0;
+    vm_range.valid = !vm_bit;
+    vm_range.whole = !vm_bit && vm_whole;
+    vm_range.hi    = vm_bit ? '0 : EG_ADDR_W'(EGS_PER_REG - 1);
+  end
+
   assign v0_ok    = vm_bit || !dst_range.valid || (dst_range.lo >= EG_ADDR_W'(EGS_PER_REG)) ||
                     reduction || (mask_dst && !v0_strict);
 
@@ -332,15 +341,19 @@ module chv_decode
   logic csr_illegal;
 
   assign illegal_opcode = !known;
-  assign illegal_vtype = !vtype_free && !vtype_ok;
+  assign illegal_vtype  = !vtype_free && !vtype_ok;
+
   assign illegal_fp      = fp && ((i_vtype.vsew != (fp_sew8 ? SEW_8 : SEW_16)) ||
                                   (fp_frm && (i_frm inside {FRM_RSV5, FRM_RSV6, FRM_DYN})));
-  assign illegal_vstart = needs_vstart0 && (i_vstart != '0);
-  assign illegal_vm = (vm_must_set && !vm_bit) || (vm_must_clear && vm_bit);
-  assign illegal_group = !(vd_group.legal && vs1_group.legal && vs2_group.legal);
+
+  assign illegal_vstart  = needs_vstart0 && (i_vstart != '0);
+  assign illegal_vm      = (vm_must_set && !vm_bit) || (vm_must_clear && vm_bit);
+  assign illegal_group   = !(vd_group.legal && vs1_group.legal && vs2_group.legal);
   assign illegal_overlap = !overlap_ok || !v0_ok;
+
   assign illegal_unbuilt = !UNIT_BUILT_MAP[unit] ||
                            ((unit == UNIT_LSU) && !LSU_MODE_BUILT_MAP[op[2:0]]);
+
   assign vec_illegal     = illegal_opcode || illegal_vtype || illegal_fp || illegal_vstart ||
                            illegal_vm || illegal_group || illegal_overlap || illegal_unbuilt;
 
@@ -350,9 +363,10 @@ module chv_decode
   assign csr_known     = csr_addr inside {CSR_FFLAGS, CSR_FRM, CSR_FCSR, CSR_VSTART, CSR_VXSAT,
                                           CSR_VXRM, CSR_VCSR, CSR_VL, CSR_VTYPE, CSR_VLENB,
                                           CSR_VIMPL};
+
   assign csr_read_only = csr_addr inside {CSR_VL, CSR_VTYPE, CSR_VLENB, CSR_VIMPL};
-  assign csr_writes = (funct3[1:0] == 2'b01) || (vs1_field != 5'd0);
-  assign csr_illegal = !csr_known || (csr_read_only && csr_writes);
+  assign csr_writes    = (funct3[1:0] == 2'b01) || (vs1_field != 5'd0);
+  assign csr_illegal   = !csr_known || (csr_read_only && csr_writes);
 
   always_comb begin : class_select
     o_class   = CLASS_VEC;
@@ -366,9 +380,10 @@ module chv_decode
     end
   end
 
-  assign o_mem = (o_class == CLASS_VEC) && is_mem && !o_illegal;
-  assign o_store = o_mem && is_store;
+  assign o_mem         = (o_class == CLASS_VEC) && is_mem && !o_illegal;
+  assign o_store       = o_mem && is_store;
   assign o_fault_first = o_mem && fault_first;
+
   assign o_csr_serial  = (o_class == CLASS_CSR) && !o_illegal &&
                          (csr_addr inside {CSR_VXSAT, CSR_FFLAGS, CSR_VCSR, CSR_FCSR});
 
@@ -474,6 +489,7 @@ module chv_decode
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic legal_vec;
 
@@ -487,21 +503,30 @@ module chv_decode
 
   always_comb begin
     if (inputs_known) begin
-      chv_decode_legal_unit : assert final (!legal_vec || (o_uop.unit != UNIT_NONE));
-      chv_decode_setvl_legal : assert final ((o_class != CLASS_SETVL) || !o_illegal);
-      chv_decode_dst_order : assert final (!o_uop.dst.valid || (o_uop.dst.lo <= o_uop.dst.hi));
-      chv_decode_mem_lsu : assert final (!o_mem || (o_uop.unit == UNIT_LSU));
-      chv_decode_store_is_mem : assert final (!o_store || o_mem);
-      chv_decode_ff_is_load : assert final (!o_fault_first || (o_mem && !o_store));
-      chv_decode_trap_free : assert final (!legal_vec || (o_uop.trap_free == !o_mem));
+      chv_decode_legal_unit :
+      assert final (!legal_vec || (o_uop.unit != UNIT_NONE));
+      chv_decode_setvl_legal :
+      assert final ((o_class != CLASS_SETVL) || !o_illegal);
+      chv_decode_dst_order :
+      assert final (!o_uop.dst.valid || (o_uop.dst.lo <= o_uop.dst.hi));
+      chv_decode_mem_lsu :
+      assert final (!o_mem || (o_uop.unit == UNIT_LSU));
+      chv_decode_store_is_mem :
+      assert final (!o_store || o_mem);
+      chv_decode_ff_is_load :
+      assert final (!o_fault_first || (o_mem && !o_store));
+      chv_decode_trap_free :
+      assert final (!legal_vec || (o_uop.trap_free == !o_mem));
       chv_decode_mask_dst_one_reg :
       assert final (!legal_vec || !o_uop.mask_dst ||
                     (o_uop.dst.hi == o_uop.dst.lo + EG_ADDR_W'(EGS_PER_REG - 1)));
-      chv_decode_dst_kind : assert final (!legal_vec || !(o_uop.mask_dst && o_uop.scalar_dst));
+      chv_decode_dst_kind :
+      assert final (!legal_vec || !(o_uop.mask_dst && o_uop.scalar_dst));
       chv_decode_dst_aligned :
       assert final (!legal_vec || !o_uop.dst.valid ||
                     ((o_uop.dst.lo & (o_uop.dst.hi - o_uop.dst.lo)) == '0));
-      chv_decode_tag_zero : assert final (o_uop.tag == '0);
+      chv_decode_tag_zero :
+      assert final (o_uop.tag == '0);
     end
   end
 
@@ -510,11 +535,13 @@ module chv_decode
       if (inputs_known) begin
         chv_decode_src_order :
         assert final (!o_uop.src[k].valid || (o_uop.src[k].lo <= o_uop.src[k].hi));
-        chv_decode_src_whole_valid : assert final (!o_uop.src[k].whole || o_uop.src[k].valid);
+        chv_decode_src_whole_valid :
+        assert final (!o_uop.src[k].whole || o_uop.src[k].valid);
       end
     end
   end
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

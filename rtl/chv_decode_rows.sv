@@ -62,14 +62,16 @@ module chv_decode_rows
   logic       is_store;
   logic [2:0] form_bits;
 
-  assign is_opi = (opcode == OPC_OP_V) && (funct3 inside {3'b000, 3'b011, 3'b100});
-  assign is_opm = (opcode == OPC_OP_V) && (funct3 inside {3'b010, 3'b110});
-  assign is_opf = (opcode == OPC_OP_V) && (funct3 inside {3'b001, 3'b101});
-  assign is_ivi = funct3 == 3'b011;
-  assign is_vv = funct3 inside {3'b000, 3'b001, 3'b010};
+  assign is_opi   = (opcode == OPC_OP_V) && (funct3 inside {3'b000, 3'b011, 3'b100});
+  assign is_opm   = (opcode == OPC_OP_V) && (funct3 inside {3'b010, 3'b110});
+  assign is_opf   = (opcode == OPC_OP_V) && (funct3 inside {3'b001, 3'b101});
+  assign is_ivi   = funct3 == 3'b011;
+  assign is_vv    = funct3 inside {3'b000, 3'b001, 3'b010};
   assign is_store = opcode == OPC_STORE_FP;
+
   assign is_mem    = ((opcode == OPC_LOAD_FP) || is_store) &&
                      (mem_width inside {3'b000, 3'b101, 3'b110, 3'b111});
+
   assign form_bits = is_ivi ? FORMS_I : (is_vv ? FORMS_V : FORMS_X);
 
   // ===========================================================================
@@ -386,8 +388,9 @@ module chv_decode_rows
 
   // Segment accesses and the mew bit are rejected here. Whole-register
   // stores and mask accesses exist only with the EEW 8 width code.
-  assign mem_whole = mem_row.kind inside {KIND_LOAD_WHOLE, KIND_STORE_WHOLE};
+  assign mem_whole     = mem_row.kind inside {KIND_LOAD_WHOLE, KIND_STORE_WHOLE};
   assign mem_eew8_only = mem_row.kind inside {KIND_STORE_WHOLE, KIND_LOAD_MASK, KIND_STORE_MASK};
+
   assign mem_fields_ok = !mem_mew &&
                          (mem_whole ? (mem_nf inside {3'd0, 3'd1, 3'd3, 3'd7}) : (mem_nf == 3'd0)) &&
                          (!mem_eew8_only || (mem_width == 3'b000));
@@ -409,19 +412,20 @@ module chv_decode_rows
   end
 
   assign kind = row.kind;
+
   assign known = is_mem ? ((kind != KIND_NONE) && mem_fields_ok) :
                           ((row.forms & form_bits) != 3'b000);
 
-  assign o_unit = row.unit;
-  assign o_op = row.op;
-  assign o_kind = kind;
-  assign o_known = known;
-  assign o_is_vv = is_vv;
-  assign o_is_opf = is_opf;
-  assign o_is_mem = is_mem;
-  assign o_is_store = is_store;
-  assign o_mem_whole = mem_whole;
-  assign o_mem_eew_log2 = mem_eew_log2;
+  assign o_unit           = row.unit;
+  assign o_op             = row.op;
+  assign o_kind           = kind;
+  assign o_known          = known;
+  assign o_is_vv          = is_vv;
+  assign o_is_opf         = is_opf;
+  assign o_is_mem         = is_mem;
+  assign o_is_store       = is_store;
+  assign o_mem_whole      = mem_whole;
+  assign o_mem_eew_log2   = mem_eew_log2;
   assign o_mem_nregs_log2 = mem_nregs_log2;
 
 endmodule

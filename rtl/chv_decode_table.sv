@@ -82,73 +82,43 @@ module chv_decode_table
   localparam shape_t SHAPE_NONE = '0;
 
   function automatic shape_t sew_shape(logic signed [3:0] offset);
-    return
-    '{
-        used: 1'b1,
-        single: 1'b0,
-        fixed: 1'b0,
-        mask: 1'b0,
-        relative: 1'b1,
-        eew_log2: offset,
-        whole: 1'b0
-    }
-    ;
+    shape_t shape;
+    shape          = SHAPE_NONE;
+    shape.used     = 1'b1;
+    shape.relative = 1'b1;
+    shape.eew_log2 = offset;
+    return shape;
   endfunction
 
   function automatic shape_t eew_shape(logic signed [3:0] eew_log2);
-    return
-    '{
-        used: 1'b1,
-        single: 1'b0,
-        fixed: 1'b0,
-        mask: 1'b0,
-        relative: 1'b0,
-        eew_log2: eew_log2,
-        whole: 1'b0
-    }
-    ;
+    shape_t shape;
+    shape          = SHAPE_NONE;
+    shape.used     = 1'b1;
+    shape.eew_log2 = eew_log2;
+    return shape;
   endfunction
 
   function automatic shape_t elem_shape(logic signed [3:0] offset);
-    return
-    '{
-        used: 1'b1,
-        single: 1'b1,
-        fixed: 1'b0,
-        mask: 1'b0,
-        relative: 1'b1,
-        eew_log2: offset,
-        whole: 1'b0
-    }
-    ;
+    shape_t shape;
+    shape        = sew_shape(offset);
+    shape.single = 1'b1;
+    return shape;
   endfunction
 
   function automatic shape_t mask_shape();
-    return
-    '{
-        used: 1'b1,
-        single: 1'b1,
-        fixed: 1'b0,
-        mask: 1'b1,
-        relative: 1'b0,
-        eew_log2: 4'sd0,
-        whole: 1'b0
-    }
-    ;
+    shape_t shape;
+    shape        = SHAPE_NONE;
+    shape.used   = 1'b1;
+    shape.single = 1'b1;
+    shape.mask   = 1'b1;
+    return shape;
   endfunction
 
   function automatic shape_t nregs_shape(logic signed [3:0] eew_log2);
-    return
-    '{
-        used: 1'b1,
-        single: 1'b0,
-        fixed: 1'b1,
-        mask: 1'b0,
-        relative: 1'b0,
-        eew_log2: eew_log2,
-        whole: 1'b0
-    }
-    ;
+    shape_t shape;
+    shape       = eew_shape(eew_log2);
+    shape.fixed = 1'b1;
+    return shape;
   endfunction
 
   function automatic shape_t set_whole(shape_t shape);
@@ -347,33 +317,40 @@ module chv_decode_table
 
   assign vs2_must_zero = (kind inside {KIND_MV_S_X, KIND_ID}) || ((kind == KIND_MERGE) && vm_bit);
 
-  assign o_known = known && nregs_ok && !(vs2_must_zero && (vs2_field != 5'd0));
-  assign o_unit = unit;
-  assign o_op = op;
+  assign o_known      = known && nregs_ok && !(vs2_must_zero && (vs2_field != 5'd0));
+  assign o_unit       = unit;
+  assign o_op         = op;
   assign o_nregs_log2 = nregs_log2;
   assign o_vd_written = vd_shape.used && !is_store;
+
   assign o_vd_read       = kind inside {KIND_MACC, KIND_WMACC, KIND_STORE, KIND_STORE_IDX,
                                         KIND_STORE_WHOLE, KIND_STORE_MASK};
-  assign o_mask_dst = kind inside {KIND_CMP, KIND_MCARRY, KIND_MLOGIC, KIND_MSBF, KIND_LOAD_MASK};
+
+  assign o_mask_dst   = kind inside {KIND_CMP, KIND_MCARRY, KIND_MLOGIC, KIND_MSBF, KIND_LOAD_MASK};
   assign o_scalar_dst = kind inside {KIND_CPOP, KIND_MV_X_S};
-  assign o_wide_dst = kind inside {KIND_WIDE, KIND_WIDEW, KIND_WMACC, KIND_WRED, KIND_WUNARY};
-  assign o_wide_src2 = kind inside {KIND_WIDEW, KIND_NARROW, KIND_NUNARY};
+  assign o_wide_dst   = kind inside {KIND_WIDE, KIND_WIDEW, KIND_WMACC, KIND_WRED, KIND_WUNARY};
+  assign o_wide_src2  = kind inside {KIND_WIDEW, KIND_NARROW, KIND_NUNARY};
   assign o_ext_factor = (kind == KIND_EXT2) ? 2'd1 : ((kind == KIND_EXT4) ? 2'd2 : 2'd0);
-  assign o_carry = kind inside {KIND_CARRY, KIND_MCARRY};
-  assign o_carry_in = (kind == KIND_CARRY) || ((kind == KIND_MCARRY) && !vm_bit);
-  assign o_reduction = kind inside {KIND_RED, KIND_WRED};
-  assign o_vm_whole = kind inside {KIND_RED, KIND_WRED, KIND_COMPRESS};
+  assign o_carry      = kind inside {KIND_CARRY, KIND_MCARRY};
+  assign o_carry_in   = (kind == KIND_CARRY) || ((kind == KIND_MCARRY) && !vm_bit);
+  assign o_reduction  = kind inside {KIND_RED, KIND_WRED};
+  assign o_vm_whole   = kind inside {KIND_RED, KIND_WRED, KIND_COMPRESS};
+
   assign o_needs_vstart0 = kind inside {KIND_RED, KIND_WRED, KIND_COMPRESS, KIND_CPOP, KIND_MSBF,
                                         KIND_IOTA};
+
   assign o_no_overlap    = kind inside {KIND_SLIDEUP, KIND_GATHER, KIND_GATHER16, KIND_COMPRESS,
                                         KIND_MSBF, KIND_IOTA};
+
   assign o_v0_strict = kind inside {KIND_MSBF, KIND_IOTA};
+
   assign o_vm_must_set   = kind inside {KIND_MLOGIC, KIND_MV_X_S, KIND_MV_S_X, KIND_COMPRESS,
                                         KIND_MVNR, KIND_LOAD_WHOLE, KIND_STORE_WHOLE,
                                         KIND_LOAD_MASK, KIND_STORE_MASK};
+
   assign o_vm_must_clear = kind == KIND_CARRY;
-  assign o_vtype_free = kind inside {KIND_MVNR, KIND_LOAD_WHOLE, KIND_STORE_WHOLE};
-  assign o_move_whole = kind == KIND_MVNR;
+  assign o_vtype_free    = kind inside {KIND_MVNR, KIND_LOAD_WHOLE, KIND_STORE_WHOLE};
+  assign o_move_whole    = kind == KIND_MVNR;
 
   // Shift amounts, slide offsets, vrgather.vi indices and vmv<nr>r are unsigned
   assign o_uimm = (funct6 inside {6'b001100, 6'b001110, 6'b001111, 6'b100101, 6'b100111}) ||
@@ -381,41 +358,43 @@ module chv_decode_table
 
   // vfmv.f.s and vfmv.s.f do not round, so they ignore frm
   assign o_fp = is_opf;
+
   assign o_fp_sew8 = (unit == UNIT_FPU) &&
                      (fpu_op_e'(op) inside {FPU_WCVT_F_XU, FPU_WCVT_F_X, FPU_NCVT_XU_F, FPU_NCVT_X_F,
                                      FPU_NCVT_RTZ_XU_F, FPU_NCVT_RTZ_X_F});
+
   assign o_fp_frm = is_opf && !(kind inside {KIND_MV_X_S, KIND_MV_S_X});
 
-  assign o_mem = is_mem;
-  assign o_store = is_mem && is_store;
+  assign o_mem         = is_mem;
+  assign o_store       = is_mem && is_store;
   assign o_fault_first = is_mem && (op == LSU_UNIT_FF);
-  assign o_mem_nregs = (is_mem && mem_whole) ? 4'(1'b1) << mem_nregs_log2 : 4'd0;
-  assign o_mem_eew = sew_e'(mem_eew_log2[2:0]);
+  assign o_mem_nregs   = (is_mem && mem_whole) ? 4'(1'b1) << mem_nregs_log2 : 4'd0;
+  assign o_mem_eew     = sew_e'(mem_eew_log2[2:0]);
 
   // ===========================================================================
   // Operand outputs
   // ===========================================================================
 
-  assign o_vd_used = vd_shape.used;
-  assign o_vd_single = vd_shape.single;
-  assign o_vd_fixed = vd_shape.fixed;
-  assign o_vd_mask = vd_shape.mask;
-  assign o_vd_relative = vd_shape.relative;
-  assign o_vd_eew_log2 = vd_shape.eew_log2;
-  assign o_vd_whole = vd_shape.whole;
-  assign o_vs1_used = vs1_shape.used;
-  assign o_vs1_single = vs1_shape.single;
-  assign o_vs1_fixed = vs1_shape.fixed;
-  assign o_vs1_mask = vs1_shape.mask;
+  assign o_vd_used      = vd_shape.used;
+  assign o_vd_single    = vd_shape.single;
+  assign o_vd_fixed     = vd_shape.fixed;
+  assign o_vd_mask      = vd_shape.mask;
+  assign o_vd_relative  = vd_shape.relative;
+  assign o_vd_eew_log2  = vd_shape.eew_log2;
+  assign o_vd_whole     = vd_shape.whole;
+  assign o_vs1_used     = vs1_shape.used;
+  assign o_vs1_single   = vs1_shape.single;
+  assign o_vs1_fixed    = vs1_shape.fixed;
+  assign o_vs1_mask     = vs1_shape.mask;
   assign o_vs1_relative = vs1_shape.relative;
   assign o_vs1_eew_log2 = vs1_shape.eew_log2;
-  assign o_vs1_whole = vs1_shape.whole;
-  assign o_vs2_used = vs2_shape.used;
-  assign o_vs2_single = vs2_shape.single;
-  assign o_vs2_fixed = vs2_shape.fixed;
-  assign o_vs2_mask = vs2_shape.mask;
+  assign o_vs1_whole    = vs1_shape.whole;
+  assign o_vs2_used     = vs2_shape.used;
+  assign o_vs2_single   = vs2_shape.single;
+  assign o_vs2_fixed    = vs2_shape.fixed;
+  assign o_vs2_mask     = vs2_shape.mask;
   assign o_vs2_relative = vs2_shape.relative;
   assign o_vs2_eew_log2 = vs2_shape.eew_log2;
-  assign o_vs2_whole = vs2_shape.whole;
+  assign o_vs2_whole    = vs2_shape.whole;
 
 endmodule

@@ -23,6 +23,7 @@ module chv_fifo #(
   logic [  PTR_W-1:0]            rd_ptr_r;
   logic [  PTR_W-1:0]            wr_ptr_r;
   logic [COUNT_W-1:0]            count_r;
+  logic [        1:0]            push_pop;
 
   // ===========================================================================
   // Pointers
@@ -34,6 +35,8 @@ module chv_fifo #(
     end
     return ptr + PTR_W'(32'd1);
   endfunction
+
+  assign push_pop = {i_push, i_pop};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -47,9 +50,7 @@ module chv_fifo #(
       if (i_pop) begin
         rd_ptr_r <= next_ptr(rd_ptr_r);
       end
-      case ({
-        i_push, i_pop
-      })
+      case (push_pop)
         2'b10:   count_r <= count_r + COUNT_W'(32'd1);
         2'b01:   count_r <= count_r - COUNT_W'(32'd1);
         default: count_r <= count_r;
@@ -86,16 +87,18 @@ module chv_fifo #(
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
-  chv_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full);
+  chv_fifo_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push |-> !o_full);
 
-  chv_fifo_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+  chv_fifo_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pop |-> !o_empty);
 
-  chv_fifo_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
+  chv_fifo_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(count_r) <= DEPTH);
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

@@ -92,34 +92,34 @@ module chv_fma16
   logic        [FRAME_W-1:0] prod_frame;
   stage_ctl_t                ctl1;
 
-  assign x_sign    = i_x[15];
-  assign y_sign    = i_y[15];
-  assign z_sign    = i_z[15];
-  assign x_exp     = (i_x[14:10] == '0) ? 5'd1 : i_x[14:10];
-  assign y_exp     = (i_y[14:10] == '0) ? 5'd1 : i_y[14:10];
-  assign z_exp     = (i_z[14:10] == '0) ? 5'd1 : i_z[14:10];
-  assign x_sig     = {i_x[14:10] != '0, i_x[9:0]};
-  assign y_sig     = {i_y[14:10] != '0, i_y[9:0]};
-  assign z_sig     = {i_z[14:10] != '0, i_z[9:0]};
-  assign x_zero    = i_x[14:0] == '0;
-  assign y_zero    = i_y[14:0] == '0;
-  assign z_zero    = i_z[14:0] == '0;
-  assign x_inf     = i_x[14:0] == 15'h7C00;
-  assign y_inf     = i_y[14:0] == 15'h7C00;
-  assign z_inf     = i_z[14:0] == 15'h7C00;
+  assign x_sign = i_x[15];
+  assign y_sign = i_y[15];
+  assign z_sign = i_z[15];
+  assign x_exp  = (i_x[14:10] == '0) ? 5'd1 : i_x[14:10];
+  assign y_exp  = (i_y[14:10] == '0) ? 5'd1 : i_y[14:10];
+  assign z_exp  = (i_z[14:10] == '0) ? 5'd1 : i_z[14:10];
+  assign x_sig  = {i_x[14:10] != '0, i_x[9:0]};
+  assign y_sig  = {i_y[14:10] != '0, i_y[9:0]};
+  assign z_sig  = {i_z[14:10] != '0, i_z[9:0]};
+  assign x_zero = i_x[14:0] == '0;
+  assign y_zero = i_y[14:0] == '0;
+  assign z_zero = i_z[14:0] == '0;
+  assign x_inf  = i_x[14:0] == 15'h7C00;
+  assign y_inf  = i_y[14:0] == 15'h7C00;
+  assign z_inf  = i_z[14:0] == 15'h7C00;
 
   assign prod_sign = x_sign ^ y_sign ^ i_neg_prod;
   assign add_sign  = z_sign ^ i_neg_add;
   assign add_none  = i_mul_only | z_zero;
   assign prod_zero = x_zero | y_zero;
 
-  assign product   = x_sig * y_sig;
-  assign prod_exp  = EXP_W'(x_exp) + EXP_W'(y_exp);
-  assign add_exp   = EXP_W'(z_exp) + EXP_W'('d15);
-  assign exp_diff  = $signed(add_exp - prod_exp);
+  assign product  = x_sig * y_sig;
+  assign prod_exp = EXP_W'(x_exp) + EXP_W'(y_exp);
+  assign add_exp  = EXP_W'(z_exp) + EXP_W'('d15);
+  assign exp_diff = $signed(add_exp - prod_exp);
   // A zero product places the addend at the top, so it is never shifted into
   // the sticky bit by a large product exponent
-  assign add_top   = (exp_diff > 14) || prod_zero;
+  assign add_top  = (exp_diff > 14) || prod_zero;
 
   // Addend aligned with sticky into bit 0
   always_comb begin
@@ -159,7 +159,7 @@ module chv_fma16
     logic any_snan;
     logic inf_zero;
     logic prod_inf;
-    any_nan = is_nan16(i_x[14:0]) | is_nan16(i_y[14:0]) | (!i_mul_only & is_nan16(i_z[14:0]));
+    any_nan  = is_nan16(i_x[14:0]) | is_nan16(i_y[14:0]) | (!i_mul_only & is_nan16(i_z[14:0]));
     any_snan = is_snan16(i_x[14:0]) | is_snan16(i_y[14:0]) | (!i_mul_only & is_snan16(i_z[14:0]));
     inf_zero = (x_inf & y_zero) | (y_inf & x_zero);
     prod_inf = x_inf | y_inf;
@@ -319,11 +319,11 @@ module chv_fma16
     logic             tiny;
     logic             carry_at_min;
 
-    exp_field = norm[FRAME_W-1] ? s2_r.exp_ref - EXP_W'(norm_shift) : '0;
-    frac = norm[FRAME_W-2-:10];
-    guard = norm[FRAME_W-12];
-    sticky = norm[FRAME_W-13:0] != '0;
-    inc = round_up(s2_r.rm, s2_sign_r, frac[0], guard, sticky);
+    exp_field  = norm[FRAME_W-1] ? s2_r.exp_ref - EXP_W'(norm_shift) : '0;
+    frac       = norm[FRAME_W-2-:10];
+    guard      = norm[FRAME_W-12];
+    sticky     = norm[FRAME_W-13:0] != '0;
+    inc        = round_up(s2_r.rm, s2_sign_r, frac[0], guard, sticky);
     packed_sum = {exp_field, frac} + (EXP_W + 10)'(inc);
 
     // Tininess after rounding, with an unbounded exponent
@@ -387,21 +387,17 @@ module chv_fma16
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   chv_fma16_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      o_valid
-  ) && !$isunknown(
-      o_busy
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_valid) && !$isunknown(o_busy));
 
   chv_fma16_result_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
-      o_result
-  ) && !$isunknown(
-      o_fflags
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> !$isunknown(o_result) && !$isunknown(o_fflags));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

@@ -48,54 +48,54 @@ module chv_fpu
   // Read sequencer
   // ===========================================================================
 
-  fpu_instr_t                 cur_r;
-  logic                       cur_valid_r;
-  logic       [   STEP_W-1:0] step_r;
-  logic                       steps_done_r;
-  logic                       preload_done_r;
-  logic                       group_open_r;
-  logic                       wrote_r;
+  fpu_instr_t              cur_r;
+  logic                    cur_valid_r;
+  logic       [STEP_W-1:0] step_r;
+  logic                    steps_done_r;
+  logic                    preload_done_r;
+  logic                    group_open_r;
+  logic                    wrote_r;
 
-  logic                       d_valid_r;
+  logic      d_valid_r;
   // Past the operand stage only a few fields of the step record are used
   /* verilator lint_off UNUSEDSIGNAL */
-  fpu_step_t                  d_r;
+  fpu_step_t d_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       d_live_r;
-  logic                       d_finish;
+  logic      d_live_r;
+  logic      d_finish;
 
-  logic       [   SLOT_W-1:0] wb_tail;
-  logic                       wb_empty;
-  logic                       wb_holds_cur;
+  logic [SLOT_W-1:0] wb_tail;
+  logic              wb_empty;
+  logic              wb_holds_cur;
 
-  logic                       pipe1_busy;
-  logic                       halting;
-  logic                       halt_now;
-  logic                       red_result_valid;
-  logic                       red_push;
+  logic pipe1_busy;
+  logic halting;
+  logic halt_now;
+  logic red_result_valid;
+  logic red_push;
 
-  logic       [ ELEM_IDX_W:0] elem_base;
-  logic                       preload;
-  logic                       last_step;
-  logic                       rd_vd_next;
-  logic       [EG_ADDR_W-1:0] dst_addr;
-  logic                       grp_first;
-  logic                       grp_last;
-  logic                       slot_free;
-  logic                       issue;
-  logic       [    LANES-1:0] lane_enter;
-  logic                       fresh_valid;
-  logic                       final_issue;
-  logic                       none_push;
-  logic       [    LANES-1:0] active;
-  logic       [   PEND_W-1:0] active_count;
-  fpu_step_t                  step;
+  logic      [ ELEM_IDX_W:0] elem_base;
+  logic                      preload;
+  logic                      last_step;
+  logic                      rd_vd_next;
+  logic      [EG_ADDR_W-1:0] dst_addr;
+  logic                      grp_first;
+  logic                      grp_last;
+  logic                      slot_free;
+  logic                      issue;
+  logic      [    LANES-1:0] lane_enter;
+  logic                      fresh_valid;
+  logic                      final_issue;
+  logic                      none_push;
+  logic      [    LANES-1:0] active;
+  logic      [   PEND_W-1:0] active_count;
+  fpu_step_t                 step;
 
   assign halting = i_halt && cur_valid_r && (cur_r.entry == i_halt_entry);
 
-  assign elem_base = (ELEM_IDX_W + 1)'(step_r) << cur_r.elem_lg;
-  assign preload = (cur_r.kind == KIND_MACC) && cur_r.src1_vec && !preload_done_r;
-  assign last_step = step_r == cur_r.last;
+  assign elem_base  = (ELEM_IDX_W + 1)'(step_r) << cur_r.elem_lg;
+  assign preload    = (cur_r.kind == KIND_MACC) && cur_r.src1_vec && !preload_done_r;
+  assign last_step  = step_r == cur_r.last;
   assign rd_vd_next = (cur_r.kind == KIND_MACC) && (preload || !last_step);
 
   assign dst_addr = (cur_r.kind == KIND_RED) ? cur_r.dst_lo :
@@ -145,6 +145,7 @@ module chv_fpu
   logic        [STEP_W-1:0] cand_step;
   logic                     cand_preload;
   logic                     cand_done;
+  logic                     cand_opens;
   logic                     cand_ok;
   logic                     disp_take;
   logic                     disp_preload;
@@ -161,6 +162,7 @@ module chv_fpu
   // only once the one before it has left.
   assign step_single = (step.kind != KIND_RED) &&
                        !(step.half && (step.src_size != SIZE_32) && (step.dst_size != SIZE_32));
+
   assign stage_free = issue ? step_single : (!d_valid_r || d_finish || (d_r.kind != KIND_RED));
 
   // At half width nothing new starts while pipe 1 still drains full-width work.
@@ -169,19 +171,20 @@ module chv_fpu
   assign width_ok = !i_half || (!pipe1_busy && !lane_enter[1]);
 
   // Step that is current in the next cycle if nothing is dispatched
-  assign cand_step = (req_r.valid && !preload && !last_step) ? step_r + STEP_W'(1'b1) : step_r;
+  assign cand_step    = (req_r.valid && !preload && !last_step) ? step_r + STEP_W'(1'b1) : step_r;
   assign cand_preload = preload && !req_r.valid;
-  assign cand_done = steps_done_r || (req_r.valid && !preload && last_step);
+  assign cand_done    = steps_done_r || (req_r.valid && !preload && last_step);
+
+  assign cand_opens = opens_group(cur_r, cand_step);
 
   assign cand_ok = cur_valid_r && !cand_done && (cur_r.kind != KIND_NONE) && !halting &&
                    !i_flush_mask[cur_r.entry] && stage_free && width_ok &&
-                   (cand_preload || (cur_r.kind == KIND_RED) || !opens_group(
-      cur_r, cand_step
-  ) || slot_room);
+                   (cand_preload || (cur_r.kind == KIND_RED) || !cand_opens || slot_room);
 
   // First step of a newly dispatched instruction
-  assign disp_take = i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry];
+  assign disp_take    = i_disp_valid && o_disp_ready && !i_flush_mask[i_disp_entry];
   assign disp_preload = (disp_instr.kind == KIND_MACC) && disp_instr.src1_vec;
+
   assign disp_ok      = (disp_instr.kind != KIND_NONE) && stage_free && width_ok &&
                         (disp_preload || (disp_instr.kind == KIND_RED) || slot_room);
 
@@ -219,6 +222,7 @@ module chv_fpu
   assign issue = req_r.valid && i_rd_gnt && !halting;
 
   assign none_push = cur_valid_r && (cur_r.kind == KIND_NONE) && slot_free && !halting;
+
   assign final_issue = (issue && !preload && last_step && (cur_r.kind != KIND_RED)) || none_push ||
                        red_push;
 
@@ -508,9 +512,10 @@ module chv_fpu
   logic        red_busy;
   logic        red_res_valid;
 
-  assign red_elem_valid = d_valid_r && (d_r.kind == KIND_RED);
+  assign red_elem_valid  = d_valid_r && (d_r.kind == KIND_RED);
   assign red_elem_active = d_r.active[beat_lane];
-  assign red_res_valid = fma_out_valid[0] && fma_out_tag[0].to_red;
+  assign red_res_valid   = fma_out_valid[0] && fma_out_tag[0].to_red;
+
   assign red_push        = cur_valid_r && (cur_r.kind == KIND_RED) && red_result_valid &&
                            slot_free && !halting;
 
@@ -682,23 +687,20 @@ module chv_fpu
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   // Slot 0 carries the first accumulator EG of a scalar multiply-add
   chv_fpu_rd_vs1_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req.valid && o_rd_req.slot_valid[0] |->
       ({1'b0, o_rd_req.addr[0]} <
-       i_rd_limit[o_rd_req.entry][macc_scalar(
-      cur_r
-  )?OPND_VS3 : OPND_VS1]));
+       i_rd_limit[o_rd_req.entry][macc_scalar(cur_r) ? OPND_VS3 : OPND_VS1]));
 
   // The request always belongs to the current step
   chv_fpu_req_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req.valid |-> cur_valid_r && !steps_done_r && (o_rd_req.entry == cur_r.entry) &&
-      (o_rd_req.addr == step_read(
-      cur_r, step_r, preload, i_rd_limit[cur_r.entry]
-  ).addr));
+      (o_rd_req.addr == step_read(cur_r, step_r, preload, i_rd_limit[cur_r.entry]).addr));
 
   // A granted step must find the operand stage and a write-back slot free
   chv_fpu_req_stage_free :
@@ -732,7 +734,8 @@ module chv_fpu
 
   // Reductions use pipe 0 only
   chv_fpu_pipe1_no_red :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fma_held[1] |-> !fma_out_tag[1].to_red);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fma_held[1] |-> !fma_out_tag[1].to_red);
 
   // Every lane element belongs to a slot or to the current reduction
   chv_fpu_pipe0_owned :
@@ -740,14 +743,10 @@ module chv_fpu
     (fma_busy[0] || cmp_busy[0] || cvt_busy[0]) |-> !wb_empty || cur_valid_r);
 
   chv_fpu_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      o_disp_ready
-  ) && !$isunknown(
-      o_rd_req.valid
-  ) && !$isunknown(
-      o_wr_req.valid
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_disp_ready) && !$isunknown(o_rd_req.valid) && !$isunknown(o_wr_req.valid));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

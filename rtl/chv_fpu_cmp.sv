@@ -187,14 +187,13 @@ module chv_fpu_cmp
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   chv_fpu_cmp_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      o_valid
-  ) && !$isunknown(
-      o_busy
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_valid) && !$isunknown(o_busy));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

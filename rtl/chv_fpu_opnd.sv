@@ -37,34 +37,34 @@ module chv_fpu_opnd
   output fpu_tag_t [LANES-1:0]       o_lane_tag
 );
 
-  logic                 d_valid_r;
-  fpu_step_t            d_r;
-  logic                 d_live_r;
-  logic                 d_beat_r;
-  logic                 d_finish;
+  logic      d_valid_r;
+  fpu_step_t d_r;
+  logic      d_live_r;
+  logic      d_beat_r;
+  logic      d_finish;
 
   // ===========================================================================
   // Operand stage
   // ===========================================================================
 
-  logic      [EG_W-1:0] hold1_r;
-  logic      [EG_W-1:0] hold2_r;
-  logic      [EG_W-1:0] hold3_r;
-  logic      [EG_W-1:0] vd_next_r;
-  logic      [EG_W-1:0] vs1_data;
-  logic      [EG_W-1:0] vs2_data;
-  logic      [EG_W-1:0] vd_data;
-  logic                 two_beats;
-  logic                 beat_lane;
-  logic                 beat_wants;
-  logic                 beat_go;
-  logic                 pair_enter;
+  logic [EG_W-1:0] hold1_r;
+  logic [EG_W-1:0] hold2_r;
+  logic [EG_W-1:0] hold3_r;
+  logic [EG_W-1:0] vd_next_r;
+  logic [EG_W-1:0] vs1_data;
+  logic [EG_W-1:0] vs2_data;
+  logic [EG_W-1:0] vd_data;
+  logic            two_beats;
+  logic            beat_lane;
+  logic            beat_wants;
+  logic            beat_go;
+  logic            pair_enter;
 
-  assign vs1_data   = d_live_r ? i_rd_data[0] : hold1_r;
-  assign vs2_data   = d_live_r ? i_rd_data[1] : hold2_r;
-  assign vd_data    = d_live_r ? vd_next_r : hold3_r;
-  assign two_beats  = d_r.half && (d_r.src_size != SIZE_32) && (d_r.dst_size != SIZE_32);
-  assign beat_lane  = two_beats && d_beat_r;
+  assign vs1_data  = d_live_r ? i_rd_data[0] : hold1_r;
+  assign vs2_data  = d_live_r ? i_rd_data[1] : hold2_r;
+  assign vd_data   = d_live_r ? vd_next_r : hold3_r;
+  assign two_beats = d_r.half && (d_r.src_size != SIZE_32) && (d_r.dst_size != SIZE_32);
+  assign beat_lane = two_beats && d_beat_r;
 
   // A full-width step enters both pipes in one cycle
   assign pair_enter = d_valid_r && !d_r.preload && !two_beats;
@@ -166,11 +166,13 @@ module chv_fpu_opnd
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   // Read data is live only in the cycle after the step was loaded
-  chv_fpu_opnd_live_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_live_r |-> d_valid_r && !d_beat_r);
+  chv_fpu_opnd_live_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_live_r |-> d_valid_r && !d_beat_r);
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

@@ -135,9 +135,9 @@ package chv_fpu_pkg;
     logic                  none;
     logic       [VL_W-1:0] vl_minus;
 
-    op             = fpu_op_e'(uop.op);
-    none           = uop.vl <= VL_W'(uop.vstart);
-    vl_minus       = uop.vl - VL_W'(1'b1);
+    op       = fpu_op_e'(uop.op);
+    none     = uop.vl <= VL_W'(uop.vstart);
+    vl_minus = uop.vl - VL_W'(1'b1);
 
     instr          = '0;
     instr.entry    = entry;
@@ -312,17 +312,17 @@ package chv_fpu_pkg;
     logic        [ELEM_IDX_W:0] elem_base;
 
     elem_base = (ELEM_IDX_W + 1)'(step) << instr.elem_lg;
-    vs1 = !preload && ((instr.kind == KIND_RED) ? (step == instr.first) : instr.src1_vec);
-    vd_first = macc_scalar(instr) && (step == instr.first);
-    vd_next = (instr.kind == KIND_MACC) && (preload || (step != instr.last));
+    vs1       = !preload && ((instr.kind == KIND_RED) ? (step == instr.first) : instr.src1_vec);
+    vd_first  = macc_scalar(instr) && (step == instr.first);
+    vd_next   = (instr.kind == KIND_MACC) && (preload || (step != instr.last));
 
-    req = '0;
-    req.entry = instr.entry;
+    req               = '0;
+    req.entry         = instr.entry;
     req.slot_valid[0] = vs1 || vd_first;
     req.slot_valid[1] = !preload;
     req.slot_valid[2] = vd_next;
-    req.addr[1] = instr.vs2_lo + EG_ADDR_W'(step >> instr.vs2_shift);
-    req.addr[2] = instr.dst_lo + EG_ADDR_W'(step) + EG_ADDR_W'(!preload);
+    req.addr[1]       = instr.vs2_lo + EG_ADDR_W'(step >> instr.vs2_shift);
+    req.addr[2]       = instr.dst_lo + EG_ADDR_W'(step) + EG_ADDR_W'(!preload);
     if (vd_first) begin
       req.addr[0] = instr.dst_lo + EG_ADDR_W'(step);
     end else if (instr.kind == KIND_RED) begin

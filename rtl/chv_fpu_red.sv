@@ -65,6 +65,7 @@ module chv_fpu_red
   logic       [         2:0]       tree_op_r;
   logic                            unordered;
   logic                            ordered;
+  logic                            acc_nan;
   logic                            min_op;
 
   assign unordered = i_op == FPU_REDUSUM;
@@ -182,8 +183,8 @@ module chv_fpu_red
     end
   end
 
-  assign tree_go   = (state_r == RED_TREE) && ready[ta] && ready[tb];
-  assign tree_add  = tree_go && !empty_r[ta] && !empty_r[tb];
+  assign tree_go  = (state_r == RED_TREE) && ready[ta] && ready[tb];
+  assign tree_add = tree_go && !empty_r[ta] && !empty_r[tb];
 
   assign o_fma_req = elem_add || tree_add;
   assign o_fma_a   = elem_add ? current[elem_dst] : current[ta];
@@ -269,11 +270,10 @@ module chv_fpu_red
   // ===========================================================================
 
   assign o_result_valid = (state_r == RED_WAIT) && !inflight_r[ACC];
-  assign o_result = (!(unordered || ordered) && is_nan16(
-      value_r[ACC][14:0]
-  )) ? F16_QNAN : value_r[ACC];
-  assign o_fflags = fflags_r;
-  assign o_busy = inflight_r != '0;
+  assign acc_nan        = is_nan16(value_r[ACC][14:0]);
+  assign o_result       = (!(unordered || ordered) && acc_nan) ? F16_QNAN : value_r[ACC];
+  assign o_fflags       = fflags_r;
+  assign o_busy         = inflight_r != '0;
 
   // ===========================================================================
   // Assertions
@@ -281,14 +281,17 @@ module chv_fpu_red
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   chv_fpu_red_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(elem_add && tree_add));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(elem_add && tree_add));
 
   chv_fpu_red_no_reissue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fma_req |-> i_adv && (!inflight_r[o_fma_dst] || (i_res_valid && i_res_dst == o_fma_dst)));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

@@ -195,6 +195,7 @@ module chv_fpu_wb
   vrf_wr_req_t            next_req;
 
   assign after = head_r + (SLOT_W + 1)'(1'b1);
+
   assign o_free_next = (tail_r + (SLOT_W + 1)'(i_push_valid) - head_r - (SLOT_W + 1)'(pop))
                        < (SLOT_W + 1)'(SLOTS);
 
@@ -234,6 +235,7 @@ module chv_fpu_wb
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   chv_fpu_wb_may_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -252,10 +254,9 @@ module chv_fpu_wb
   chv_fpu_wb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req.valid && !i_wr_gnt && !i_flush_mask[o_wr_req.entry] |=>
-      !o_wr_req.valid || $stable(
-      o_wr_req
-  ));
+      !o_wr_req.valid || $stable(o_wr_req));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

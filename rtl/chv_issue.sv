@@ -89,88 +89,88 @@ module chv_issue
   // ===========================================================================
 
   // CSRs
-  logic         [     VL_W-1:0] vl;
-  vtype_t                       vtype;
-  logic         [ VSTART_W-1:0] vstart;
-  vxrm_e                        vxrm;
-  frm_e                         frm;
-  logic         [     VL_W-1:0] setvl_vl;
-  logic         [     XLEN-1:0] csr_old;
-  logic         [     XLEN-1:0] serial_old;
-  logic         [ VSTART_W-1:0] head_vstart;
+  logic   [    VL_W-1:0] vl;
+  vtype_t                vtype;
+  logic   [VSTART_W-1:0] vstart;
+  vxrm_e                 vxrm;
+  frm_e                  frm;
+  logic   [    VL_W-1:0] setvl_vl;
+  logic   [    XLEN-1:0] csr_old;
+  logic   [    XLEN-1:0] serial_old;
+  logic   [VSTART_W-1:0] head_vstart;
 
   // Decode register D
-  logic                         d_valid_r;
-  logic         [    TAG_W-1:0] d_tag_r;
-  logic         [         31:0] d_instr_r;
-  logic         [     XLEN-1:0] d_rs1_r;
-  logic         [     XLEN-1:0] d_rs2_r;
-  logic         [     XLEN-1:0] d_frs1_r;
-  logic                         d_access_r;
-  logic                         d_store_r;
+  logic             d_valid_r;
+  logic [TAG_W-1:0] d_tag_r;
+  logic [     31:0] d_instr_r;
+  logic [ XLEN-1:0] d_rs1_r;
+  logic [ XLEN-1:0] d_rs2_r;
+  logic [ XLEN-1:0] d_frs1_r;
+  logic             d_access_r;
+  logic             d_store_r;
 
   // Skid register S in front of D
-  logic                         s_valid_r;
-  logic         [    TAG_W-1:0] s_tag_r;
-  logic         [         31:0] s_instr_r;
-  logic         [     XLEN-1:0] s_rs1_r;
-  logic         [     XLEN-1:0] s_rs2_r;
-  logic         [     XLEN-1:0] s_frs1_r;
-  logic                         s_access_r;
-  logic                         s_store_r;
-  logic                         ready_r;
+  logic             s_valid_r;
+  logic [TAG_W-1:0] s_tag_r;
+  logic [     31:0] s_instr_r;
+  logic [ XLEN-1:0] s_rs1_r;
+  logic [ XLEN-1:0] s_rs2_r;
+  logic [ XLEN-1:0] s_frs1_r;
+  logic             s_access_r;
+  logic             s_store_r;
+  logic             ready_r;
 
   // Registered resolve
-  logic                         resolve_valid_r;
-  logic         [    TAG_W-1:0] resolve_tag_r;
-  logic                         resolve_kill_r;
+  logic             resolve_valid_r;
+  logic [TAG_W-1:0] resolve_tag_r;
+  logic             resolve_kill_r;
 
   // Report queue pointers
-  rq_ptr_t                      head_r;
-  rq_ptr_t                      tail_r;
-  rq_ptr_t                      resolve_r;
-  logic                         rq_room_next;
+  rq_ptr_t head_r;
+  rq_ptr_t tail_r;
+  rq_ptr_t resolve_r;
+  logic    rq_room_next;
 
   // Report queue slots
-  logic         [    TAG_W-1:0] head_tag;
-  logic         [WIN_PTR_W-1:0] head_seq_ptr;
-  logic                         head_has_result;
-  logic         [     XLEN-1:0] head_payload;
-  rq_kind_e                     resolve_kind;
-  logic         [    TAG_W-1:0] resolve_tag;
-  logic         [WIN_PTR_W-1:0] resolve_seq_ptr;
+  logic     [    TAG_W-1:0] head_tag;
+  logic     [WIN_PTR_W-1:0] head_seq_ptr;
+  logic                     head_has_result;
+  logic     [     XLEN-1:0] head_payload;
+  rq_kind_e                 resolve_kind;
+  logic     [    TAG_W-1:0] resolve_tag;
+  logic     [WIN_PTR_W-1:0] resolve_seq_ptr;
 
   // Holds at D
-  logic                         ff_wait_r;
-  logic         [WIN_IDX_W-1:0] ff_entry_r;
-  logic                         serial_wait_r;
-  logic                         illegal_wait_r;
+  logic                 ff_wait_r;
+  logic [WIN_IDX_W-1:0] ff_entry_r;
+  logic                 serial_wait_r;
+  logic                 illegal_wait_r;
 
   // Resolve of an instruction that was still in D when it was resolved
-  logic                         late_resolve_r;
-  logic         [WIN_IDX_W-1:0] late_entry_r;
+  logic                 late_resolve_r;
+  logic [WIN_IDX_W-1:0] late_entry_r;
 
   // Interrupt stop
-  logic                         stop_hold;
-  logic                         stop_take;
-  logic                         stop_remove;
-  logic                         stop_ack;
-  logic                         stop_ack_done;
-  logic                         head_done;
-  logic                         stop_done;
-  logic         [ VSTART_W-1:0] stop_vstart;
+  logic                stop_hold;
+  logic                stop_take;
+  logic                stop_remove;
+  logic                stop_ack;
+  logic                stop_ack_done;
+  logic                head_done;
+  logic                stop_done;
+  logic [VSTART_W-1:0] stop_vstart;
 
   // ===========================================================================
   // Decode
   // ===========================================================================
 
-  uop_t                         dec_uop;
-  instr_class_e                 dec_class;
-  logic                         dec_illegal;
-  logic                         dec_fault_first;
-  logic                         dec_mem;
-  logic                         dec_store;
-  logic                         dec_csr_serial;
+  uop_t         dec_uop;
+  instr_class_e dec_class;
+  logic         dec_illegal;
+  logic         dec_fault_first;
+  logic         dec_mem;
+  logic         dec_store;
+  logic         dec_csr_serial;
 
   chv_decode u_decode (
     .i_instr      (d_instr_r),
@@ -252,18 +252,21 @@ module chv_issue
   logic                     serial_report;
 
   // Reports are frozen while a stop is taken
-  assign head_entry = head_seq_ptr[WIN_IDX_W-1:0];
+  assign head_entry  = head_seq_ptr[WIN_IDX_W-1:0];
   assign head_issued = rq_count > unissued;
+
   assign head_ready   = !rq_empty && head_r != resolve_r && head_issued
                      && (!stop_hold || stop_ack || stop_ack_done);
-  assign head_done = !rq_empty && head_r != resolve_r && head_issued && head_kind == RQ_SCALAR;
-  assign head_vec = head_ready && head_kind == RQ_VEC;
+
+  assign head_done    = !rq_empty && head_r != resolve_r && head_issued && head_kind == RQ_SCALAR;
+  assign head_vec     = head_ready && head_kind == RQ_VEC;
   assign head_illegal = head_ready && head_kind == RQ_ILLEGAL;
 
-  assign trap_vec = head_vec && i_trapped[head_entry];
-  assign commit_vec = head_vec && i_commit_ok[head_entry] && !i_trapped[head_entry];
-  assign trap_report = trap_vec || head_illegal;
+  assign trap_vec      = head_vec && i_trapped[head_entry];
+  assign commit_vec    = head_vec && i_commit_ok[head_entry] && !i_trapped[head_entry];
+  assign trap_report   = trap_vec || head_illegal;
   assign serial_report = head_ready && head_kind == RQ_SERIAL;
+
   assign report_fire   = commit_vec || trap_report || (head_ready && head_kind == RQ_SCALAR)
                       || serial_report;
 
@@ -339,14 +342,16 @@ module chv_issue
   // stop only the oldest slot survives, and a resolve in the stop-done cycle
   // names an instruction removed by it.
   assign resolve_tag_match = resolve_tag == resolve_tag_r;
+
   assign resolve_hit       = resolve_valid_r && resolve_r != tail_r && !trap_report && !stop_done
                           && (!stop_hold || resolve_r == head_r) && resolve_tag_match;
-  assign resolve_pass = resolve_hit && !resolve_kill_r;
-  assign kill_hit = resolve_hit && resolve_kill_r;
+
+  assign resolve_pass     = resolve_hit && !resolve_kill_r;
+  assign kill_hit         = resolve_hit && resolve_kill_r;
   assign resolve_unissued = unresolved <= unissued;
-  assign resolve_in_s = s_valid_r && unresolved == rq_ptr_t'(1);
-  assign resolve_in_d = d_valid_r && unresolved == rq_ptr_t'(1) + rq_ptr_t'(s_valid_r);
-  assign kill_restore = kill_hit && !resolve_unissued;
+  assign resolve_in_s     = s_valid_r && unresolved == rq_ptr_t'(1);
+  assign resolve_in_d     = d_valid_r && unresolved == rq_ptr_t'(1) + rq_ptr_t'(s_valid_r);
+  assign kill_restore     = kill_hit && !resolve_unissued;
 
   // A kill sent just before stop done reaches the oldest slot in the
   // stop-done cycle. The slot goes with the stop either way, but the core
@@ -355,18 +360,19 @@ module chv_issue
                     && resolve_tag_match;
 
   assign direct_resolve = resolve_pass && !resolve_unissued && resolve_kind == RQ_VEC;
-  assign d_resolved = unresolved <= rq_ptr_t'(s_valid_r) || (resolve_pass && resolve_in_d);
+  assign d_resolved     = unresolved <= rq_ptr_t'(s_valid_r) || (resolve_pass && resolve_in_d);
 
   // Stop: younger slots go when the stop is taken, the oldest at stop done.
   // Its sequencer entry, if any, is flushed once the halt is answered.
-  assign stop_trim = stop_take && !rq_empty && !kill_hit;
-  assign stop_trim_flush = stop_trim && head_issued;
+  assign stop_trim         = stop_take && !rq_empty && !kill_hit;
+  assign stop_trim_flush   = stop_trim && head_issued;
   assign stop_remove_flush = stop_remove && !rq_empty && !kill_hit;
 
   // No resolve reaches the sequencer during a stop, so the halt decision for
   // the oldest entry cannot race a late resolve.
   assign o_resolve_ok    = i_rst_n && !stop_hold
                         && (direct_resolve || (late_resolve_r && !trap_report));
+
   assign o_resolve_entry = late_resolve_r ? late_entry_r : resolve_seq_ptr[WIN_IDX_W-1:0];
 
   // The flush leaves a register one cycle after the removal. In between no
@@ -427,26 +433,30 @@ module chv_issue
 
   assign d_hold      = ff_wait_r || serial_wait_r || illegal_wait_r || (d_serial && !i_seq_empty)
                     || stop_hold;
+
   assign d_can_leave = d_valid_r && !d_hold && (!d_vec || i_alloc_ready);
 
   // S is never the head, so a stop removes it when taken. A kill that names
   // the instruction in S leaves D in place.
   assign s_remove = kill_hit || trap_report || stop_done || stop_trim;
+
   assign d_remove = (kill_hit && !resolve_in_s) || trap_report || stop_done
                  || (stop_trim && head_issued);
+
   assign d_leave = i_rst_n && d_can_leave && !d_remove;
   // An instruction in S that is removed in this cycle must not move into D
-  assign s_to_d = s_valid_r && d_leave && !s_remove;
+  assign s_to_d  = s_valid_r && d_leave && !s_remove;
 
   // Ready is registered and only gated here by flip-flop state. A trap can
   // only be reported while an illegal instruction waits or an entry is
   // trapped, and a registered kill is processed in this cycle.
   assign accept_block  = stop_hold || illegal_wait_r || (|i_trapped)
                       || (resolve_valid_r && resolve_kill_r);
+
   assign o_issue_ready = i_rst_n && ready_r && !accept_block;
-  assign accept = i_issue_valid && o_issue_ready;
-  assign accept_to_d = accept && !s_valid_r && (!d_valid_r || d_leave);
-  assign accept_to_s = accept && d_valid_r && !d_leave;
+  assign accept        = i_issue_valid && o_issue_ready;
+  assign accept_to_d   = accept && !s_valid_r && (!d_valid_r || d_leave);
+  assign accept_to_s   = accept && d_valid_r && !d_leave;
 
   assign o_alloc_valid = i_rst_n && d_valid_r && d_vec && !d_hold && !d_remove;
 
@@ -459,11 +469,12 @@ module chv_issue
   assign issue_access = (i_issue_instr[6:0] == OPC_LOAD_FP || i_issue_instr[6:0] == OPC_STORE_FP)
                      && (i_issue_instr[14:12] == 3'b000
                          || (i_issue_instr[14] && i_issue_instr[13:12] != 2'b00));
+
   assign issue_store = issue_access && i_issue_instr[5];
 
   assign d_valid_nxt = !d_remove && ((d_valid_r && !d_leave) || s_to_d || accept_to_d);
   assign s_valid_nxt = !s_remove && ((s_valid_r && !d_leave) || accept_to_s);
-  assign ready_nxt = !s_valid_nxt && rq_room_next;
+  assign ready_nxt   = !s_valid_nxt && rq_room_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -744,14 +755,15 @@ module chv_issue
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   localparam int unsigned ORDER_W = 16;
 
-  logic [ORDER_W-1:0] accept_order_r;
-  logic [ORDER_W-1:0] slot_order_r    [RQ_DEPTH];
-  logic [ORDER_W-1:0] last_report_r;
-  logic               reported_r;
-  logic [ORDER_W-1:0] report_distance;
+  logic [ORDER_W-1:0]     accept_order_r;
+  logic [ORDER_W-1:0]     slot_order_r [RQ_DEPTH];
+  logic [ORDER_W-1:0]     last_report_r;
+  logic                   reported_r;
+  logic [ORDER_W-1:0]     report_distance;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -759,8 +771,8 @@ module chv_issue
       reported_r     <= 1'b0;
     end else begin
       if (accept) begin
-        accept_order_r                     <= accept_order_r + 1'b1;
-        slot_order_r[tail_r[RQ_IDX_W-1:0]] <= accept_order_r;
+        accept_order_r                        <= accept_order_r + 1'b1;
+        slot_order_r[tail_r[RQ_IDX_W-1:0]]    <= accept_order_r;
       end
       if (report_fire) begin
         last_report_r <= slot_order_r[head_slot];
@@ -771,75 +783,65 @@ module chv_issue
 
   assign report_distance = slot_order_r[head_slot] - last_report_r;
 
-  chv_issue_ready_in_reset :
-  assert property (@(posedge i_clk)
+  chv_issue_ready_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_issue_ready && !o_report_valid && !o_alloc_valid && !o_flush);
 
-  chv_issue_d_has_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r |-> !rq_empty);
+  chv_issue_d_has_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_valid_r |-> !rq_empty);
 
-  chv_issue_report_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_report_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     report_fire && reported_r |-> report_distance != '0 && !report_distance[ORDER_W-1]);
 
-  chv_issue_one_report_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {commit_vec, trap_report, serial_report, head_ready && head_kind == RQ_SCALAR}
-  ));
+  chv_issue_one_report_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({commit_vec, trap_report, serial_report,
+              head_ready && head_kind == RQ_SCALAR}));
 
-  chv_issue_commit_reported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_commit_reported : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_commit |-> o_report_valid && !o_report_trap);
 
-  chv_issue_no_accept_on_trap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_no_accept_on_trap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept |-> !(o_report_valid && o_report_trap));
 
-  chv_issue_no_accept_on_kill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !kill_hit && !flush_nxt);
+  chv_issue_no_accept_on_kill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> !kill_hit && !flush_nxt);
 
-  chv_issue_no_alloc_on_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_no_alloc_on_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alloc_valid |-> !o_flush && !flush_nxt);
 
-  chv_issue_no_leave_before_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> !d_valid_r);
+  chv_issue_no_leave_before_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_flush |-> !d_valid_r);
 
-  chv_issue_resolve_ok_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(direct_resolve && late_resolve_r));
+  chv_issue_resolve_ok_single : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(direct_resolve && late_resolve_r));
 
-  chv_issue_serial_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) d_leave && d_serial |-> i_seq_empty);
+  chv_issue_serial_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_leave && d_serial |-> i_seq_empty);
 
-  chv_issue_ff_vl_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ff_done |-> !d_leave);
+  chv_issue_ff_vl_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ff_done |-> !d_leave);
 
-  chv_issue_stop_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_stop_frozen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_hold |-> !o_issue_ready && !o_alloc_valid && !o_resolve_ok
                   && (!o_report_valid || (stop_ack && o_commit)
                       || (stop_ack_done && head_kind == RQ_SCALAR)));
 
-  chv_issue_stop_done_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_done |=> rq_empty && !d_valid_r);
+  chv_issue_stop_done_clear : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stop_done |=> rq_empty && !d_valid_r);
 
-  chv_issue_stop_trim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_stop_trim : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_hold && !stop_take && !stop_ack_done |-> rq_count <= rq_ptr_t'(1));
 
-  chv_issue_skid_behind_d :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_skid_behind_d : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s_valid_r |-> d_valid_r && rq_count >= unissued);
 
-  chv_issue_access_predecode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_access_predecode : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     d_valid_r |-> (!dec_mem || d_access_r) && (!dec_store || d_store_r));
 
-  chv_issue_outputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_issue_ready, o_report_valid, o_alloc_valid, o_resolve_ok, o_commit, o_flush}
-  ));
+  chv_issue_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({o_issue_ready, o_report_valid, o_alloc_valid, o_resolve_ok, o_commit,
+                 o_flush}));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

@@ -82,43 +82,43 @@ module chv_issue_csr
   // State
   // ===========================================================================
 
-  logic    [    VL_W-1:0] vl_r;
-  vtype_t                 vtype_r;
-  logic    [VSTART_W-1:0] vstart_r;
-  vxrm_e                  vxrm_r;
-  frm_e                   frm_r;
-  logic                   vxsat_r;
-  logic    [         4:0] fflags_r;
+  logic   [    VL_W-1:0] vl_r;
+  vtype_t                vtype_r;
+  logic   [VSTART_W-1:0] vstart_r;
+  vxrm_e                 vxrm_r;
+  frm_e                  frm_r;
+  logic                  vxsat_r;
+  logic   [         4:0] fflags_r;
 
   // Snapshots taken when an instruction leaves D
-  logic    [    VL_W-1:0] slot_vl_r        [RQ_DEPTH];
-  vtype_t                 slot_vtype_r     [RQ_DEPTH];
-  logic    [VSTART_W-1:0] slot_vstart_r    [RQ_DEPTH];
-  vxrm_e                  slot_vxrm_r      [RQ_DEPTH];
-  frm_e                   slot_frm_r       [RQ_DEPTH];
+  logic   [    VL_W-1:0] slot_vl_r    [RQ_DEPTH];
+  vtype_t                slot_vtype_r [RQ_DEPTH];
+  logic   [VSTART_W-1:0] slot_vstart_r[RQ_DEPTH];
+  vxrm_e                 slot_vxrm_r  [RQ_DEPTH];
+  frm_e                  slot_frm_r   [RQ_DEPTH];
 
   // Serial access waiting for its report
-  logic    [        11:0] serial_addr_r;
-  csr_op_e                serial_op_r;
-  logic                   serial_write_r;
-  logic    [    XLEN-1:0] serial_operand_r;
+  logic    [    11:0] serial_addr_r;
+  csr_op_e            serial_op_r;
+  logic               serial_write_r;
+  logic    [XLEN-1:0] serial_operand_r;
 
   // ===========================================================================
   // Configuration instructions
   // ===========================================================================
 
-  logic    [         4:0] rs1_field;
-  logic    [         4:0] rd_field;
-  logic                   setvl_imm_avl;
-  logic    [    XLEN-1:0] setvl_operand;
-  logic    [    XLEN-1:0] setvl_avl;
-  vtype_t                 setvl_type;
-  logic    [    VL_W-1:0] setvl_type_vlmax;
-  logic    [    VL_W-1:0] current_vlmax;
-  logic                   setvl_keep_vl;
-  logic                   setvl_ill;
-  vtype_t                 setvl_vtype;
-  logic    [    VL_W-1:0] setvl_vl;
+  logic   [     4:0] rs1_field;
+  logic   [     4:0] rd_field;
+  logic              setvl_imm_avl;
+  logic   [XLEN-1:0] setvl_operand;
+  logic   [XLEN-1:0] setvl_avl;
+  vtype_t            setvl_type;
+  logic   [VL_W-1:0] setvl_type_vlmax;
+  logic   [VL_W-1:0] current_vlmax;
+  logic              setvl_keep_vl;
+  logic              setvl_ill;
+  vtype_t            setvl_vtype;
+  logic   [VL_W-1:0] setvl_vl;
 
   assign rs1_field     = i_instr[19:15];
   assign rd_field      = i_instr[11:7];
@@ -135,16 +135,16 @@ module chv_issue_csr
     endcase
   end
 
-  assign setvl_type = '{
-          vill: 1'b0,
-          vma: setvl_operand[7],
-          vta: setvl_operand[6],
-          vsew: sew_e'(setvl_operand[5:3]),
-          vlmul: lmul_e'(setvl_operand[2:0])
-      };
+  always_comb begin
+    setvl_type.vill  = 1'b0;
+    setvl_type.vma   = setvl_operand[7];
+    setvl_type.vta   = setvl_operand[6];
+    setvl_type.vsew  = sew_e'(setvl_operand[5:3]);
+    setvl_type.vlmul = lmul_e'(setvl_operand[2:0]);
+  end
 
   assign setvl_type_vlmax = vlmax(setvl_type);
-  assign current_vlmax = vtype_r.vill ? '0 : vlmax(vtype_r);
+  assign current_vlmax    = vtype_r.vill ? '0 : vlmax(vtype_r);
 
   // The operand's own vill bit (31) is treated like the reserved bits 30:8.
   always_comb begin
@@ -197,15 +197,12 @@ module chv_issue_csr
   always_comb begin
     csr_old = '0;
     case (csr_addr)
-      CSR_FRM: csr_old = XLEN'(frm_r);
+      CSR_FRM:    csr_old = XLEN'(frm_r);
       CSR_VSTART: csr_old = XLEN'(vstart_r);
-      CSR_VXRM: csr_old = XLEN'(vxrm_r);
-      CSR_VL: csr_old = XLEN'(vl_r);
-      CSR_VTYPE:
-      csr_old = {
-        vtype_r.vill, (XLEN - 9)'(0), vtype_r.vma, vtype_r.vta, vtype_r.vsew, vtype_r.vlmul
-      };
-      CSR_VLENB: csr_old = VLENB_VALUE;
+      CSR_VXRM:   csr_old = XLEN'(vxrm_r);
+      CSR_VL:     csr_old = XLEN'(vl_r);
+      CSR_VTYPE:  csr_old = {vtype_r.vill, (XLEN - 9)'(0), vtype_r[7:0]};
+      CSR_VLENB:  csr_old = VLENB_VALUE;
       CSR_VIMPL: begin
         csr_old[HART_ID_W-1:0]     = i_hart_id;
         csr_old[IMPL_VLENB_LSB+:8] = 8'(VLENB);
@@ -213,7 +210,7 @@ module chv_issue_csr
         csr_old[IMPL_ZVFH]         = 1'b1;
         csr_old[IMPL_HALF]         = i_half_active;
       end
-      default: csr_old = '0;
+      default:    csr_old = '0;
     endcase
   end
 
@@ -382,16 +379,15 @@ module chv_issue_csr
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
-  chv_issue_csr_serial_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_serial_report |-> !$isunknown(
-      serial_write_r
-  ));
+  chv_issue_csr_serial_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_serial_report |-> !$isunknown(serial_write_r));
 
-  chv_issue_csr_vtype_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_csr_vtype_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !vtype_r.vill |-> vtype_r.vsew <= SEW_32 && vtype_r.vlmul != LMUL_RSV);
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

@@ -47,12 +47,12 @@ module chv_issue_rq
   typedef logic [RQ_PTR_W-1:0] rq_ptr_t;
   typedef logic [RQ_IDX_W-1:0] rq_idx_t;
 
-  rq_ptr_t                  head_r;
-  rq_ptr_t                  tail_r;
-  rq_ptr_t                  resolve_r;
-  rq_ptr_t                  head_nxt;
-  rq_ptr_t                  tail_nxt;
-  rq_ptr_t                  resolve_nxt;
+  rq_ptr_t head_r;
+  rq_ptr_t tail_r;
+  rq_ptr_t resolve_r;
+  rq_ptr_t head_nxt;
+  rq_ptr_t tail_nxt;
+  rq_ptr_t resolve_nxt;
 
   rq_kind_e                 slot_kind_r      [RQ_DEPTH];
   logic     [    TAG_W-1:0] slot_tag_r       [RQ_DEPTH];
@@ -60,8 +60,8 @@ module chv_issue_rq
   logic                     slot_has_result_r[RQ_DEPTH];
   logic     [     XLEN-1:0] slot_payload_r   [RQ_DEPTH];
 
-  rq_idx_t                  head_slot;
-  rq_idx_t                  resolve_slot;
+  rq_idx_t head_slot;
+  rq_idx_t resolve_slot;
 
   // ===========================================================================
   // Pointers
@@ -140,8 +140,8 @@ module chv_issue_rq
     end
   end
 
-  assign head_slot         = head_r[RQ_IDX_W-1:0];
-  assign resolve_slot      = resolve_r[RQ_IDX_W-1:0];
+  assign head_slot    = head_r[RQ_IDX_W-1:0];
+  assign resolve_slot = resolve_r[RQ_IDX_W-1:0];
 
   assign o_head_kind       = slot_kind_r[head_slot];
   assign o_head_tag        = slot_tag_r[head_slot];
@@ -158,22 +158,22 @@ module chv_issue_rq
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
-  rq_ptr_t count;
+  rq_ptr_t                count;
 
   assign count = tail_r - head_r;
 
-  chv_issue_rq_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_rq_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_accept |-> count < rq_ptr_t'(RQ_DEPTH));
 
-  chv_issue_rq_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_report |-> head_r != tail_r);
+  chv_issue_rq_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_report |-> head_r != tail_r);
 
-  chv_issue_rq_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_issue_rq_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     count <= rq_ptr_t'(RQ_DEPTH) && (resolve_r - head_r) <= count);
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

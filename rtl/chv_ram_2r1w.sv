@@ -53,13 +53,15 @@ module chv_ram_2r1w #(
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
-  chv_ram_wr_en_known :
-  assert property (@(posedge i_clk) !$isunknown(i_wr_en));
+  chv_ram_wr_en_known : assert property (@(posedge i_clk)
+    !$isunknown(i_wr_en));
 
-  chv_ram_wr_addr_known :
-  assert property (@(posedge i_clk) i_wr_en |-> !$isunknown(i_wr_addr));
+  chv_ram_wr_addr_known : assert property (@(posedge i_clk)
+    i_wr_en |-> !$isunknown(i_wr_addr));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

@@ -102,72 +102,72 @@ module chv_top
   // Issue and sequencer wiring
   // ===========================================================================
 
-  logic                                                        alloc_valid;
-  uop_t                                                        alloc_uop;
-  logic                                                        alloc_ready;
-  logic        [WIN_PTR_W-1:0]                                 alloc_ptr;
-  logic                                                        resolve_ok;
-  logic        [WIN_IDX_W-1:0]                                 resolve_entry;
-  logic                                                        commit;
-  logic        [WIN_IDX_W-1:0]                                 commit_entry;
-  logic                                                        flush;
-  logic        [WIN_PTR_W-1:0]                                 flush_ptr;
-  logic        [WIN_DEPTH-1:0]                                 commit_ok;
-  logic        [WIN_DEPTH-1:0]                                 trapped;
-  cause_e      [WIN_DEPTH-1:0]                                 trap_cause;
-  logic        [WIN_DEPTH-1:0][      XLEN-1:0]                 trap_tval;
-  logic        [WIN_DEPTH-1:0][  VSTART_W-1:0]                 trap_vstart;
-  logic        [WIN_DEPTH-1:0][      XLEN-1:0]                 entry_result;
-  logic                                                        ff_vl_valid;
-  logic        [WIN_IDX_W-1:0]                                 ff_vl_entry;
-  logic        [     VL_W-1:0]                                 ff_vl_value;
-  logic                                                        seq_empty;
-  logic                                                        seq_store_pending;
-  logic                                                        seq_access_pending;
-  logic                                                        issue_empty;
-  logic                                                        report_valid;
-  logic                                                        issue_store_pending;
-  logic                                                        issue_access_pending;
+  logic                                 alloc_valid;
+  uop_t                                 alloc_uop;
+  logic                                 alloc_ready;
+  logic   [WIN_PTR_W-1:0]               alloc_ptr;
+  logic                                 resolve_ok;
+  logic   [WIN_IDX_W-1:0]               resolve_entry;
+  logic                                 commit;
+  logic   [WIN_IDX_W-1:0]               commit_entry;
+  logic                                 flush;
+  logic   [WIN_PTR_W-1:0]               flush_ptr;
+  logic   [WIN_DEPTH-1:0]               commit_ok;
+  logic   [WIN_DEPTH-1:0]               trapped;
+  cause_e [WIN_DEPTH-1:0]               trap_cause;
+  logic   [WIN_DEPTH-1:0][    XLEN-1:0] trap_tval;
+  logic   [WIN_DEPTH-1:0][VSTART_W-1:0] trap_vstart;
+  logic   [WIN_DEPTH-1:0][    XLEN-1:0] entry_result;
+  logic                                 ff_vl_valid;
+  logic   [WIN_IDX_W-1:0]               ff_vl_entry;
+  logic   [     VL_W-1:0]               ff_vl_value;
+  logic                                 seq_empty;
+  logic                                 seq_store_pending;
+  logic                                 seq_access_pending;
+  logic                                 issue_empty;
+  logic                                 report_valid;
+  logic                                 issue_store_pending;
+  logic                                 issue_access_pending;
 
   // Sequencer to units
-  logic        [WIN_IDX_W-1:0]                                 head;
-  logic        [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit;
-  logic        [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 wr_limit;
-  logic        [WIN_DEPTH-1:0]                                 may_write;
-  logic        [WIN_DEPTH-1:0]                                 flush_mask;
-  logic                                                        halt;
-  logic        [WIN_IDX_W-1:0]                                 halt_entry;
-  logic                                                        halt_req;
-  logic        [WIN_IDX_W-1:0]                                 halt_req_entry;
-  logic                                                        halted;
-  logic                                                        halted_wrote;
-  logic        [ VSTART_W-1:0]                                 halted_vstart;
-  logic                                                        halted_done;
+  logic [WIN_IDX_W-1:0]                                 head;
+  logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 wr_limit;
+  logic [WIN_DEPTH-1:0]                                 may_write;
+  logic [WIN_DEPTH-1:0]                                 flush_mask;
+  logic                                                 halt;
+  logic [WIN_IDX_W-1:0]                                 halt_entry;
+  logic                                                 halt_req;
+  logic [WIN_IDX_W-1:0]                                 halt_req_entry;
+  logic                                                 halted;
+  logic                                                 halted_wrote;
+  logic [ VSTART_W-1:0]                                 halted_vstart;
+  logic                                                 halted_done;
 
-  logic        [NUM_UNITS-1:0]                                 disp_valid;
-  logic        [NUM_UNITS-1:0][ WIN_IDX_W-1:0]                 disp_entry;
-  uop_t        [NUM_UNITS-1:0]                                 disp_uop;
-  logic        [NUM_UNITS-1:0]                                 disp_ready;
-  unit_evt_t   [NUM_UNITS-1:0]                                 unit_evt;
+  logic      [NUM_UNITS-1:0]                disp_valid;
+  logic      [NUM_UNITS-1:0][WIN_IDX_W-1:0] disp_entry;
+  uop_t      [NUM_UNITS-1:0]                disp_uop;
+  logic      [NUM_UNITS-1:0]                disp_ready;
+  unit_evt_t [NUM_UNITS-1:0]                unit_evt;
 
   // Register file requests
-  vrf_rd_req_t [NUM_UNITS-1:0]                                 rd_req;
-  logic        [NUM_UNITS-1:0]                                 rd_gnt;
+  vrf_rd_req_t [NUM_UNITS-1:0]                         rd_req;
+  logic        [NUM_UNITS-1:0]                         rd_gnt;
   // Read slots that a unit does not use are left open
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [NUM_UNITS-1:0][  RD_SLOTS-1:0][      EG_W-1:0] rd_data;
+  logic        [NUM_UNITS-1:0][RD_SLOTS-1:0][EG_W-1:0] rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  vrf_wr_req_t [NUM_UNITS-1:0]                                 wr_req;
-  logic        [NUM_UNITS-1:0]                                 wr_gnt;
-  vrf_rd_req_t [NUM_UNITS-1:0]                                 rd_evt;
-  vrf_wr_req_t [NUM_UNITS-1:0]                                 wr_evt;
-  logic        [     VLEN-1:0]                                 v0;
-  logic                                                        vxsat_set;
-  logic        [          4:0]                                 fflags_set;
+  vrf_wr_req_t [NUM_UNITS-1:0]                         wr_req;
+  logic        [NUM_UNITS-1:0]                         wr_gnt;
+  vrf_rd_req_t [NUM_UNITS-1:0]                         rd_evt;
+  vrf_wr_req_t [NUM_UNITS-1:0]                         wr_evt;
+  logic        [     VLEN-1:0]                         v0;
+  logic                                                vxsat_set;
+  logic        [          4:0]                         fflags_set;
 
-  logic                                                        lsu_busy;
-  logic                                                        lsu_mem_req;
-  logic                                                        lsu_pmp_valid;
+  logic lsu_busy;
+  logic lsu_mem_req;
+  logic lsu_pmp_valid;
 
   // ===========================================================================
   // Issue and CSR
@@ -470,9 +470,9 @@ module chv_top
 
   // Requests are held off in reset, before the first clock edge has reset
   // the state behind them.
-  assign o_mem_req         = lsu_mem_req & i_rst_n;
-  assign o_report_valid    = report_valid & i_rst_n;
-  assign o_pmp_valid       = lsu_pmp_valid & i_rst_n;
+  assign o_mem_req      = lsu_mem_req & i_rst_n;
+  assign o_report_valid = report_valid & i_rst_n;
+  assign o_pmp_valid    = lsu_pmp_valid & i_rst_n;
 
   assign o_vstore_pending  = issue_store_pending | seq_store_pending;
   assign o_vaccess_pending = issue_access_pending | seq_access_pending | lsu_busy;
@@ -484,19 +484,21 @@ module chv_top
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
-  chv_report_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_report_valid));
+  chv_report_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_report_valid));
 
-  chv_mem_req_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_mem_req));
+  chv_mem_req_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_mem_req));
 
-  chv_issue_ready_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_issue_ready));
+  chv_issue_ready_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_issue_ready));
 
-  chv_no_accept_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_issue_ready && !o_mem_req && !o_report_valid);
+  chv_no_accept_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_issue_ready && !o_mem_req && !o_report_valid);
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

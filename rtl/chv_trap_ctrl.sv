@@ -159,13 +159,13 @@ module chv_trap_ctrl
   // Outputs
   // ===========================================================================
 
-  assign o_hold         = stop_req_r || state_r inside {ST_HALT, ST_ACK, ST_REMOVE, ST_DRAIN};
-  assign o_remove       = state_r == ST_REMOVE;
-  assign o_ack          = state_r == ST_ACK;
+  assign o_hold       = stop_req_r || state_r inside {ST_HALT, ST_ACK, ST_REMOVE, ST_DRAIN};
+  assign o_remove     = state_r == ST_REMOVE;
+  assign o_ack        = state_r == ST_ACK;
   // The request stays up while the entry is removed, so that the sequencer
   // cannot dispatch it before the flush arrives
-  assign o_halt_req     = state_r inside {ST_HALT, ST_REMOVE};
-  assign o_halt_entry   = halt_entry_r;
+  assign o_halt_req   = state_r inside {ST_HALT, ST_REMOVE};
+  assign o_halt_entry = halt_entry_r;
 
   assign o_stop_done    = i_rst_n && state_r == ST_DRAIN && i_seq_empty;
   assign o_stop_restart = i_head_valid && !i_head_killed;
@@ -178,8 +178,9 @@ module chv_trap_ctrl
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
-  logic done_seen_r;
+  logic                   done_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || o_take) begin
@@ -189,33 +190,28 @@ module chv_trap_ctrl
     end
   end
 
-  chv_stop_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_stop_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {ST_HALT, ST_ACK, ST_REMOVE, ST_DRAIN} |-> stop_req_r);
 
-  chv_stop_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop_done |-> !done_seen_r);
+  chv_stop_done_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stop_done |-> !done_seen_r);
 
-  chv_stop_done_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop_done |-> i_seq_empty && o_hold);
+  chv_stop_done_empty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stop_done |-> i_seq_empty && o_hold);
 
-  chv_stop_halt_vector :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_stop_halt_vector : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_halt_req |-> i_head_valid && i_head_vec);
 
-  chv_stop_halt_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_stop_halt_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_halt_req |-> o_halt_entry == i_head_entry);
 
-  chv_stop_vstart_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_stop_vstart_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stop_done && o_stop_restart |-> o_stop_vstart >= i_head_vstart);
 
-  chv_stop_outputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_hold, o_take, o_remove, o_ack, o_halt_req, o_stop_done}
-  ));
+  chv_stop_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown({o_hold, o_take, o_remove, o_ack, o_halt_req, o_stop_done}));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

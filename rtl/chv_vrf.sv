@@ -275,30 +275,25 @@ module chv_vrf
 
   // Simulation checks, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic [NUM_UNITS-1:0] rd_req_valid;
   logic [NUM_UNITS-1:0] wr_req_valid;
   logic                 oldest_rd_valid;
-  logic [  UNIT_IW-1:0] oldest_rd_unit;
+  logic [UNIT_IW-1:0]   oldest_rd_unit;
   logic                 wr_bank_conflict;
 
-  chv_vrf_grant_needs_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_vrf_grant_needs_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((o_rd_gnt & ~rd_req_valid) == '0) && ((o_wr_gnt & ~wr_req_valid) == '0));
 
-  chv_vrf_oldest_read_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_vrf_oldest_read_granted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     oldest_rd_valid |-> o_rd_gnt[oldest_rd_unit]);
 
-  chv_vrf_one_write_per_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_bank_conflict == 1'b0);
+  chv_vrf_one_write_per_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_bank_conflict == 1'b0);
 
-  chv_vrf_grants_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      o_rd_gnt
-  ) && !$isunknown(
-      o_wr_gnt
-  ));
+  chv_vrf_grants_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_rd_gnt) && !$isunknown(o_wr_gnt));
 
   always_comb begin
     oldest_rd_valid  = 1'b0;
@@ -326,6 +321,7 @@ module chv_vrf
     end
   end
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule
