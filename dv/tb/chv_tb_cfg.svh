@@ -51,6 +51,18 @@ class chv_tb_cfg;
   // Final memory image, for comparing runs of one program
   string       image_path     = "";
 
+  // Memory faults of random programs and the core model's trap handler
+  int unsigned fault_percent   = 0;
+  int unsigned trim_percent    = 0;
+  int unsigned bus_err_percent = 0;
+  bit          faults_off      = 0;
+  bit          tb_handler      = 0;
+
+  // Deny and error regions that the fault hints set
+  bit          fault_error_en  = 0;
+  bit [31:0]   fault_error_lo  = 0;
+  bit [31:0]   fault_error_hi  = 0;
+
   function void read_plusargs();
     void'($value$plusargs("PROG=%s", program_path));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
@@ -93,6 +105,13 @@ class chv_tb_cfg;
     if (latency_max < latency_min) latency_max = latency_min;
     if (window_max > 24) window_max = 24;
     if (reset_length == 0) reset_length = 1;
+
+    // Memory faults
+    void'($value$plusargs("GEN_FAULTS=%d", fault_percent));
+    void'($value$plusargs("GEN_TRIMS=%d", trim_percent));
+    void'($value$plusargs("GEN_BUS_ERR=%d", bus_err_percent));
+    faults_off = $test$plusargs("FAULTS_OFF");
+    tb_handler = $test$plusargs("TB_HANDLER") || fault_percent > 0 || trim_percent > 0 || bus_err_percent > 0;
   endfunction
 
   // Every request is granted in its request cycle
