@@ -82,6 +82,10 @@ class chv_rand_prog;
   int unsigned fp_percent;
   int unsigned perm_percent;
   int unsigned modes_percent;
+  int unsigned fault_percent;
+  int unsigned trim_percent;
+  int unsigned bus_err_percent;
+  int unsigned vector_target;
 
   constraint c_length {
     length inside {[150 : 400]};
@@ -109,6 +113,16 @@ class chv_rand_prog;
   protected bit           vtype_valid;
   protected bit           force_sew16;
   int unsigned            instructions;
+  int unsigned            vectors;
+
+  // Testbench hint TB_FAULT(kind, selector) in front of a load or store
+  localparam int unsigned HINT_FAULT        = 'h300;
+  localparam int unsigned FAULT_DENY_ALL    = 0;
+  localparam int unsigned FAULT_DENY_INSIDE = 1;
+  localparam int unsigned FAULT_MISALIGN    = 2;
+  localparam int unsigned FAULT_TRIM        = 3;
+  localparam int unsigned FAULT_BUS_ERROR   = 4;
+  localparam int unsigned LONG_PROGRAM      = 1000;
 
   // The reference simulator rejects arithmetic at a nonzero vstart, which RVV
   // permits, so +GEN_SPIKE keeps nonzero vstart to loads and stores.
@@ -127,6 +141,17 @@ class chv_rand_prog;
     void'($value$plusargs("GEN_FP=%d", fp_percent));
     void'($value$plusargs("GEN_PERM=%d", perm_percent));
     void'($value$plusargs("GEN_MODES=%d", modes_percent));
+
+    // Faults and stops get long programs, counted in vector instructions
+    fault_percent   = 0;
+    trim_percent    = 0;
+    bus_err_percent = 0;
+    vector_target   = 0;
+    void'($value$plusargs("GEN_FAULTS=%d", fault_percent));
+    void'($value$plusargs("GEN_TRIMS=%d", trim_percent));
+    void'($value$plusargs("GEN_BUS_ERR=%d", bus_err_percent));
+    if (fault_percent + trim_percent + bus_err_percent > 0 || stops_on()) vector_target = LONG_PROGRAM;
+    void'($value$plusargs("GEN_VECTORS=%d", vector_target));
 
     // The reference simulator runs without the F extension
     if (spike) fp_percent = 0;
@@ -253,6 +278,12 @@ class chv_rand_prog;
     end
   endfunction
 
+  static function bit stops_on();
+    int unsigned percent = 0;
+    void'($value$plusargs("STOP_PCT=%d", percent));
+    return percent > 0;
+  endfunction
+
   protected function void add_op(bit [5:0] funct6, bit opm, int unsigned forms, kind_e kind,
                                  class_e op_class = CLASS_INT, bit [4:0] code = 5'd0);
     op_t op;
@@ -284,18 +315,20 @@ class chv_rand_prog;
 
     // A shorter run of the same seed keeps the program up to the cut, which
     // lets a failure be narrowed down to one instruction
+    if (vector_target > 0) length = GEN_CODE_LIMIT / 4;
     if ($value$plusargs("GEN_LENGTH=%d", limit) && limit < length) length = limit;
     thread.srandom(seed);
 
     mem          = image;
     pc           = GEN_CODE_BASE;
     instructions = 0;
+    vectors      = 0;
     vtype_valid  = 1'b0;
     force_sew16  = 1'b0;
 
     fill_data();
     prologue();
-    while (instructions < length && pc < GEN_CODE_LIMIT) begin
+    while (instructions < length && pc < GEN_CODE_LIMIT - 64 && (vector_target == 0 || vectors < vector_target)) begin
       body_step();
     end
     emit(32'h0000_0073);
@@ -832,14 +865,14 @@ class chv_rand_prog;
         vd       = pick_group(regs, 1'b0);
         emit_address(regs * 16, 1 << (eew_log2 - 3));
         width = (eew_log2 == 3) ? 3'b000 : (eew_log2 == 4) ? 3'b101 : 3'b110;
-        emit(store ? enc_store(3'(regs - 1), 1'b1, 5'b01000, REG_ADDR, width, vd)
-                   : enc_load(3'(regs - 1), 1'b1, 5'b01000, REG_ADDR, width, vd));
+        emit_access(store ? enc_store(3'(regs - 1), 1'b1, 5'b01000, REG_ADDR, width, vd)
+                          : enc_load(3'(regs - 1), 1'b1, 5'b01000, REG_ADDR, width, vd));
       end
       2: begin
         vd = $urandom_range(31);
         emit_address(16, 1);
-        emit(store ? enc_store(3'd0, 1'b1, 5'b01011, REG_ADDR, 3'b000, vd)
-                   : enc_load(3'd0, 1'b1, 5'b01011, REG_ADDR, 3'b000, vd));
+        emit_access(store ? enc_store(3'd0, 1'b1, 5'b01011, REG_ADDR, 3'b000, vd)
+                          : enc_load(3'd0, 1'b1, 5'b01011, REG_ADDR, 3'b000, vd));
       end
       default: begin
         do begin
@@ -851,8 +884,8 @@ class chv_rand_prog;
         vd    = pick_group(regs, !vm && !store);
         width = (eew_log2 == 3) ? 3'b000 : (eew_log2 == 4) ? 3'b101 : 3'b110;
         emit_address(regs * 16, 1 << (eew_log2 - 3));
-        emit(store ? enc_store(3'd0, vm, 5'b00000, REG_ADDR, width, vd)
-                   : enc_load(3'd0, vm, 5'b00000, REG_ADDR, width, vd));
+        emit_access(store ? enc_store(3'd0, vm, 5'b00000, REG_ADDR, width, vd)
+                          : enc_load(3'd0, vm, 5'b00000, REG_ADDR, width, vd));
       end
     endcase
   endfunction
@@ -899,7 +932,7 @@ class chv_rand_prog;
       emit(enc_opv(6'b001001, 1'b1, 5'(index), 5'(REG_TEMP), F3_OPIVX, 5'(index)));
       maybe_vstart(1'b0);
       emit_li(REG_ADDR, GEN_DATA_BASE + ($urandom_range(16) * 256));
-      emit(word);
+      emit_access(word);
       return 1;
     end
 
@@ -917,7 +950,7 @@ class chv_rand_prog;
       if (!release_model.supported(word)) return 0;
       maybe_vstart(1'b0);
       emit_address(regs * 16, bytes);
-      emit(word);
+      emit_access(word);
       return 1;
     end
 
@@ -935,7 +968,7 @@ class chv_rand_prog;
     maybe_vstart(1'b0);
     emit_li(REG_TEMP, 32'(stride));
     emit_li(REG_ADDR, base);
-    emit(word);
+    emit_access(word);
     return 1;
   endfunction
 
@@ -947,6 +980,32 @@ class chv_rand_prog;
     mem.write32(pc, word);
     pc += 4;
     instructions++;
+    if (word[6:0] inside {7'h57, 7'h07, 7'h27} || (word[6:0] == 7'h73 && word[13:12] != 2'b00 &&
+        word[31:20] inside {12'h001, 12'h002, 12'h003, 12'h008, 12'h009, 12'h00a, 12'h00f, 12'hc20, 12'hc21})) begin
+      vectors++;
+    end
+  endfunction
+
+  // A load or store, behind a fault hint for a share of them
+  protected function void emit_access(bit [31:0] word);
+    bit          fault_first = word[6:0] == 7'h07 && word[27:26] == 2'b00 && word[24:20] == 5'b10000;
+    int unsigned pick;
+    int unsigned kind;
+
+    if (fault_percent + trim_percent + bus_err_percent > 0) begin
+      pick = $urandom_range(99);
+      if (pick < fault_percent) begin
+        kind = $urandom_range(FAULT_MISALIGN, FAULT_DENY_ALL);
+      end else if (pick < fault_percent + trim_percent && fault_first) begin
+        kind = FAULT_TRIM;
+      end else if (pick >= fault_percent + trim_percent && pick < fault_percent + trim_percent + bus_err_percent) begin
+        kind = FAULT_BUS_ERROR;
+      end else begin
+        kind = 8;
+      end
+      if (kind < 8) emit(enc_addi(0, 0, int'(HINT_FAULT + 32 * kind + $urandom_range(31))) | 32'h0000_2000);
+    end
+    emit(word);
   endfunction
 
   protected function void emit_li(int unsigned rd, bit [31:0] value);

@@ -138,3 +138,108 @@ function chv_ref_outcome_t chv_ref_model::run_memory();
   vstart = 0;
   return no_trap();
 endfunction
+
+// ===========================================================================
+// Footprint and PMP checks at issue
+// ===========================================================================
+
+// Elements from vstart to the end of the body, with the PMP checks of the
+// access. Left invalid for anything but a legal load or store.
+function chv_ref_access chv_ref_model::access_of(bit [31:0] instr, bit [31:0] rs1, bit [31:0] rs2);
+  chv_ref_access access = new();
+  bit            masked;
+  int unsigned   evl;
+  bit [32:0]     lowest;
+  bit [32:0]     highest;
+  bit            element_checks;
+
+  instruction = instr;
+  rs1_value   = rs1;
+  rs2_value   = rs2;
+  dec         = decode(instr);
+  vd          = int'(instr[11:7]);
+  vs1         = int'(instr[19:15]);
+  vs2         = int'(instr[24:20]);
+  vm          = instr[25];
+  sew         = 8 << vtype[5:3];
+  lmul_log2   = lmul_field_log2(vtype[2:0]);
+  snapshot    = vreg;
+
+  if (!supported(instr) || dec.group != GROUP_LSU || !legal_memory()) return access;
+
+  access.valid       = 1'b1;
+  access.write       = dec.op == OP_STORE;
+  access.fault_first = dec.mode == MODE_UNIT_FF;
+  masked             = !vm && (dec.mode inside {MODE_UNIT, MODE_UNIT_FF, MODE_STRIDED, MODE_INDEXED});
+
+  case (dec.mode)
+    MODE_WHOLE: begin
+      access.width = access.write ? 1 : dec.eew / 8;
+      evl          = dec.fields * REF_VLENB / access.width;
+    end
+    MODE_MASK: begin
+      access.width = 1;
+      evl          = (vl + 7) / 8;
+    end
+    MODE_INDEXED: begin
+      access.width = sew / 8;
+      evl          = vl;
+    end
+    default: begin
+      access.width = dec.eew / 8;
+      evl          = vl;
+    end
+  endcase
+
+  for (int unsigned i = vstart; i < evl; i++) begin
+    bit [31:0] address;
+    case (dec.mode)
+      MODE_STRIDED: address = rs1_value + i * rs2_value;
+      MODE_INDEXED: address = rs1_value + source_element(vs2, int'(i), int'(dec.eew));
+      default:      address = rs1_value + i * access.width;
+    endcase
+    access.index.push_back(i);
+    access.address.push_back(address);
+    access.active.push_back(!masked || snapshot[0][i]);
+  end
+  if (access.index.size() == 0) return access;
+
+  // One range check over the body, masked-off elements included, from the
+  // lower of the first and last element address
+  element_checks = 1'b1;
+  if (dec.mode != MODE_INDEXED) begin
+    bit [31:0] first = access.address[0];
+    bit [31:0] last  = access.address[access.address.size() - 1];
+    if (dec.mode == MODE_STRIDED && $signed(rs2_value) < 0) begin
+      lowest  = {1'b0, last};
+      highest = {1'b0, first} + access.width;
+    end else begin
+      lowest  = {1'b0, first};
+      highest = {1'b0, last} + access.width;
+    end
+    access.has_range = 1'b1;
+    access.check_addr.push_back(lowest[31:0]);
+    access.check_len.push_back(32'(highest - lowest));
+    element_checks = highest > 33'h1_0000_0000 || in_deny(lowest[31:0], 32'(highest - lowest));
+  end
+
+  if (element_checks) begin
+    foreach (access.address[k]) begin
+      if (!access.active[k]) continue;
+      access.check_addr.push_back(access.address[k]);
+      access.check_len.push_back(access.width);
+      if (access.address[k] % access.width != 0 || in_deny(access.address[k], access.width)) break;
+    end
+  end
+
+  // An access that ends at a misaligned element may trap before any check
+  foreach (access.address[k]) begin
+    if (!access.active[k]) continue;
+    if (access.address[k] % access.width != 0) begin
+      access.checks_optional = 1'b1;
+      break;
+    end
+    if (in_deny(access.address[k], access.width)) break;
+  end
+  return access;
+endfunction

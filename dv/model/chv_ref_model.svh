@@ -2,6 +2,32 @@
 // chv_ref_model.svh : architectural state, CSRs and dispatch
 // =============================================================================
 
+// Body elements of a load or store at issue, and the PMP checks that the
+// interface specification defines for it
+class chv_ref_access;
+  bit          valid;
+  bit          write;
+  bit          fault_first;
+  int unsigned width;
+  int unsigned index[$];
+  bit [31:0]   address[$];
+  bit          active[$];
+
+  // Checks in order: the range check, if any, then element checks up to the
+  // first failing element
+  bit [31:0]   check_addr[$];
+  bit [31:0]   check_len[$];
+  bit          checks_optional;
+  bit          has_range;
+
+  function int first_active();
+    foreach (active[k]) begin
+      if (active[k]) return k;
+    end
+    return -1;
+  endfunction
+endclass
+
 class chv_ref_model;
 
   // ===========================================================================
@@ -81,6 +107,26 @@ class chv_ref_model;
     error_hi.push_back(hi);
   endfunction
 
+  function void clear_pmp_deny(int unsigned lo, int unsigned hi);
+    foreach (deny_lo[k]) begin
+      if (deny_lo[k] == lo && deny_hi[k] == hi) begin
+        deny_lo.delete(k);
+        deny_hi.delete(k);
+        return;
+      end
+    end
+  endfunction
+
+  function void clear_error_region(int unsigned lo, int unsigned hi);
+    foreach (error_lo[k]) begin
+      if (error_lo[k] == lo && error_hi[k] == hi) begin
+        error_lo.delete(k);
+        error_hi.delete(k);
+        return;
+      end
+    end
+  endfunction
+
   function void accrue_fflags(bit [4:0] flags);
     fflags = fflags | 32'(flags);
   endfunction
@@ -114,6 +160,7 @@ class chv_ref_model;
   extern protected function bit  in_deny(int unsigned address, int unsigned size);
   extern protected function bit  in_error(int unsigned address);
   extern protected function chv_ref_outcome_t run_memory();
+  extern function chv_ref_access access_of(bit [31:0] instr, bit [31:0] rs1, bit [31:0] rs2);
   extern protected function bit  legal_float();
   extern protected function int  float_rounding();
   extern protected function void run_float();

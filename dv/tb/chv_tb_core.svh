@@ -73,6 +73,14 @@ class chv_tb_core;
   localparam int        HINT_STOP         = 'h100;
   localparam int        HINT_FFLAGS       = 'h200;
   localparam int        HINT_FFLAGS_ACK   = 'h240;
+  localparam int        HINT_FAULT        = 'h300;
+
+  // Fault kinds of TB_FAULT(kind, selector), selector in the low five bits
+  localparam int        FAULT_DENY_ALL    = 0;
+  localparam int        FAULT_DENY_INSIDE = 1;
+  localparam int        FAULT_MISALIGN    = 2;
+  localparam int        FAULT_TRIM        = 3;
+  localparam int        FAULT_BUS_ERROR   = 4;
 
   localparam bit [31:0] DUMP_BASE   = 32'h0000_f000;
   localparam int        ACK_DELAY_MIN = 3;
@@ -88,6 +96,7 @@ class chv_tb_core;
   chv_tb_scoreboard  scoreboard;
   chv_mem_image      image;
   chv_tb_retire_hook hooks[$];
+  chv_tb_pmp_checker pmp_checker;
 
   bit [31:0] x[32];
   bit [31:0] f[32];
@@ -132,6 +141,28 @@ class chv_tb_core;
   entry_t    check_queue[$];
   bit        stop_hint_used[bit [31:0]];
 
+  // Trap taken, handled once the state check is done
+  bit        trap_pending;
+  entry_t    trap_entry;
+  bit [3:0]  trap_cause;
+  bit [31:0] trap_tval;
+
+  // Faults set by hints: a deny region in a free PMP slot, an error region and
+  // a base moved off alignment for one instruction
+  int        deny_slot;
+  bit        deny_active;
+  bit [31:0] deny_lo;
+  bit [31:0] deny_hi;
+  bit [31:0] misalign_pc;
+  bit [31:0] misalign_delta;
+
+  // Tally of a run
+  int unsigned count_trap_checks;
+  int unsigned count_repaired;
+  int unsigned count_trims;
+  int unsigned count_bus_errors;
+  int unsigned count_fault_hints;
+
   function new(virtual chv_tb_if vif, chv_tb_cfg cfg, chv_tb_meter meter,
                chv_tb_scoreboard scoreboard, chv_mem_image image);
     this.vif        = vif;
@@ -140,6 +171,11 @@ class chv_tb_core;
     this.scoreboard = scoreboard;
     this.image      = image;
     next_tag        = 0;
+    pmp_checker     = new(vif);
+    deny_slot       = -1;
+    for (int r = 1; r >= 0; r--) begin
+      if (!cfg.deny_enable[r]) deny_slot = r;
+    end
     restart();
   endfunction
 
@@ -172,6 +208,10 @@ class chv_tb_core;
     stop_hint_delay   = -1;
     stop_due_pc       = NO_PC;
     check_queue.delete();
+    pmp_checker.reset();
+    trap_pending      = 0;
+    misalign_pc       = NO_PC;
+    lift_faults();
     idle_outputs();
   endfunction
 
@@ -399,6 +439,7 @@ class chv_tb_core;
     end
 
     // Kill and re-fetch
+    pmp_checker.removal(cycle);
     meter.count_kills++;
     if (vif.vstore_pending === 1'b1) meter.count_kills_store++;
     if (vif.vstore_pending === 1'b1 && meter.outstanding > 0) meter.count_kills_request++;
@@ -472,6 +513,7 @@ class chv_tb_core;
     end
     $display("tb: cycle %0d stop done after %0d cycles, restart %0d tag %0d vstart %0d, %0d unacknowledged",
              cycle, latency, restart, vif.stop_tag, vif.stop_vstart, window.size());
+    pmp_checker.removal(cycle);
 
     // Only the restart candidate may be acknowledged once the stop is taken
     if (stop_acks > 1 || (restart && stop_acks > 0)) begin
@@ -517,7 +559,7 @@ class chv_tb_core;
     end
 
     stop_state = STOP_IDLE;
-    if (cfg.stop_check) begin
+    if (cfg.stop_check || trap_pending) begin
       build_state_check(restart ? vif.stop_vstart : 7'(scoreboard.model.vstart));
       stop_state = STOP_CHECK;
     end
@@ -539,8 +581,13 @@ class chv_tb_core;
 
   function void finish_state_check();
     scoreboard.compare_memory();
-    meter.count_stop_checks++;
     stop_state = STOP_IDLE;
+    if (trap_pending) begin
+      count_trap_checks++;
+      handle_trap();
+    end else begin
+      meter.count_stop_checks++;
+    end
   endfunction
 
   // ===========================================================================
@@ -562,6 +609,8 @@ class chv_tb_core;
         if (epilogue.size() > 0) begin
           if (window.size() < cfg.window_max) present(epilogue[0]);
         end else if (window.size() == 0 && vif.idle === 1'b1) begin
+          pmp_checker.finish();
+          report_tally();
           phase = PHASE_DONE;
         end
         return;
@@ -592,7 +641,7 @@ class chv_tb_core;
       entry = '{default: 0};
       entry.pc         = pc;
       entry.instr      = instr;
-      entry.rs1        = x[instr[19:15]];
+      entry.rs1        = x[instr[19:15]] + ((pc == misalign_pc) ? misalign_delta : 0);
       entry.rs2        = x[instr[24:20]];
       entry.frs1       = f[instr[19:15]];
       entry.wrong_path = wrong_path;
@@ -650,6 +699,10 @@ class chv_tb_core;
       strobe_now_flags = 5'(code - HINT_FFLAGS);
       scoreboard.model.accrue_fflags(strobe_now_flags);
       pc += 4;
+      return;
+    end
+    if (code >= HINT_FAULT && code < HINT_FAULT + 'h100) begin
+      fault_hint(code - HINT_FAULT);
       return;
     end
     if (code >= HINT_FFLAGS_ACK && code < HINT_FFLAGS_ACK + 'h20) begin
@@ -729,6 +782,8 @@ class chv_tb_core;
   // ===========================================================================
 
   function void sample(int cycle);
+    pmp_checker.sample(cycle);
+    if (vif.bus_err === 1'b1) count_bus_errors++;
     if (presenting && vif.issue_valid && vif.issue_ready === 1'b1) begin
       entry_t entry = presented;
       if (vif.stop_done === 1'b1) fail($sformatf("pc %h accepted in a stop-done cycle", entry.pc));
@@ -750,12 +805,16 @@ class chv_tb_core;
 
     if (vif.report_valid === 1'b1) acknowledge(cycle);
     if (vif.stop_done === 1'b1) stop_done(cycle);
+    errors += pmp_checker.errors;
+    pmp_checker.errors = 0;
   endfunction
 
   function void acknowledge(int cycle);
     entry_t           entry;
     chv_ref_outcome_t expected;
+    chv_ref_access    access;
     int unsigned      elements;
+    bit [31:0]        vl_before;
 
     if (window.size() == 0) begin
       fail($sformatf("acknowledge of tag %0d with nothing in flight", vif.report_tag));
@@ -776,16 +835,22 @@ class chv_tb_core;
 
     elements = (scoreboard.model.vl > scoreboard.model.vstart) ?
                scoreboard.model.vl - scoreboard.model.vstart : 0;
+    access    = scoreboard.model.access_of(entry.instr, entry.rs1, entry.rs2);
+    vl_before = scoreboard.model.vl;
     expected = scoreboard.acknowledge(entry.pc, entry.instr, entry.rs1, entry.rs2, entry.frs1,
                                       vif.half_active === 1'b1, vif.report_trap === 1'b1,
                                       vif.report_cause, vif.report_tval, vif.report_vstart,
                                       vif.report_result);
     meter.count_acks++;
+    pmp_checker.match($sformatf("pc %h instr %h", entry.pc, entry.instr), access, entry.accept_cycle,
+                      vif.report_trap === 1'b1);
 
     if (vif.report_trap === 1'b1) begin
       trap(entry, cycle);
       return;
     end
+    if (access.valid && access.fault_first && scoreboard.model.vl < vl_before) count_trims++;
+    if (entry.pc == misalign_pc && !entry.synthetic) misalign_pc = NO_PC;
 
     // A strobe in the cycle of the acknowledge lands after the instruction
     if (strobe_driven && strobe_tag == entry.tag) scoreboard.model.accrue_fflags(entry.strobe_flags);
@@ -808,6 +873,7 @@ class chv_tb_core;
     $display("tb: cycle %0d pc %h trap cause %0d tval %h vstart %0d, %0d younger removed", cycle,
              entry.pc, vif.report_cause, vif.report_tval, vif.report_vstart, window.size() - 1);
     window.delete();
+    pmp_checker.removal(cycle);
     presenting        = 0;
     wrong_path        = 0;
     wrong_path_closed = 0;
@@ -820,13 +886,177 @@ class chv_tb_core;
     mepc   = entry.pc;
     mcause = 32'(vif.report_cause);
     mtval  = vif.report_tval;
-    if (mtvec == 0) begin
+    if (!cfg.tb_handler && mtvec == 0) begin
       fail($sformatf("pc %h: unexpected trap, cause %0d tval %h vstart %0d", entry.pc,
                      vif.report_cause, vif.report_tval, vif.report_vstart));
       phase = PHASE_DONE;
       return;
     end
-    pc = mtvec;
+
+    // The architectural state is checked before the handler runs. A stop
+    // that is under way checks it at its done.
+    trap_pending = 1;
+    trap_entry   = entry;
+    trap_cause   = vif.report_cause;
+    trap_tval    = vif.report_tval;
+    if (stop_state == STOP_IDLE) begin
+      build_state_check(vif.report_vstart);
+      stop_state = STOP_CHECK;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Trap handler
+  // ===========================================================================
+
+  // The program's handler at mtvec, or the core model's own, which steps over
+  // an illegal instruction and repairs a memory fault that a hint set, then
+  // resumes the instruction from the vstart of the trap
+  function void handle_trap();
+    trap_pending = 0;
+    if (!cfg.tb_handler) begin
+      pc = mtvec;
+      return;
+    end
+    if (trap_cause == 4'(CAUSE_ILLEGAL)) begin
+      pc = trap_entry.pc + 4;
+      return;
+    end
+    if (repair(trap_entry, trap_cause, trap_tval)) begin
+      count_repaired++;
+      pc = trap_entry.pc;
+      return;
+    end
+    fail($sformatf("pc %h: fault cause %0d tval %h was not set by a hint", trap_entry.pc, trap_cause,
+                   trap_tval));
+    pc = trap_entry.pc + 4;
+  endfunction
+
+  function bit repair(entry_t entry, bit [3:0] cause, bit [31:0] tval);
+    if (cause == 4'(CAUSE_LOAD_MISALIGN) || cause == 4'(CAUSE_STORE_MISALIGN)) begin
+      if (entry.pc != misalign_pc) return 0;
+      misalign_pc = NO_PC;
+      return 1;
+    end
+    if (!deny_active || tval > deny_hi || tval + 3 < deny_lo) return 0;
+    lift_deny();
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Fault hints
+  // ===========================================================================
+
+  function void lift_deny();
+    if (deny_active) scoreboard.model.clear_pmp_deny(deny_lo, deny_hi);
+    if (deny_slot >= 0) vif.pmp_deny_en[deny_slot] = 0;
+    deny_active = 0;
+  endfunction
+
+  function void lift_faults();
+    lift_deny();
+    if (cfg.fault_error_en) scoreboard.model.clear_error_region(cfg.fault_error_lo, cfg.fault_error_hi);
+    cfg.fault_error_en = 0;
+  endfunction
+
+  function void set_deny(bit [31:0] lo, bit [31:0] hi);
+    if (deny_slot < 0) return;
+    deny_active                  = 1;
+    deny_lo                      = lo;
+    deny_hi                      = hi;
+    vif.pmp_deny_lo[deny_slot] = lo;
+    vif.pmp_deny_hi[deny_slot] = hi;
+    vif.pmp_deny_en[deny_slot] = 1;
+    scoreboard.model.set_pmp_deny(lo, hi);
+  endfunction
+
+  // A hint acts on the load or store behind it once nothing is in flight, so
+  // the block and the reference model see the same regions for every access.
+  // Faults that would trim a fault-only-first load are left to FAULT_TRIM,
+  // because a trim cannot be repaired.
+  function void fault_hint(int code);
+    int            kind     = code / 32;
+    int unsigned   selector = code % 32;
+    bit [31:0]     next;
+    chv_ref_access access;
+    int            active[$];
+    bit [31:0]     lowest;
+    bit [31:0]     highest;
+    bit            leading;
+    int            k;
+
+    if (cfg.faults_off) begin
+      pc += 4;
+      return;
+    end
+    if (window.size() != 0 || vif.idle !== 1'b1) return;
+    pc += 4;
+    lift_faults();
+    misalign_pc = NO_PC;
+
+    next   = image.read32(pc);
+    access = scoreboard.model.access_of(next, x[next[19:15]], x[next[24:20]]);
+    if (!access.valid) return;
+    foreach (access.active[i]) begin
+      if (access.active[i]) active.push_back(i);
+    end
+    if (active.size() == 0) return;
+    lowest  = access.address[active[0]];
+    highest = access.address[active[0]] + access.width - 1;
+    foreach (active[i]) begin
+      if (access.address[active[i]] < lowest) lowest = access.address[active[i]];
+      if (access.address[active[i]] + access.width - 1 > highest) highest = access.address[active[i]] + access.width - 1;
+    end
+
+    // Element 0 is the first one checked
+    leading = access.index[active[0]] == 0;
+    if (access.fault_first && !leading && kind != FAULT_TRIM && kind != FAULT_BUS_ERROR) return;
+    if (kind == FAULT_DENY_INSIDE && (active.size() < 2 || access.fault_first)) kind = FAULT_DENY_ALL;
+    if (kind == FAULT_MISALIGN && access.width == 1) kind = FAULT_DENY_ALL;
+
+    case (kind)
+      FAULT_DENY_ALL: set_deny(lowest, highest);
+      FAULT_DENY_INSIDE: begin
+        k = active[1 + selector % (active.size() - 1)];
+        set_deny(access.address[k], access.address[k] + access.width - 1);
+      end
+      FAULT_MISALIGN: begin
+        misalign_pc    = pc;
+        misalign_delta = 1 + selector % (access.width - 1);
+      end
+      FAULT_TRIM: begin
+        if (!access.fault_first) return;
+        if (!leading && access.width > 1 && selector[0]) begin
+          misalign_pc    = pc;
+          misalign_delta = 1 + selector % (access.width - 1);
+        end else begin
+          if (active.size() < 2 && leading) return;
+          k = leading ? active[1 + selector % (active.size() - 1)] : active[selector % active.size()];
+          set_deny(access.address[k], access.address[k] + access.width - 1);
+        end
+      end
+      FAULT_BUS_ERROR: begin
+        k = active[selector % active.size()];
+        cfg.fault_error_lo = access.address[k] & ~32'd3;
+        cfg.fault_error_hi = (access.address[k] + access.width - 1) | 32'd3;
+        cfg.fault_error_en = 1;
+        scoreboard.model.set_error_region(cfg.fault_error_lo, cfg.fault_error_hi);
+      end
+      default: begin
+        fail($sformatf("pc %h: unknown fault kind %0d", pc - 4, kind));
+        return;
+      end
+    endcase
+    count_fault_hints++;
+  endfunction
+
+  // One line per run for the regression totals
+  function void report_tally();
+    $display("TALLY traps: illegal %0d load-misaligned %0d load-fault %0d store-misaligned %0d store-fault %0d bus-error %0d fof-trim %0d compared %0d trap-checks %0d repaired %0d hints %0d",
+             meter.count_traps[CAUSE_ILLEGAL], meter.count_traps[CAUSE_LOAD_MISALIGN],
+             meter.count_traps[CAUSE_LOAD_FAULT], meter.count_traps[CAUSE_STORE_MISALIGN],
+             meter.count_traps[CAUSE_STORE_FAULT], count_bus_errors, count_trims, scoreboard.checked,
+             count_trap_checks, count_repaired, count_fault_hints);
   endfunction
 
   // ===========================================================================

@@ -50,6 +50,7 @@ class chv_tb_mem;
   endfunction
 
   function bit in_error_region(bit [31:0] addr);
+    if (cfg.fault_error_en && addr >= cfg.fault_error_lo && addr <= cfg.fault_error_hi) return 1;
     return cfg.error_enable && addr >= cfg.error_lo && addr <= cfg.error_hi;
   endfunction
 

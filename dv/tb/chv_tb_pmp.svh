@@ -33,3 +33,154 @@ class chv_tb_pmp;
   endfunction
 
 endclass
+
+// =============================================================================
+// Range checks against the access
+// =============================================================================
+
+// Every check on the PMP port must be one that the interface specification
+// defines for a load or store. The checks are logged as they come and matched
+// when the reference model executes the access, because only then is the
+// state at its issue known. The checks of one access come in order, but those
+// of a younger access may come between them. A fault-only-first load past
+// element 0 can no longer trap, so it may be acknowledged before its last
+// checks, which are matched as they come. Checks near a removal may belong to
+// a removed instruction, so they may go unmatched.
+class chv_tb_pmp_checker;
+
+  localparam int REMOVAL_SLACK = 2;
+
+  typedef struct {
+    int        cycle;
+    bit [31:0] addr;
+    bit [31:0] len;
+    bit        write;
+    bit        loose;
+  } check_t;
+
+  typedef struct {
+    string         where;
+    chv_ref_access access;
+    int            accept;
+    int            position;
+  } open_t;
+
+  virtual chv_tb_if vif;
+  check_t           log[$];
+  open_t            open_loads[$];
+  bit               trace;
+  int               loose_until;
+  int               errors;
+  int unsigned      matched;
+
+  function new(virtual chv_tb_if vif);
+    this.vif = vif;
+    trace    = $test$plusargs("PMP_TRACE");
+    reset();
+  endfunction
+
+  function void reset();
+    log.delete();
+    open_loads.delete();
+    loose_until = -1;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("pmp: %s", message);
+  endfunction
+
+  function void sample(int cycle);
+    check_t check;
+    if (vif.pmp_valid !== 1'b1) return;
+    check.cycle = cycle;
+    check.addr  = vif.pmp_addr;
+    check.len   = vif.pmp_len;
+    check.write = vif.pmp_write;
+    check.loose = cycle <= loose_until;
+    log.push_back(check);
+    if (trace) begin
+      $display("pmp: cycle %0d %s check of %0d bytes at %h, allow %b", cycle, check.write ? "store" : "load",
+               check.len, check.addr, vif.pmp_allow);
+    end
+    foreach (open_loads[k]) advance(open_loads[k]);
+    while (open_loads.size() > 0 && open_loads[0].position >= open_loads[0].access.check_addr.size()) begin
+      void'(open_loads.pop_front());
+    end
+  endfunction
+
+  // Instructions were removed in this cycle
+  function void removal(int cycle);
+    foreach (log[k]) log[k].loose = 1'b1;
+    loose_until = cycle + REMOVAL_SLACK;
+  endfunction
+
+  static function bit same(check_t check, chv_ref_access access, int position);
+    return check.addr == access.check_addr[position] && check.len == access.check_len[position] &&
+           check.write == access.write;
+  endfunction
+
+  // Takes the checks of one access off the log, in order
+  function void advance(ref open_t item);
+    int k = 0;
+    while (k < log.size() && item.position < item.access.check_addr.size()) begin
+      if (log[k].cycle > item.accept && same(log[k], item.access, item.position)) begin
+        log.delete(k);
+        item.position++;
+        matched++;
+      end else begin
+        k++;
+      end
+    end
+  endfunction
+
+  // An access accepted in cycle accept is executed by the model. A check
+  // older than the access matches nothing that is still to come.
+  function void match(string where, chv_ref_access access, int accept, bit trapped);
+    open_t item;
+    int    needed;
+
+    item.where    = where;
+    item.access   = access;
+    item.accept   = accept;
+    item.position = 0;
+    if (access.valid) begin
+      needed = access.checks_optional ? 0 : access.check_addr.size();
+      advance(item);
+      if (access.fault_first && !trapped && item.position < access.check_addr.size()) begin
+        open_loads.push_back(item);
+      end else if (item.position < needed) begin
+        fail($sformatf("%s: check %0d of %0d bytes at %h for a %s not seen", where, item.position,
+                       access.check_len[item.position], access.check_addr[item.position],
+                       access.write ? "store" : "load"));
+      end
+    end
+
+    while (log.size() > 0 && log[0].cycle <= accept) begin
+      if (!log[0].loose) begin
+        fail($sformatf("%s check of %0d bytes at %h (cycle %0d) matches no access",
+                       log[0].write ? "store" : "load", log[0].len, log[0].addr, log[0].cycle));
+      end
+      void'(log.pop_front());
+    end
+  endfunction
+
+  // Checks left over at the end matched no access
+  function void finish();
+    foreach (open_loads[k]) begin
+      if (!open_loads[k].access.checks_optional) begin
+        fail($sformatf("%s: check %0d of %0d bytes at %h not seen by the end", open_loads[k].where,
+                       open_loads[k].position, open_loads[k].access.check_len[open_loads[k].position],
+                       open_loads[k].access.check_addr[open_loads[k].position]));
+      end
+    end
+    foreach (log[k]) begin
+      if (!log[k].loose) begin
+        fail($sformatf("%s check of %0d bytes at %h (cycle %0d) matches no access",
+                       log[k].write ? "store" : "load", log[k].len, log[k].addr, log[k].cycle));
+      end
+    end
+    reset();
+  endfunction
+
+endclass
