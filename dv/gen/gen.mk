@@ -30,8 +30,12 @@ GEN_NEED_RUN = $(if $(value TB_RUN),,$(error the simulator include defines no TB
 GEN_STOP_ARGS   := +STOP_PCT=4
 GEN_ONE_CYCLE   := +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1
 
+# Stops and faults get programs of 1000 vector instructions, so the legal
+# reference runs ask for the same length
+GEN_LONG        := +GEN_VECTORS=1000
+
 # A run with stops must end with the memory of the same program run without
-# them, which the stop seeds take from the legal runs of the same seed
+# them, which the stop seeds take from a legal run of the same seed and length
 test-random:
 	$(GEN_NEED_RUN)
 	@mkdir -p $(GEN_BUILD)
@@ -49,8 +53,10 @@ test-random:
 	done; \
 	for seed in $(GEN_STOP_SEEDS); do \
 	  log=$(GEN_BUILD)/random-stop-$$seed.log; image=$(GEN_BUILD)/random-stop-$$seed.image; ok=0; \
-	  if $(call TB_RUN,+GEN_SEED=$$seed $(GEN_STOP_ARGS) +IMAGE_OUT=$$image) > $$log 2>&1 && \
-	     grep -q '^TEST PASSED' $$log && cmp -s $$image $(GEN_BUILD)/random-$$seed.image; then ok=1; fi; \
+	  reference=$(GEN_BUILD)/random-long-$$seed.image; \
+	  if $(call TB_RUN,+GEN_SEED=$$seed $(GEN_LONG) +IMAGE_OUT=$$reference) > $(GEN_BUILD)/random-long-$$seed.log 2>&1 && \
+	     $(call TB_RUN,+GEN_SEED=$$seed $(GEN_STOP_ARGS) +IMAGE_OUT=$$image) > $$log 2>&1 && \
+	     grep -q '^TEST PASSED' $$log && cmp -s $$image $$reference; then ok=1; fi; \
 	  $(call verdict,random-stop-$$seed) \
 	done; \
 	worst=0; \
