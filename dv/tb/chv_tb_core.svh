@@ -162,6 +162,9 @@ class chv_tb_core;
   int unsigned count_trims;
   int unsigned count_bus_errors;
   int unsigned count_fault_hints;
+  int unsigned count_repaired_mode[7];
+  int unsigned count_repaired_masked;
+  int unsigned count_misaligned_eew[3];
 
   function new(virtual chv_tb_if vif, chv_tb_cfg cfg, chv_tb_meter meter,
                chv_tb_scoreboard scoreboard, chv_mem_image image);
@@ -924,6 +927,7 @@ class chv_tb_core;
     end
     if (repair(trap_entry, trap_cause, trap_tval)) begin
       count_repaired++;
+      count_repair(trap_entry.instr, trap_cause);
       pc = trap_entry.pc;
       return;
     end
@@ -1050,6 +1054,25 @@ class chv_tb_core;
     count_fault_hints++;
   endfunction
 
+  // Repaired faults by access mode, the ordered indexed form counted apart,
+  // and misaligned ones by element width
+  function void count_repair(bit [31:0] instr, bit [3:0] cause);
+    ref_decoded_t decoded = scoreboard.model.decode(instr);
+    int           mode    = int'(decoded.mode);
+    int unsigned  width   = decoded.eew;
+
+    if (decoded.mode == MODE_INDEXED) begin
+      width = 8 << scoreboard.model.vtype[5:3];
+      if (instr[27:26] == 2'b11) mode = 6;
+    end
+    count_repaired_mode[mode]++;
+    if (!instr[25]) count_repaired_masked++;
+    if (cause == 4'(CAUSE_LOAD_MISALIGN) || cause == 4'(CAUSE_STORE_MISALIGN)) begin
+      if (width == 16) count_misaligned_eew[1]++;
+      if (width == 32) count_misaligned_eew[2]++;
+    end
+  endfunction
+
   // One line per run for the regression totals
   function void report_tally();
     $display("TALLY traps: illegal %0d load-misaligned %0d load-fault %0d store-misaligned %0d store-fault %0d bus-error %0d fof-trim %0d compared %0d trap-checks %0d repaired %0d hints %0d",
@@ -1057,6 +1080,10 @@ class chv_tb_core;
              meter.count_traps[CAUSE_LOAD_FAULT], meter.count_traps[CAUSE_STORE_MISALIGN],
              meter.count_traps[CAUSE_STORE_FAULT], count_bus_errors, count_trims, scoreboard.checked,
              count_trap_checks, count_repaired, count_fault_hints);
+    $display("cover: repaired unit %0d fault-first %0d strided %0d indexed %0d ordered %0d whole %0d mask %0d masked %0d, misaligned e16 %0d e32 %0d",
+             count_repaired_mode[MODE_UNIT], count_repaired_mode[MODE_UNIT_FF], count_repaired_mode[MODE_STRIDED],
+             count_repaired_mode[MODE_INDEXED], count_repaired_mode[6], count_repaired_mode[MODE_WHOLE],
+             count_repaired_mode[MODE_MASK], count_repaired_masked, count_misaligned_eew[1], count_misaligned_eew[2]);
   endfunction
 
   // ===========================================================================

@@ -168,7 +168,8 @@ class chv_tb_pmp_checker;
   // Checks left over at the end matched no access
   function void finish();
     foreach (open_loads[k]) begin
-      if (!open_loads[k].access.checks_optional) begin
+      if (!open_loads[k].access.checks_optional &&
+          open_loads[k].position < open_loads[k].access.check_addr.size()) begin
         fail($sformatf("%s: check %0d of %0d bytes at %h not seen by the end", open_loads[k].where,
                        open_loads[k].position, open_loads[k].access.check_len[open_loads[k].position],
                        open_loads[k].access.check_addr[open_loads[k].position]));
