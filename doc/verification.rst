@@ -48,8 +48,9 @@ with the reference model's memory.
 Each accepted instruction is resolved in order after a random delay of 0 to ``RESOLVE_MAX`` cycles counted from
 the cycle after acceptance. With probability ``KILL_PCT`` the resolve is a kill, after which the core model fetches
 again from the killed instruction. The core model presents nothing in a kill cycle or in a trap-report cycle. On a
-trap report it drops every younger instruction, sets mepc, mcause and mtval, and jumps to mtvec. A trap with mtvec
-at 0 is an error.
+trap report it drops every younger instruction, sets mepc, mcause and mtval, and runs the architectural-state check
+of section 1.4 with the reported vstart, before any handler runs. It then jumps to mtvec, where a trap with mtvec at
+0 is an error, or, in random programs with memory faults, runs its own handler (section 3.1).
 
 The core model holds 32 F registers of 32 bits and executes ``flw``, ``flh``, ``fsw``, ``fsh``, ``fmv.w.x``,
 ``fmv.x.w``, ``fmv.h.x`` and ``fmv.x.h`` as scalar instructions. ``flh`` and ``fmv.h.x`` NaN-box the value, and
@@ -121,6 +122,17 @@ answer with ``i_mem_err``, leave memory unchanged, and must be followed by ``o_b
 address. The responder reports an error when more than two requests are outstanding. The PMP denies every range
 that touches a deny region. The reference model is given the same regions.
 
+Every PMP check is also matched against the checks that section 8 of the interface specification defines for the
+access, which the reference model lists when it executes the instruction: one check from the lower to the higher
+end of the body (vstart to the last element, masked-off elements included) for unit-stride, strided,
+whole-register and mask accesses, and, when that check fails and for every indexed access, checks of EEW bytes for
+the active elements in order up to the first one that fails. Address, length and access type must be equal. The
+checks of one access must come in that order, but checks of a younger access may come between them. An access
+whose first faulting element is misaligned may trap before any check. A fault-only-first load may be acknowledged
+once element 0 is past, so its later checks are matched as they come. A check that matches no access fails the
+test, except a check made before or within two cycles after a kill, trap or stop, which may belong to a removed
+instruction.
+
 1.6 Reset
 ---------
 
@@ -166,7 +178,9 @@ With ``+GEN_SEED=n`` the testbench builds a random program in place of ``+PROG=`
 like the start-up code, and draws vsetvl changes, integer and fixed-point arithmetic, unit-stride, whole-register
 and mask accesses, vstart writes and CSR accesses. ``+GEN_ILLEGAL=n`` makes n % of the arithmetic instructions
 illegal in a way every RVV implementation rejects, and ``+GEN_LENGTH=n`` cuts the program after n instructions
-with the same prefix, which narrows a failure down to one instruction.
+with the same prefix, which narrows a failure down to one instruction. ``+GEN_VECTORS=n`` sets the length in vector
+instructions instead, 1000 by default when memory faults or stops are on, and the same seed gives the same program
+up to the cut at every length.
 
 The generator also draws the instruction classes listed in the table below, but only those that the reference
 model's ``supported()`` accepts, so a class appears in the programs once its unit is in the release. A drawn
@@ -289,7 +303,43 @@ Run                    Seeds                             Program and settings
 ``random-latency-N``   41 to 46 (``GEN_LATENCY_SEEDS``)  Stops with one-cycle memory, latency at most 24 cycles
 =====================  ================================  ======================================================
 
-The runner prints the worst stop latency of the ``random-latency-N`` runs as a figure.
+The runner prints the worst stop latency of the ``random-latency-N`` runs as a figure. The stop seeds are 1000
+vector instructions long, so their reference is a legal run of the same seed with ``+GEN_VECTORS=1000``.
+
+Memory faults are placed by the generator as hints (``slti x0, x0, 0x300 + 32 k + s``, no-ops on any core) in
+front of a share of the loads and stores. A hint waits until nothing is in flight and ``o_idle`` is high, so the
+block and the reference model see the same regions for every access, then takes the footprint of the access
+behind it from the reference model (body elements, addresses and mask) and sets the fault of kind k, with s
+choosing the element. The kinds are listed in the table below.
+
+====  ====================  ====================================================================================
+k     Share                 Fault
+====  ====================  ====================================================================================
+0     ``GEN_FAULTS``        PMP deny region over every active element, so the first one faults
+1     ``GEN_FAULTS``        PMP deny region over one later active element, found by the element checks
+2     ``GEN_FAULTS``        x[rs1] presented 1 to EEW-1 bytes off, so the first active element is misaligned
+                            (EEW 16 and 32, a deny region at EEW 8)
+3     ``GEN_TRIMS``         Fault-only-first load: deny region over a later active element, or a misaligned
+                            base when element 0 is not active, so vl is trimmed
+4     ``GEN_BUS_ERR``       Error-response region over the words of one active element
+====  ====================  ====================================================================================
+
+The shares are percentages of the loads and stores (``GEN_TRIMS`` of the fault-only-first loads). Kinds 0 to 2
+fault a fault-only-first load only on element 0, because a later fault trims vl, which no handler can undo. Every
+access mode is drawn: unit-stride, strided, indexed (ordered and unordered), fault-only-first, masked,
+whole-register and mask accesses.
+
+With any share above 0 the core model runs its own trap handler. After the state check at the trap it steps over
+an illegal instruction, and for a memory fault it lifts the deny region or presents x[rs1] unchanged again, then
+fetches the faulting instruction, which resumes from the vstart of the trap. A fault that no hint set is an error. A
+run with ``GEN_FAULTS`` only must end with the memory of the same seed and plusargs run with ``+FAULTS_OFF``, which
+makes the hints no-ops. Trims and error responses change the result, so those runs are checked against the
+reference model alone.
+
+Every run prints one ``TALLY traps:`` line with the traps by cause (``illegal``, ``load-misaligned``,
+``load-fault``, ``store-misaligned``, ``store-fault``), ``bus-error`` strobes, ``fof-trim`` loads, the
+instructions ``compared``, the ``trap-checks`` done, the faults ``repaired`` and the fault ``hints``, as name and
+number pairs for the regression totals.
 
 3.2 Reference-simulator comparison
 ----------------------------------
@@ -413,6 +463,12 @@ Plusarg                                Meaning
 ``+GEN_SEED=n``                        Random program of seed n in place of ``+PROG``
 ``+GEN_ILLEGAL=n``, ``+GEN_SPIKE``     Illegal arithmetic in percent, program fit for Spike
 ``+GEN_LENGTH=n``                      Random program cut after n instructions
+``+GEN_VECTORS=n``                     Random program of n vector instructions
+``+GEN_FAULTS=n``, ``+GEN_TRIMS=n``    Shares of loads and stores with repaired faults, of fault-only-first
+                                       loads with a trim
+``+GEN_BUS_ERR=n``, ``+FAULTS_OFF``    Share of loads and stores with an error region, fault hints as no-ops
+``+TB_HANDLER``                        The core model handles every trap (on with any fault share)
+``+PMP_TRACE``                         Print every PMP check
 ``+COMMIT_LOG=file``                   Commit log and start image for the Spike comparison
 ``+VRF_TRACE``                         Print every register-file grant of every unit
 ``+MAX_CYCLES=n``                      Watchdog limit, 200000 by default
