@@ -977,7 +977,8 @@ class chv_tb_core;
   // A hint acts on the load or store behind it once nothing is in flight, so
   // the block and the reference model see the same regions for every access.
   // Faults that would trim a fault-only-first load are left to FAULT_TRIM,
-  // because a trim cannot be repaired.
+  // because a trim cannot be repaired. A region inside the access may start in
+  // the middle of an element, so that the element check must cover every byte.
   function void fault_hint(int code);
     int            kind     = code / 32;
     int unsigned   selector = code % 32;
@@ -1022,7 +1023,8 @@ class chv_tb_core;
       FAULT_DENY_ALL: set_deny(lowest, highest);
       FAULT_DENY_INSIDE: begin
         k = active[1 + selector % (active.size() - 1)];
-        set_deny(access.address[k], access.address[k] + access.width - 1);
+        set_deny(access.address[k] + selector % access.width,
+                 access.address[k] + access.width - 1 + (selector[4] ? 16 : 0));
       end
       FAULT_MISALIGN: begin
         misalign_pc    = pc;
