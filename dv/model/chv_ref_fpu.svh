@@ -174,5 +174,8 @@ function void chv_ref_model::run_float_reduce(inout bit [4:0] flags);
     if (filled[0]) accumulator = chv_ref_fp16::add(accumulator, partial[0], rm, flags);
   end
 
+  // The unit writes every NaN result as the canonical NaN, also a NaN vs1[0]
+  // that passes through a reduction without an active element
+  if (chv_ref_fp16::is_nan(accumulator)) accumulator = chv_ref_fp16::CANONICAL_NAN;
   set_element(vd, 0, 16, 32'(accumulator));
 endfunction

@@ -140,6 +140,7 @@ class chv_tb_core;
   bit [31:0] stop_due_pc;
   entry_t    check_queue[$];
   bit        stop_hint_used[bit [31:0]];
+  bit        trace;
 
   // Trap taken, handled once the state check is done
   bit        trap_pending;
@@ -175,6 +176,7 @@ class chv_tb_core;
     this.image      = image;
     next_tag        = 0;
     pmp_checker     = new(vif);
+    trace           = $test$plusargs("CORE_TRACE");
     deny_slot       = -1;
     for (int r = 1; r >= 0; r--) begin
       if (!cfg.deny_enable[r]) deny_slot = r;
@@ -442,6 +444,7 @@ class chv_tb_core;
     end
 
     // Kill and re-fetch
+    if (trace) $display("tb: cycle %0d kill tag %0d pc %h", cycle, oldest.tag, oldest.pc);
     pmp_checker.removal(cycle);
     meter.count_kills++;
     if (vif.vstore_pending === 1'b1) meter.count_kills_store++;
@@ -794,6 +797,7 @@ class chv_tb_core;
       entry.resolve_due  = cycle + 1 + $urandom_range(cfg.resolve_max);
       window.push_back(entry);
       meter.count_accepts++;
+      if (trace) $display("tb: cycle %0d accept tag %0d pc %h instr %h", cycle, entry.tag, entry.pc, entry.instr);
       if (entry.marked) meter.marked_accept = cycle;
       if (entry.synthetic) begin
         if (phase == PHASE_EPILOGUE) void'(epilogue.pop_front());
@@ -845,6 +849,7 @@ class chv_tb_core;
                                       vif.report_cause, vif.report_tval, vif.report_vstart,
                                       vif.report_result);
     meter.count_acks++;
+    if (trace) $display("tb: cycle %0d acknowledge tag %0d pc %h trap %b", cycle, entry.tag, entry.pc, vif.report_trap);
     pmp_checker.match($sformatf("pc %h instr %h", entry.pc, entry.instr), access, entry.accept_cycle,
                       vif.report_trap === 1'b1);
 
