@@ -92,7 +92,8 @@ N            Name                         Effect
 The core model raises ``i_stop_req`` after a random delay of 0 to ``STOP_DELAY`` cycles behind a ``STOP_PCT`` %
 share of the accepted instructions, or at the cycle that a ``TB_STOP`` hint names, and holds it until
 ``o_stop_done``. While the request is high it fetches nothing new, keeps presenting the instruction it presents,
-and sends resolves but no kills. At the stop done the core model checks the outcome in the order below.
+and sends resolves, and a kill only in the cycle in which the request rises. At the stop done the core model
+checks the outcome in the order below.
 
 1. From the cycle after the request, only the restart candidate (the oldest unacknowledged instruction) may be
    acknowledged, and only when it finished before it could be halted.
@@ -441,7 +442,7 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. The list is empty at present.
+run. At present it holds the random fault seeds whose kill meets a rising stop request.
 
 7. Running
 ==========
