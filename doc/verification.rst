@@ -470,6 +470,7 @@ Plusarg                                Meaning
 ``+GEN_BUS_ERR=n``, ``+FAULTS_OFF``    Share of loads and stores with an error region, fault hints as no-ops
 ``+TB_HANDLER``                        The core model handles every trap (on with any fault share)
 ``+PMP_TRACE``                         Print every PMP check
+``+CORE_TRACE``                        Print every accept, acknowledge and kill of the core model
 ``+COMMIT_LOG=file``                   Commit log and start image for the Spike comparison
 ``+VRF_TRACE``                         Print every register-file grant of every unit
 ``+MAX_CYCLES=n``                      Watchdog limit, 200000 by default
