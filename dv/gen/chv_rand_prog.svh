@@ -735,6 +735,10 @@ class chv_rand_prog;
     endcase
 
     emit(enc_opv(op.funct6, vm, 5'(vs2), src1, funct3, 5'(vd)));
+
+    // The trap leaves vstart set, which would skip the first elements of the
+    // next instruction, such as the index masking in front of an indexed access
+    if (illegal && op.kind inside {KIND_REDUCE, KIND_REDUCE_WIDE}) emit(enc_csr(3'b101, 0, 12'h008, 0));
   endfunction
 
   // ===========================================================================
