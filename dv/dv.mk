@@ -190,11 +190,11 @@ test-top-vl: $(VL_BUILD)/chv_tb_top $(foreach t,$(VL_TESTS),$(DV_BUILD)/$(call t
 
 # Directed programs that run unchanged on the reference simulator. The others
 # need testbench hints with an effect (kills, resets), PMP or error regions,
-# arithmetic from a nonzero vstart, which the reference simulator refuses, or
-# multiply, divide and segment accesses, which it executes and this release
-# traps.
+# arithmetic from a nonzero vstart, which the reference simulator refuses,
+# FP16, which it runs without, or segment accesses, which it executes and this
+# release traps.
 DV_PROGRAMS := add_basic chain sew_chain widen_overlap mem_order stream \
-               int_sew8 int_sew16 int_sew32 fixp_vxrm fir decimate
+               int_sew8 int_sew16 int_sew32 fixp_vxrm mul_div fir decimate
 DV_PROG_HEX  = $(DV_BUILD)/$(1).hex
 
 TB_FILE_LIST := $(DV_BUILD)/files.f
