@@ -104,6 +104,12 @@ TEST_ARGS_stop_indexed           := +KILL_PCT=0 +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT
 TEST_ARGS_gemm_fwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160
 TEST_ARGS_gemm_bwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160
 
+# Kernel outputs in the final memory $(1), bit for bit against SoftFloat
+GEMM_REF                          = python3 dv/model/fp16/gemm_ref.py $(1) $(DV_BUILD)/gemm_$(1).elf \
+                                    $(DV_BUILD)/gemm_$(1).hex $(2)
+TEST_IMAGE_CHECK_gemm_fwd         = $(call GEMM_REF,fwd,$(1))
+TEST_IMAGE_CHECK_gemm_bwd         = $(call GEMM_REF,bwd,$(1))
+
 top_prog = $(if $(TEST_PROG_$(1)),$(TEST_PROG_$(1)),$(1))
 top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1)).hex \
            $(if $(TEST_STATE_$(1)),$(call TOP_SIM_RANDOM_STATE,$$seed))
@@ -149,9 +155,11 @@ test-top-%: $(DV_BUILD)/files.f
 	  ok=0; seeds=; \
 	fi; \
 	for seed in $$seeds; do \
-	  log=$(DV_BUILD)/$*.seed$$seed.log; \
-	  if $(call TOP_SIM_CMD,$(DV_BUILD)/files.f,$$seed,$(call top_opts,$*)) > $$log 2>&1 && \
+	  log=$(DV_BUILD)/$*.seed$$seed.log; image=$(DV_BUILD)/$*.seed$$seed.image; rm -f $$image; \
+	  if $(call TOP_SIM_CMD,$(DV_BUILD)/files.f,$$seed,$(call top_opts,$*) \
+	       $(if $(TEST_IMAGE_CHECK_$*),+IMAGE_OUT=$$image)) > $$log 2>&1 && \
 	     grep -q '^TEST PASSED' $$log; then :; else ok=0; fi; \
+	  $(if $(TEST_IMAGE_CHECK_$*),$(call TEST_IMAGE_CHECK_$*,$$image) >> $$log 2>&1 || ok=0;) \
 	  grep '^FIGURE' $$log | sed "s/^/$* seed $$seed: /" || true; \
 	done; \
 	$(call verdict,$*) [ $$failed -eq 0 ]
