@@ -90,14 +90,13 @@ module chv_lsu_addr
   // Types
   // ===========================================================================
 
-  localparam int unsigned SPAN_W  = ADDR_W + 9;
-  localparam int unsigned MUL_W   = VSTART_W;
-  localparam int unsigned COUNT_W = $clog2(MUL_W + 1);
+  localparam int unsigned SPAN_W    = ADDR_W + 9;
+  localparam int unsigned DIGIT_W   = 4;
+  localparam int unsigned PARTIAL_W = XLEN + DIGIT_W + 1;
 
   typedef enum logic [3:0] {
     A_EMPTY,
     A_GEOM,
-    A_MUL,
     A_SPAN,
     A_LIMIT,
     A_WIDTH,
@@ -130,6 +129,7 @@ module chv_lsu_addr
   logic [1:0]             s_eew_r;
   logic [ELEM_W-1:0]      c_elem_r;
   logic [ADDR_W-1:0]      c_addr_r;
+  logic [ADDR_W-1:0]      c_issue_addr_r;
 
   logic                   c_pmp_issue;
 
@@ -223,25 +223,34 @@ module chv_lsu_addr
   // Strided span
   // ===========================================================================
 
-  // Offsets of the first and last body elements, one multiplier bit per cycle
-  logic [COUNT_W-1:0]     m_count_r;
-  logic [SPAN_W-1:0]      m_first_r;
-  logic [SPAN_W-1:0]      m_last_r;
-  logic [MUL_W-1:0]       m_first_bits_r;
-  logic [MUL_W-1:0]       m_last_bits_r;
-  logic [SPAN_W-1:0]      m_stride;
-  logic [SPAN_W-1:0]      span_first_r;
-  logic [SPAN_W-1:0]      span_last_r;
-  logic [SPAN_W-1:0]      span_lo_r;
-  logic [SPAN_W-1:0]      span_hi_r;
-  logic [SPAN_W-1:0]      span_len;
-  logic                   span_wrap;
-  logic [ADDR_W-1:0]      span_len_r;
-  logic                   span_wrap_r;
-  logic [SPAN_W-1:0]      eew_bytes;
+  // Offsets of the first and last body elements, as two partial products of
+  // the stride by the low and high digits of the element index
+  logic [VSTART_W-1:0]           last_elem_r;
+  logic signed [PARTIAL_W-1:0]   first_low_r;
+  logic signed [PARTIAL_W-1:0]   first_high_r;
+  logic signed [PARTIAL_W-1:0]   last_low_r;
+  logic signed [PARTIAL_W-1:0]   last_high_r;
+  logic [SPAN_W-1:0]             span_first_r;
+  logic [SPAN_W-1:0]             span_last_r;
+  logic [SPAN_W-1:0]             span_lo_r;
+  logic [SPAN_W-1:0]             span_hi_r;
+  logic [SPAN_W-1:0]             span_len;
+  logic                          span_wrap;
+  logic [ADDR_W-1:0]             span_len_r;
+  logic                          span_wrap_r;
+  logic [SPAN_W-1:0]             eew_bytes;
+
+  function automatic logic signed [PARTIAL_W-1:0] partial(logic [XLEN-1:0] stride,
+                                                          logic [DIGIT_W-1:0] digit);
+    return PARTIAL_W'($signed(stride)) * PARTIAL_W'($signed({1'b0, digit}));
+  endfunction
+
+  function automatic logic [SPAN_W-1:0] offset(logic signed [PARTIAL_W-1:0] low,
+                                               logic signed [PARTIAL_W-1:0] high);
+    return $unsigned(SPAN_W'(low) + (SPAN_W'(high) << DIGIT_W));
+  endfunction
 
   always_comb begin
-    m_stride     = {{(SPAN_W - XLEN){a_stride_r[XLEN-1]}}, a_stride_r};
     eew_bytes    = SPAN_W'(32'd1) << a_eew_r;
     span_len     = span_hi_r - span_lo_r;
     span_wrap    = span_lo_r[SPAN_W-1] || (span_lo_r[SPAN_W-1:ADDR_W] != '0)
@@ -253,21 +262,14 @@ module chv_lsu_addr
 
   always_ff @(posedge i_clk) begin
     if (a_state_r == A_GEOM) begin
-      m_count_r      <= '0;
-      m_first_r      <= '0;
-      m_last_r       <= '0;
-      m_first_bits_r <= a_vstart_r;
-      m_last_bits_r  <= MUL_W'(a_vl_r - VL_W'(32'd1));
-    end else if (a_state_r == A_MUL) begin
-      m_count_r      <= m_count_r + COUNT_W'(32'd1);
-      m_first_r      <= (m_first_r << 1) + (m_first_bits_r[MUL_W-1] ? m_stride : '0);
-      m_last_r       <= (m_last_r << 1) + (m_last_bits_r[MUL_W-1] ? m_stride : '0);
-      m_first_bits_r <= m_first_bits_r << 1;
-      m_last_bits_r  <= m_last_bits_r << 1;
+      first_low_r  <= partial(a_stride_r, a_vstart_r[DIGIT_W-1:0]);
+      first_high_r <= partial(a_stride_r, DIGIT_W'(a_vstart_r[VSTART_W-1:DIGIT_W]));
+      last_low_r   <= partial(a_stride_r, last_elem_r[DIGIT_W-1:0]);
+      last_high_r  <= partial(a_stride_r, DIGIT_W'(last_elem_r[VSTART_W-1:DIGIT_W]));
     end
     if (a_state_r == A_SPAN) begin
-      span_first_r <= SPAN_W'(a_base_r) + m_first_r;
-      span_last_r  <= SPAN_W'(a_base_r) + m_last_r;
+      span_first_r <= SPAN_W'(a_base_r) + offset(first_low_r, first_high_r);
+      span_last_r  <= SPAN_W'(a_base_r) + offset(last_low_r, last_high_r);
     end
     if (a_state_r == A_LIMIT) begin
       span_lo_r <= a_stride_r[XLEN-1] ? span_last_r : span_first_r;
@@ -302,16 +304,11 @@ module chv_lsu_addr
           if (g_empty || (a_elem && (a_op_r != LSU_STRIDED))) begin
             a_state_nxt = A_READY;
           end else if (a_op_r == LSU_STRIDED) begin
-            a_state_nxt = A_MUL;
+            a_state_nxt = A_SPAN;
           end else if (g_misaligned || g_wrap) begin
             a_state_nxt = A_READY;
           end else begin
             a_state_nxt = A_RANGE;
-          end
-        end
-        A_MUL: begin
-          if (32'(m_count_r) == MUL_W - 1) begin
-            a_state_nxt = A_SPAN;
           end
         end
         A_SPAN:  a_state_nxt = A_LIMIT;
@@ -358,6 +355,7 @@ module chv_lsu_addr
       a_stride_r    <= i_disp_uop.scalar2;
       a_vstart_r    <= i_disp_uop.vstart;
       a_vl_r        <= i_disp_uop.vl;
+      last_elem_r   <= VSTART_W'(i_disp_uop.vl - VL_W'(32'd1));
       a_nregs_r     <= i_disp_uop.mem_nregs;
       a_index_eew_r <= i_disp_uop.eew[1:0];
       if ((lsu_op_e'(i_disp_uop.op) == LSU_INDEXED_UNORD)
@@ -417,7 +415,7 @@ module chv_lsu_addr
 
   always_ff @(posedge i_clk) begin
     if (c_pmp_issue) begin
-      pmp_addr_r  <= c_addr_r;
+      pmp_addr_r  <= c_issue_addr_r;
       pmp_len_r   <= 32'd1 << s_eew_r;
       pmp_write_r <= s_store_r;
     end else if (i_elem_pmp_req) begin
@@ -528,24 +526,30 @@ module chv_lsu_addr
   // Element checker
   // ===========================================================================
 
-  // Walks the active elements of a word access in order after a failed range
+  // Checks the active elements of a word access in order after a failed range
   // check, or finds the first active element of a misaligned access. Masked-off
-  // elements are skipped without a check because they are never accessed.
+  // elements pass without a check because they are never accessed. One element
+  // is issued a cycle and its answer is registered two cycles later, so the
+  // issue position runs up to two elements ahead of the checked bound.
   check_mode_e            c_mode_r;
-  logic                   c_sent_r;
-  logic                   c_answer_r;
   logic                   c_fault_r;
   logic                   c_trim_r;
   logic                   c_fault_misalign_r;
   logic                   c_trap_free_sent_r;
   logic                   c_ff_vl_sent_r;
   logic [BYTE_W-1:0]      c_byte_r;
+  logic [ELEM_W-1:0]      c_issue_elem_r;
+  logic [BYTE_W-1:0]      c_issue_byte_r;
+  logic [1:0]             c_flight_r;
+  logic [1:0]             c_flight_active_r;
 
   logic                   c_live;
   logic                   c_walking;
   logic                   c_finished;
+  logic                   c_issue_finished;
   logic                   c_mask_known;
   logic                   c_active;
+  logic                   c_issue;
   logic                   c_advance;
   logic                   c_fault;
   logic                   c_trap_free;
@@ -555,29 +559,26 @@ module chv_lsu_addr
   // Fault-only-first: a fault on element 0 traps, a fault on a later element
   // trims vl to that element
   always_comb begin
-    c_live       = s_valid_r && !s_flush && !s_elem_r && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
-    c_walking    = c_live && !c_trim_r;
-    c_finished   = (c_byte_r >= s_end_byte_r);
-    c_mask_word  = c_elem_r >> 5;
-    c_mask_known = !s_masked_r || (i_rd_limit[s_entry_r][OPND_VM] > c_mask_word);
-    c_active     = !s_masked_r || i_v0[c_elem_r[ELEM_IDX_W-1:0]];
+    c_live           = s_valid_r && !s_flush && !s_elem_r && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
+    c_walking        = c_live && !c_trim_r;
+    c_finished       = (c_byte_r >= s_end_byte_r);
+    c_issue_finished = (c_issue_byte_r >= s_end_byte_r);
+    c_mask_word      = c_issue_elem_r >> 5;
+    c_mask_known     = !s_masked_r || (i_rd_limit[s_entry_r][OPND_VM] > c_mask_word);
+    c_active         = !s_masked_r || i_v0[c_issue_elem_r[ELEM_IDX_W-1:0]];
 
-    c_pmp_issue = 1'b0;
-    c_advance   = 1'b0;
-    c_fault     = 1'b0;
-    if (c_walking) begin
-      if (c_answer_r) begin
-        c_advance = allow_r;
-        c_fault   = !allow_r;
-      end else if (c_sent_r) begin
-        c_advance = 1'b0;
-      end else if (c_finished) begin
-        c_advance = 1'b0;
-      end else if (c_mask_known && !c_active) begin
+    // Issue
+    c_issue     = c_walking && !c_issue_finished && c_mask_known;
+    c_pmp_issue = c_issue && c_active && (c_mode_r == CHECK_ELEMENT);
+
+    // Answer
+    c_advance = 1'b0;
+    c_fault   = 1'b0;
+    if (c_walking && c_flight_r[1]) begin
+      if (!c_flight_active_r[1] || ((c_mode_r == CHECK_ELEMENT) && allow_r)) begin
         c_advance = 1'b1;
-      end else if (c_mask_known) begin
-        c_fault     = (c_mode_r == CHECK_MISALIGN);
-        c_pmp_issue = (c_mode_r == CHECK_ELEMENT);
+      end else begin
+        c_fault = 1'b1;
       end
     end
 
@@ -587,25 +588,15 @@ module chv_lsu_addr
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c_mode_r           <= CHECK_CLEAN;
-      c_sent_r           <= 1'b0;
-      c_answer_r         <= 1'b0;
-      c_fault_r          <= 1'b0;
-      c_trim_r           <= 1'b0;
-      c_trap_free_sent_r <= 1'b0;
-      c_ff_vl_sent_r     <= 1'b0;
-    end else if (a_hand_over || s_flush) begin
-      c_mode_r           <= a_hand_over ? a_mode_r : CHECK_CLEAN;
-      c_sent_r           <= 1'b0;
-      c_answer_r         <= 1'b0;
+    if (!i_rst_n || a_hand_over || s_flush) begin
+      c_mode_r           <= (i_rst_n && a_hand_over) ? a_mode_r : CHECK_CLEAN;
+      c_flight_r         <= '0;
       c_fault_r          <= 1'b0;
       c_trim_r           <= 1'b0;
       c_trap_free_sent_r <= 1'b0;
       c_ff_vl_sent_r     <= 1'b0;
     end else begin
-      c_sent_r   <= c_pmp_issue;
-      c_answer_r <= c_sent_r && c_walking;
+      c_flight_r <= {c_flight_r[0], c_issue};
       if (c_fault && s_ff_r && (c_elem_r != '0)) begin
         c_trim_r <= 1'b1;
       end else if (c_fault) begin
@@ -621,14 +612,25 @@ module chv_lsu_addr
   end
 
   always_ff @(posedge i_clk) begin
+    c_flight_active_r <= {c_flight_active_r[0], c_active};
     if (a_hand_over) begin
-      c_elem_r <= ELEM_W'(a_vstart_r);
-      c_addr_r <= a_range_addr_r;
-      c_byte_r <= (a_mode_r == CHECK_CLEAN) ? a_end_byte_r : a_start_byte_r;
-    end else if (c_advance) begin
-      c_elem_r <= c_elem_r + ELEM_W'(32'd1);
-      c_addr_r <= c_addr_r + (32'd1 << s_eew_r);
-      c_byte_r <= c_byte_r + (BYTE_W'(32'd1) << s_eew_r);
+      c_elem_r       <= ELEM_W'(a_vstart_r);
+      c_addr_r       <= a_range_addr_r;
+      c_byte_r       <= (a_mode_r == CHECK_CLEAN) ? a_end_byte_r : a_start_byte_r;
+      c_issue_elem_r <= ELEM_W'(a_vstart_r);
+      c_issue_addr_r <= a_range_addr_r;
+      c_issue_byte_r <= (a_mode_r == CHECK_CLEAN) ? a_end_byte_r : a_start_byte_r;
+    end else begin
+      if (c_advance) begin
+        c_elem_r <= c_elem_r + ELEM_W'(32'd1);
+        c_addr_r <= c_addr_r + (32'd1 << s_eew_r);
+        c_byte_r <= c_byte_r + (BYTE_W'(32'd1) << s_eew_r);
+      end
+      if (c_issue) begin
+        c_issue_elem_r <= c_issue_elem_r + ELEM_W'(32'd1);
+        c_issue_addr_r <= c_issue_addr_r + (32'd1 << s_eew_r);
+        c_issue_byte_r <= c_issue_byte_r + (BYTE_W'(32'd1) << s_eew_r);
+      end
     end
     if (c_fault) begin
       c_fault_misalign_r <= (c_mode_r == CHECK_MISALIGN);
@@ -692,7 +694,10 @@ module chv_lsu_addr
     o_pmp_valid |-> (o_pmp_len != '0));
 
   chv_lsu_check_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (s_valid_r && !s_elem_r) |-> (c_byte_r <= s_end_byte_r));
+    (s_valid_r && !s_elem_r) |-> (c_byte_r <= c_issue_byte_r) && (c_issue_byte_r <= s_end_byte_r));
+
+  chv_lsu_check_in_flight : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_walking |-> (c_issue_elem_r == c_elem_r + ELEM_W'(c_flight_r[0]) + ELEM_W'(c_flight_r[1])));
 
   chv_lsu_element_walkers : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(c_pmp_issue && i_elem_pmp_req));
