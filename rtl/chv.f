@@ -19,6 +19,8 @@ chv_alu_red.sv
 chv_alu_exec.sv
 chv_alu.sv
 chv_lsu_pkg.sv
+chv_lsu_queue.sv
+chv_lsu_check.sv
 chv_lsu_elem.sv
 chv_lsu_write.sv
 chv_lsu_addr.sv

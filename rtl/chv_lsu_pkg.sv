@@ -5,7 +5,9 @@
 package chv_lsu_pkg;
   import chv_pkg::*;
 
-  localparam int unsigned LSU_WORD_W = ADDR_W - 2;
+  localparam int unsigned LSU_WORD_W    = ADDR_W - 2;
+  localparam int unsigned CHECK_DEPTH   = 4;
+  localparam int unsigned CHECK_COUNT_W = $clog2(CHECK_DEPTH + 1);
 
   typedef enum logic [1:0] {
     TOKEN_WORD,
@@ -32,5 +34,13 @@ package chv_lsu_pkg;
     logic [EG_ADDR_W-1:0]  eg_addr;
     logic [LSU_WORD_W-1:0] word_addr;
   } step_token_t;
+
+  // Element of a strided or indexed access, with its check answered
+  typedef struct packed {
+    logic              active;
+    logic              misaligned;
+    logic              allowed;
+    logic [ADDR_W-1:0] addr;
+  } elem_check_t;
 
 endpackage
