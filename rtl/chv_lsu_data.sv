@@ -240,7 +240,7 @@ module chv_lsu_data
   // follows a granted read and for the present step, and held in flip-flops.
   // The bound of the element checker only grows, so a step found ready stays ready.
   always_comb begin
-    for (int ahead = 0; ahead < 2; ahead++) begin
+    for (int unsigned ahead = 0; ahead < 2; ahead++) begin
       logic [STEP_W-1:0] ahead_step;
       logic [BYTE_W-1:0] ahead_byte;
       logic [BYTE_W-1:0] ahead_top;
