@@ -774,9 +774,18 @@ module chv_lsu_tb;
   // Throughput probe
   // ===========================================================================
 
+  // Memory grants, element PMP checks, and the first range check after the
+  // first dispatch
   int unsigned first_grant;
   int unsigned last_grant;
   int unsigned grants;
+  int unsigned first_check;
+  int unsigned last_check;
+  int unsigned elem_checks;
+  int unsigned disp_cycle;
+  int unsigned range_cycle;
+  logic        disp_seen;
+  logic        range_seen;
 
   always @(posedge clk) begin
     if (mem_req && mem_gnt) begin
@@ -786,6 +795,21 @@ module chv_lsu_tb;
       last_grant = cycle;
       grants++;
     end
+    if (pmp_valid && pmp_len <= 4) begin
+      if (elem_checks == 0) begin
+        first_check = cycle;
+      end
+      last_check = cycle;
+      elem_checks++;
+    end
+    if (disp_valid && disp_ready && !disp_seen) begin
+      disp_cycle = cycle;
+      disp_seen  = 1'b1;
+    end
+    if (pmp_valid && pmp_len > 4 && disp_seen && !range_seen) begin
+      range_cycle = cycle;
+      range_seen  = 1'b1;
+    end
   end
 
   // ===========================================================================
@@ -794,6 +818,9 @@ module chv_lsu_tb;
 
   // Index registers v24 to v31 hold word-aligned offsets below 32 MB
   localparam int unsigned INDEX_REG = 24;
+
+  // Dispatch to the strided range check on the PMP port
+  localparam int unsigned STRIDED_CHECK_CYCLES = 6;
 
   function automatic instr_t random_instr(int unsigned trap_pct);
     instr_t      instr;
@@ -916,6 +943,9 @@ module chv_lsu_tb;
     prog_next      = 0;
     prog_len       = 0;
     grants         = 0;
+    elem_checks    = 0;
+    disp_seen      = 1'b0;
+    range_seen     = 1'b0;
     halt_pct       = 0;
     commit_on_done = 1'b0;
     repeat (3) @(posedge clk);
@@ -1045,6 +1075,100 @@ module chv_lsu_tb;
     compare_state("element rate");
   endtask
 
+  // Sets the one-cycle grants and responses of the rate tests
+  task automatic fast_ports();
+    gnt_pct     = 100;
+    lat_max     = 0;
+    vrf_gnt_pct = 100;
+    stall_pct   = 0;
+    resolve_max = 0;
+    disp_wait   = 0;
+  endtask
+
+  // Elements in consecutive cycles from first to last: the given count of
+  // memory grants and, with per-element checks, of element PMP checks
+  task automatic check_rate(string name, int unsigned elems, logic checked);
+    checks++;
+    $display("FIGURE %s: %0d elements granted in %0d cycles, %0d checked in %0d cycles", name,
+             grants, last_grant - first_grant + 1, elem_checks,
+             (elem_checks == 0) ? 0 : last_check - first_check + 1);
+    if (grants != elems || last_grant - first_grant != elems - 1) begin
+      $error("%s: %0d elements granted in %0d cycles, expected %0d in %0d", name, grants,
+             last_grant - first_grant + 1, elems, elems);
+      errors++;
+    end
+    if (checked && (elem_checks != elems || last_check - first_check != elems - 1)) begin
+      $error("%s: %0d element checks in %0d cycles, expected %0d in %0d", name, elem_checks,
+             last_check - first_check + 1, elems, elems);
+      errors++;
+    end
+  endtask
+
+  // Indexed access with every element allowed: one element checked and
+  // requested per cycle
+  task automatic index_rate(logic store, logic [1:0] eew, logic [1:0] index_eew,
+                            logic [3:0] regs);
+    instr_t      instr;
+    int unsigned elems;
+    reset_state();
+    fast_ports();
+    elems   = (int'(regs) * VLENB) >> eew;
+    instr   = '{op: LSU_INDEXED_UNORD, store: store, eew: eew, index_eew: index_eew,
+                regs: regs, index_regs: 4'((int'(regs) << index_eew) >> eew), vd: 5'd8,
+                vs2: 5'(INDEX_REG), vm: 1'b1, base: 32'h8000, stride: 32'd0, vl: 8'(elems),
+                vstart: '0};
+    prog[0]  = instr;
+    prog_len = 1;
+    run_program(600);
+    check_rate($sformatf("index rate %s eew %0d index eew %0d", store ? "store" : "load",
+                         8 << eew, 8 << index_eew), elems, 1'b1);
+    compare_state("index rate");
+  endtask
+
+  // Unit-stride access across the top of the address space, which is checked
+  // element by element: one element checked and one word requested per cycle
+  task automatic word_check_rate(logic store);
+    instr_t      instr;
+    int unsigned elems;
+    reset_state();
+    fast_ports();
+    elems    = 8 * VLENB / 4;
+    instr    = '{op: LSU_UNIT, store: store, eew: 2'd2, index_eew: 2'd0, regs: 4'd8,
+                 index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b1, base: 32'hFFFF_FFC0,
+                 stride: 32'd0, vl: 8'(elems), vstart: '0};
+    prog[0]  = instr;
+    prog_len = 1;
+    run_program(600);
+    check_rate($sformatf("word check rate %s", store ? "store" : "load"), elems, 1'b1);
+    compare_state("word check rate");
+  endtask
+
+  // Strided range check: cycles from the dispatch to the check on the PMP port
+  task automatic strided_check_time(logic [31:0] stride);
+    instr_t instr;
+    reset_state();
+    fast_ports();
+    instr    = '{op: LSU_STRIDED, store: 1'b0, eew: 2'd2, index_eew: 2'd0, regs: 4'd8,
+                 index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b1, base: 32'h9000,
+                 stride: stride, vl: 8'd32, vstart: 7'd3};
+    prog[0]  = instr;
+    prog_len = 1;
+    run_program(600);
+    checks++;
+    $display("FIGURE strided range check: %0d cycles from dispatch, stride %0d",
+             range_cycle - disp_cycle, $signed(stride));
+    if (!range_seen || range_cycle - disp_cycle > STRIDED_CHECK_CYCLES) begin
+      $error("strided range check %0d cycles after dispatch (seen %0b), limit %0d",
+             range_cycle - disp_cycle, range_seen, STRIDED_CHECK_CYCLES);
+      errors++;
+    end
+    if (elem_checks != 0) begin
+      $error("strided range check: %0d element checks after a passing range check", elem_checks);
+      errors++;
+    end
+    compare_state("strided range check");
+  endtask
+
   // Picks a PMP hole at an element of a random instruction
   task automatic place_pmp_hole();
     instr_t      instr;
@@ -1127,6 +1251,18 @@ module chv_lsu_tb;
     element_rate(1'b0, 2'd2, 32'd8);
     element_rate(1'b1, 2'd0, -32'd3);
     element_rate(1'b0, 2'd1, 32'd0);
+
+    // Element checks at the port's rate, and the strided range check time
+    index_rate(1'b0, 2'd2, 2'd2, 4'd8);
+    index_rate(1'b1, 2'd2, 2'd2, 4'd8);
+    index_rate(1'b0, 2'd0, 2'd0, 4'd8);
+    index_rate(1'b1, 2'd1, 2'd1, 4'd8);
+    index_rate(1'b0, 2'd0, 2'd1, 4'd4);
+    index_rate(1'b1, 2'd0, 2'd2, 4'd2);
+    word_check_rate(1'b0);
+    word_check_rate(1'b1);
+    strided_check_time(32'd12);
+    strided_check_time(-32'd40);
 
     // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
     for (int index = 0; index < 40; index++) begin
