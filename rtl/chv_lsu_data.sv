@@ -626,11 +626,7 @@ module chv_lsu_data
     if (!i_rst_n) begin
       outstanding_r <= '0;
     end else begin
-      case ({req_pop, i_mem_rvalid})
-        2'b10:   outstanding_r <= outstanding_r + OUTST_W'(32'd1);
-        2'b01:   outstanding_r <= outstanding_r - OUTST_W'(32'd1);
-        default: outstanding_r <= outstanding_r;
-      endcase
+      outstanding_r <= outstanding_r + OUTST_W'(req_pop) - OUTST_W'(i_mem_rvalid);
     end
   end
 
