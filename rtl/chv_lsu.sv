@@ -367,6 +367,8 @@ module chv_lsu
   // Assertions
   // ===========================================================================
 
+  // Assertions are not design logic
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_lsu_evt_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({o_evt.done, o_evt.trap, o_evt.trap_free, o_evt.ff_vl, o_evt.halted}));
@@ -389,5 +391,6 @@ module chv_lsu
   chv_lsu_trap_not_done : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_evt.trap && o_evt.done) |-> (o_evt.trap_entry != o_evt.done_entry));
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -324,7 +324,10 @@ module chv_lsu_addr
         A_PEND:           a_state_nxt = A_ANSWER;
         A_ANSWER:         a_state_nxt = A_READY;
         A_EMPTY, A_READY: a_state_nxt = a_state_r;
+        // Unused encodings of the state register
+        // verilator coverage_off
         default:          a_state_nxt = A_EMPTY;
+        // verilator coverage_on
       endcase
     end
   end
@@ -686,6 +689,8 @@ module chv_lsu_addr
   // Assertions
   // ===========================================================================
 
+  // Assertions are not design logic
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_lsu_pmp_one_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({c_pmp_issue, i_elem_pmp_req, a_pmp_issue}));
@@ -708,5 +713,6 @@ module chv_lsu_addr
   chv_lsu_dispatch_accepted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_disp_valid && o_disp_ready) |-> (i_disp_uop.unit == UNIT_LSU));
 `endif
+  // verilator coverage_on
 
 endmodule

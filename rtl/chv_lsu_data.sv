@@ -680,6 +680,8 @@ module chv_lsu_data
   // Assertions
   // ===========================================================================
 
+  // Assertions are not design logic
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_lsu_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_req && !i_mem_gnt) |=>
@@ -711,5 +713,6 @@ module chv_lsu_data
   chv_lsu_one_walker : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(word_advance && elem_advance));
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -329,6 +329,8 @@ module chv_lsu_write
   // Assertions
   // ===========================================================================
 
+  // Assertions are not design logic
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_lsu_resp_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_rvalid |-> !resp_full);
@@ -374,5 +376,6 @@ module chv_lsu_write
   chv_lsu_one_write_per_eg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_leaving |-> !written_r[wr_entry_r][wr_addr_r]);
 `endif
+  // verilator coverage_on
 
 endmodule
