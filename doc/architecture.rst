@@ -274,13 +274,38 @@ n + 1 words. A word without an enabled byte is not requested. The unit sends no 
 entry that may not yet write.
 
 The address stage checks each access once over the bytes from its first element at or above vstart to its last
-element, masked-off elements included. The request is on the PMP port three cycles after dispatch and its answer is
-registered, so a passing access is trap-free five cycles after dispatch at the earliest. If the check fails, or the
-range crosses the top of the address space, each active element is checked on its own, in order, in two cycles per
-element, and words are requested only for bytes that have passed. A misaligned base traps at the first active
-element. A trap is raised only once every active element below the faulting one has been written (loads) or sent
-(stores). An error response is reported on the bus-error strobe at the earliest two cycles after the response, and
-the load bytes of that word are not written.
+element, masked-off elements included. A strided access needs stride x vstart and stride x (vl - 1) for its range.
+Each product is formed as two partial products of the stride, by the low four and the high three bits of the element
+index, which are registered and then added to the base in the next cycle. The answer of the range check is
+registered, so a passing access is trap-free two cycles after its request.
+
+If the check fails, or the range crosses the top of the address space, each active element is checked on its own,
+in order. One check is issued per cycle and its answer is registered two cycles later, so two more elements can be in
+flight behind the one being answered. Words are requested only for bytes that have passed, and the elements in flight
+behind a failing one are discarded. A misaligned base traps at the first active element. A trap is raised only once
+every active element below the faulting one has been written (loads) or sent (stores). An error response is reported
+on the bus-error strobe at the earliest two cycles after the response, and the load bytes of that word are not
+written.
+
+Strided and indexed accesses move one element per request through the element walker (``chv_lsu_elem``). Their
+elements are prepared in order by a check pipeline (``chv_lsu_check``) of three stages. The address stage forms the
+address of one element per cycle, from the running strided address or from the base plus the index, and issues its
+PMP check when the access is checked element by element. The check stage holds the element while the PMP answers, and
+the answer stage joins the registered answer to it and places it in a four-entry queue. For an indexed access the
+index EGs are read in order into a three-entry buffer, so the next EG is on hand when the last index of the present
+one is used. The walker takes one element per cycle from the queue, and a store reads its data EG for the next
+element in the cycle before it is needed. Masked-off elements pass through the pipeline without a check.
+
+The timing of the checks is listed in the table below, with every grant in the request cycle and one-cycle memory.
+
+==========================================================  =================
+Event                                                       Cycles
+==========================================================  =================
+Range check on the PMP port after dispatch, unit-stride     3
+Range check on the PMP port after dispatch, strided         6
+Element checks of one access, checked element by element    1 per element
+Memory requests of an indexed or strided access             1 per element
+==========================================================  =================
 
 5.3 Multiplier and divider
 --------------------------
