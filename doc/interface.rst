@@ -293,7 +293,7 @@ The memory system must be reset with the block, and no response may arrive for a
 The block presents a byte range on ``o_pmp_addr`` and ``o_pmp_len`` with ``o_pmp_valid`` and the access type on
 ``o_pmp_write``. The PMP answers in the same cycle with ``i_pmp_allow`` high when every byte of the range is
 allowed. The block drives these outputs from flip-flops and captures the answer in a flip-flop. A new range can be
-presented in every cycle, and the PMP must keep no state between checks.
+presented in every cycle.
 
 A unit-stride or strided access is checked once over the bytes from its first to its last body element (masked-off
 elements included), from the lower of the two addresses. When that check fails, or the range crosses the top of the
