@@ -240,7 +240,7 @@ module chv_lsu_data
   // follows a granted read and for the present step, and held in flip-flops.
   // The bound of the element checker only grows, so a step found ready stays ready.
   always_comb begin
-    for (int ahead = 0; ahead < 2; ahead++) begin
+    for (int unsigned ahead = 0; ahead < 2; ahead++) begin
       logic [STEP_W-1:0] ahead_step;
       logic [BYTE_W-1:0] ahead_byte;
       logic [BYTE_W-1:0] ahead_top;
@@ -626,11 +626,7 @@ module chv_lsu_data
     if (!i_rst_n) begin
       outstanding_r <= '0;
     end else begin
-      case ({req_pop, i_mem_rvalid})
-        2'b10:   outstanding_r <= outstanding_r + OUTST_W'(32'd1);
-        2'b01:   outstanding_r <= outstanding_r - OUTST_W'(32'd1);
-        default: outstanding_r <= outstanding_r;
-      endcase
+      outstanding_r <= outstanding_r + OUTST_W'(req_pop) - OUTST_W'(i_mem_rvalid);
     end
   end
 
@@ -684,6 +680,8 @@ module chv_lsu_data
   // Assertions
   // ===========================================================================
 
+  // Assertions are not design logic
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_lsu_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_req && !i_mem_gnt) |=>
@@ -715,5 +713,6 @@ module chv_lsu_data
   chv_lsu_one_walker : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(word_advance && elem_advance));
 `endif
+  // verilator coverage_on
 
 endmodule
