@@ -12,7 +12,7 @@ include tools/tools.mk
 -include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test
+.PHONY: all lint lint-verilator lint-slang lint-format format elab test
 
 all: lint test elab
 
@@ -30,13 +30,34 @@ endef
 # Lint
 # =============================================================================
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(call check,lint-verilator,verilator --lint-only -Wall --top-module $(TOP) rtl/chv.vlt -F $(RTL_LIST))
 
+# Warning classes left off, with their reasons:
+#   unused             unused signals are checked by Verilator -Wall, with waivers in chv.vlt
+#   useless-cast       casts to named widths that equal the operand width in this geometry,
+#                      kept so that other geometries elaborate
+#   case-enum-explicit decoders over wide enumerations name the values they handle and leave
+#                      the others to a default
+SLANG_WAIVED := -Wno-unused -Wno-useless-cast -Wno-case-enum-explicit
+
 lint-slang:
-	$(call check,lint-slang,slang --top $(TOP) --error-limit 50 -Weverything -Wno-unused -F $(RTL_LIST))
+	$(call check,lint-slang,slang --top $(TOP) --error-limit 50 -Weverything $(SLANG_WAIVED) -F $(RTL_LIST))
+
+# Formatting by Verible with the settings in .verible-format. The check lists
+# every file of the RTL list that the formatter would change.
+FORMAT_FLAGS := .verible-format
+RTL_FILES     = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(shell cat $(RTL_LIST))))
+
+lint-format:
+	$(call check,lint-format,sh -c 'bad=0; for f in $(RTL_FILES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$f > /dev/null 2>&1 \
+	  || { echo "not formatted: $$f"; bad=1; }; done; exit $$bad')
+
+format:
+	@for f in $(RTL_FILES); do verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $$f; done
 
 # =============================================================================
 # Elaboration by synthesis
@@ -116,7 +137,7 @@ test-unit-mul:
 	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) +incdir+dv/unit dv/unit/chv_mul_tb.sv))
 
 FPU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fpu_pkg.sv chv_fma16.sv chv_fpu_cmp.sv chv_fpu_cvt.sv \
-             chv_fpu_red.sv chv_fpu_wb.sv chv_fpu.sv)
+             chv_fpu_red.sv chv_fpu_wb.sv chv_fpu_opnd.sv chv_fpu.sv)
 FPU_VECTORS := $(BUILD)/unit/fp16_vectors.txt
 
 $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py
