@@ -137,8 +137,8 @@ module chv_alu_exec
 
   always_comb begin
     for (int unsigned s = 0; s < EG_BYTES; s++) begin
-      int unsigned pos;
-      pos = split ? (p1_beat_r ? s + 2 : s) : s;
+      logic [1:0] pos;
+      pos = 2'(s) + ((split && p1_beat_r) ? 2'd2 : 2'd0);
       if (p1_half_r && s >= 2) begin
         sl_x[s]         = '0;
         sl_y[s]         = '0;
@@ -147,7 +147,7 @@ module chv_alu_exec
       end else begin
         sl_x[s]         = opnd_x[pos*SLICE_W+:SLICE_W];
         sl_y[s]         = opnd_y[pos*SLICE_W+:SLICE_W];
-        sl_start[s]     = (pos & ((1 << p1_r.ow) - 1)) == 0;
+        sl_start[s]     = (pos & 2'((1 << p1_r.ow) - 1)) == 2'd0;
         sl_cin_start[s] = p1_r.cin[pos>>p1_r.ow];
       end
     end
@@ -349,22 +349,16 @@ module chv_alu_exec
   // Per lane flags from the top byte of each element
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      int unsigned top;
-      int unsigned low;
+      logic [1:0] top;
+      logic [1:0] low;
       logic x_msb;
       logic y_msb;
       logic s_msb;
-      top = ((lane + 1) << p2_r.ow) - 1;
-      low = lane << p2_r.ow;
-      if (top > EG_BYTES - 1) begin
-        top = EG_BYTES - 1;
-      end
-      if (low > EG_BYTES - 1) begin
-        low = EG_BYTES - 1;
-      end
-      x_msb = p2_x_r[top*8+7];
-      y_msb = p2_y_r[top*8+7] ^ inv_y2;
-      s_msb = p2_res_r[top*8+7];
+      top   = lane_top_byte(2'(lane), p2_r.ow);
+      low   = lane_low_byte(2'(lane), p2_r.ow);
+      x_msb = p2_x_r[{top, 3'd7}];
+      y_msb = p2_y_r[{top, 3'd7}] ^ inv_y2;
+      s_msb = p2_res_r[{top, 3'd7}];
 
       lane_cout[lane] = p2_cout_r[top];
       lane_eq[lane] = p2_eq_r[top];
@@ -376,10 +370,10 @@ module chv_alu_exec
       // Averaging keeps the carry as bit SEW of the sum
       avg_top[lane] = (is_signed_op & x_msb) ^ (is_signed_op ? y_msb : inv_y2) ^ p2_cout_r[top];
       case (p2_r.vxrm)
-        VXRM_RNU: avg_rnd[lane] = p2_res_r[low*8];
-        VXRM_RNE: avg_rnd[lane] = p2_res_r[low*8] & p2_res_r[low*8+1];
+        VXRM_RNU: avg_rnd[lane] = p2_res_r[{low, 3'd0}];
+        VXRM_RNE: avg_rnd[lane] = p2_res_r[{low, 3'd0}] & p2_res_r[{low, 3'd1}];
         VXRM_RDN: avg_rnd[lane] = 1'b0;
-        default:  avg_rnd[lane] = p2_res_r[low*8] & !p2_res_r[low*8+1];
+        default:  avg_rnd[lane] = p2_res_r[{low, 3'd0}] & !p2_res_r[{low, 3'd1}];
       endcase
 
       case (p2_r.op)

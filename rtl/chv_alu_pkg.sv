@@ -153,6 +153,20 @@ package chv_alu_pkg;
     return word;
   endfunction
 
+  // Lowest and highest byte of an element lane, clipped to the EG for the
+  // lanes that hold no element at this width
+  function automatic logic [1:0] lane_low_byte(logic [1:0] lane, logic [1:0] ow);
+    logic [4:0] low;
+    low = {3'd0, lane} << ow;
+    return (low > 5'(EG_BYTES - 1)) ? 2'(EG_BYTES - 1) : low[1:0];
+  endfunction
+
+  function automatic logic [1:0] lane_top_byte(logic [1:0] lane, logic [1:0] ow);
+    logic [4:0] top;
+    top = (({3'd0, lane} + 5'd1) << ow) - 5'd1;
+    return (top > 5'(EG_BYTES - 1)) ? 2'(EG_BYTES - 1) : top[1:0];
+  endfunction
+
   function automatic logic is_narrowing(alu_op_e op);
     return op inside {ALU_NSRL, ALU_NSRA, ALU_NCLIPU, ALU_NCLIP};
   endfunction

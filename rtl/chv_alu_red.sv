@@ -125,16 +125,13 @@ module chv_alu_red
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      int unsigned top;
+      logic [1:0] top;
       logic x_msb;
       logic y_msb;
       logic s_msb;
-      top = ((lane + 1) << i_ow) - 1;
-      if (top > EG_BYTES - 1) begin
-        top = EG_BYTES - 1;
-      end
-      x_msb = opnd_x[top*SLICE_W+SLICE_W-1];
-      y_msb = opnd_y[top*SLICE_W+SLICE_W-1];
+      top   = lane_top_byte(2'(lane), i_ow);
+      x_msb = opnd_x[{top, 3'd7}];
+      y_msb = opnd_y[{top, 3'd7}];
       s_msb = res[top][SLICE_W-1];
       less[lane] = is_signed ? (s_msb ^ ((x_msb ^ y_msb) & (x_msb ^ s_msb))) : !cout[top];
       take_y[lane] = is_cmp & (take_max ? less[lane] : !less[lane]);
