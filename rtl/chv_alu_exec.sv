@@ -120,8 +120,12 @@ module chv_alu_exec
   assign opnd_y = ctl1.swap ? opnd_a : opnd_b;
 
   // Slices. A split step takes bits 15:0 through slices 0 and 1 on the first
-  // beat and bits 31:16 on the second. Slices 2 and 3 see constant inputs on a
-  // split beat and on every beat at half width, also for steps without data.
+  // beat and bits 31:16 on the second. Every input of slices 2 and 3, the
+  // chained carry and the controls included, is held constant on a step
+  // issued at half width, and at half width while stage 1 holds no step.
+  localparam int unsigned UPPER_SLICE = EG_BYTES / 2;
+
+  logic                             upper_off;
   logic                             carry_hold_r;
   logic                             eq_hold_r;
   logic [        15:0]              lo_res_r;
@@ -129,54 +133,73 @@ module chv_alu_exec
   logic [         1:0]              lo_eq_r;
   logic [EG_BYTES-1:0]              sl_start;
   logic [EG_BYTES-1:0]              sl_cin_start;
+  logic [EG_BYTES-1:0]              sl_cin;
+  logic [EG_BYTES-1:0]              sl_eq_in;
+  logic [EG_BYTES-1:0]              sl_inv_y;
+  logic [EG_BYTES-1:0]              sl_fn_and;
+  logic [EG_BYTES-1:0]              sl_fn_or;
+  logic [EG_BYTES-1:0]              sl_fn_xor;
+  logic [EG_BYTES-1:0]              sl_inv_out;
   logic [EG_BYTES-1:0]              sl_cout;
   logic [EG_BYTES-1:0]              sl_eq;
   logic [EG_BYTES-1:0][SLICE_W-1:0] sl_x;
   logic [EG_BYTES-1:0][SLICE_W-1:0] sl_y;
   logic [EG_BYTES-1:0][SLICE_W-1:0] sl_res;
 
+  assign upper_off = p1_valid_r ? p1_half_r : i_half;
+
   always_comb begin
     for (int unsigned s = 0; s < EG_BYTES; s++) begin
       logic [1:0] pos;
       pos = 2'(s) + ((split && p1_beat_r) ? 2'd2 : 2'd0);
-      if (p1_half_r && s >= 2) begin
+      if (upper_off && s >= UPPER_SLICE) begin
         sl_x[s]         = '0;
         sl_y[s]         = '0;
         sl_start[s]     = 1'b1;
         sl_cin_start[s] = 1'b0;
+        sl_inv_y[s]     = 1'b0;
+        sl_fn_and[s]    = 1'b0;
+        sl_fn_or[s]     = 1'b0;
+        sl_fn_xor[s]    = 1'b0;
+        sl_inv_out[s]   = 1'b0;
       end else begin
         sl_x[s]         = opnd_x[pos*SLICE_W+:SLICE_W];
         sl_y[s]         = opnd_y[pos*SLICE_W+:SLICE_W];
         sl_start[s]     = (pos & 2'((1 << p1_r.ow) - 1)) == 2'd0;
         sl_cin_start[s] = p1_r.cin[pos>>p1_r.ow];
+        sl_inv_y[s]     = ctl1.inv_y;
+        sl_fn_and[s]    = ctl1.fn_and;
+        sl_fn_or[s]     = ctl1.fn_or;
+        sl_fn_xor[s]    = ctl1.fn_xor;
+        sl_inv_out[s]   = ctl1.inv_out;
       end
     end
   end
 
   for (genvar s = 0; s < EG_BYTES; s++) begin : g_slice
-    logic cin_chain;
-    logic eq_chain;
-
     if (s == 0) begin : g_first
-      assign cin_chain = carry_hold_r;
-      assign eq_chain  = eq_hold_r;
+      assign sl_cin[s]   = carry_hold_r;
+      assign sl_eq_in[s] = eq_hold_r;
+    end else if (s >= UPPER_SLICE) begin : g_upper
+      assign sl_cin[s]   = sl_cout[s-1] && !upper_off;
+      assign sl_eq_in[s] = sl_eq[s-1] && !upper_off;
     end else begin : g_next
-      assign cin_chain = sl_cout[s-1];
-      assign eq_chain  = sl_eq[s-1];
+      assign sl_cin[s]   = sl_cout[s-1];
+      assign sl_eq_in[s] = sl_eq[s-1];
     end
 
     chv_alu_slice u_slice (
         .i_start    (sl_start[s]),
         .i_cin_start(sl_cin_start[s]),
-        .i_cin      (cin_chain),
-        .i_eq       (eq_chain),
+        .i_cin      (sl_cin[s]),
+        .i_eq       (sl_eq_in[s]),
         .i_x        (sl_x[s]),
         .i_y        (sl_y[s]),
-        .i_inv_y    (ctl1.inv_y),
-        .i_fn_and   (ctl1.fn_and),
-        .i_fn_or    (ctl1.fn_or),
-        .i_fn_xor   (ctl1.fn_xor),
-        .i_inv_out  (ctl1.inv_out),
+        .i_inv_y    (sl_inv_y[s]),
+        .i_fn_and   (sl_fn_and[s]),
+        .i_fn_or    (sl_fn_or[s]),
+        .i_fn_xor   (sl_fn_xor[s]),
+        .i_inv_out  (sl_inv_out[s]),
         .o_res      (sl_res[s]),
         .o_cout     (sl_cout[s]),
         .o_eq       (sl_eq[s])
@@ -605,5 +628,29 @@ module chv_alu_exec
   assign o_p1_entry   = p1_r.entry;
   assign o_p2_valid   = p2_valid_r;
   assign o_p2_entry   = p2_r.entry;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
+`ifndef SYNTHESIS
+  logic half_settled;
+
+  assign half_settled = i_half && !(p1_valid_r && !p1_half_r);
+
+  // Slices 2 and 3 do not switch once half width has reached stage 1
+  chv_alu_half_upper_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    half_settled && $past(half_settled) |->
+      $stable({sl_x[EG_BYTES-1:UPPER_SLICE], sl_y[EG_BYTES-1:UPPER_SLICE],
+               sl_start[EG_BYTES-1:UPPER_SLICE], sl_cin_start[EG_BYTES-1:UPPER_SLICE],
+               sl_cin[EG_BYTES-1:UPPER_SLICE], sl_eq_in[EG_BYTES-1:UPPER_SLICE],
+               sl_inv_y[EG_BYTES-1:UPPER_SLICE], sl_fn_and[EG_BYTES-1:UPPER_SLICE],
+               sl_fn_or[EG_BYTES-1:UPPER_SLICE], sl_fn_xor[EG_BYTES-1:UPPER_SLICE],
+               sl_inv_out[EG_BYTES-1:UPPER_SLICE]}));
+`endif
+  // verilator coverage_on
 
 endmodule

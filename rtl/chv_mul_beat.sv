@@ -299,7 +299,21 @@ module chv_mul_beat
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
+  localparam int unsigned UPPER_SLICE = NUM_SLICES / 2;
+
+  // Slices 2 and 3 are not enabled from the first beat after a switch to
+  // half width, and their operand and product registers hold
+  chv_mul_half_upper_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_half) |-> (slice_en[NUM_SLICES-1:UPPER_SLICE] == '0));
+
+  chv_mul_half_upper_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_half, 3) |-> $stable(o_product[NUM_SLICES-1:UPPER_SLICE]));
+
   chv_mul_vdq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vdq_cnt_r != 2'd3);
 
@@ -310,5 +324,6 @@ module chv_mul_beat
   chv_mul_beat_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pbusy_r |-> !t_r[0]);
 `endif
+  // verilator coverage_on
 
 endmodule
