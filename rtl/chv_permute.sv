@@ -787,85 +787,41 @@ module chv_permute
 
   assign o_disp_ready = (!cur_valid_r || final_load) && !halt_wait_r;
 
-  always_comb begin
-    o_evt               = '0;
-    o_evt.done          = done_r;
-    o_evt.done_entry    = done_entry_r;
-    o_evt.done_result   = done_result_r;
-    o_evt.halted        = halted_r;
-    o_evt.halted_entry  = halt_entry_r;
-    o_evt.halted_wrote  = halt_wrote_r;
-    o_evt.halted_vstart = halt_vstart_r;
-  end
+  chv_unit_events #(
+      .CHECK_VSTART(1'b0),
+      .FLUSH_EXEMPT(1'b1),
+      .READS_SLOT2 (1'b0)
+  ) u_events (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_done         (done_r),
+      .i_done_entry   (done_entry_r),
+      .i_done_result  (done_result_r),
+      .i_halted       (halted_r),
+      .i_halted_entry (halt_entry_r),
+      .i_halted_wrote (halt_wrote_r),
+      .i_halted_vstart(halt_vstart_r),
+      .o_evt          (o_evt),
+      .i_disp_valid   (i_disp_valid),
+      .i_disp_ready   (o_disp_ready),
+      .i_disp_entry   (i_disp_entry),
+      .i_disp_uop     (i_disp_uop),
+      .i_rd_limit     (i_rd_limit),
+      .i_wr_limit     (i_wr_limit),
+      .i_may_write    (i_may_write),
+      .i_flush_mask   (i_flush_mask),
+      .i_drop_mask    (drop_mask),
+      .i_rd_req       (o_rd_req),
+      .i_rd_gnt       (i_rd_gnt),
+      .i_wr_req       (o_wr_req),
+      .i_wr_gnt       (i_wr_gnt)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_lo;
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_hi;
-  logic [WIN_DEPTH-1:0][     EG_W-1:0] chk_written;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chk_lo      <= '0;
-      chk_hi      <= '0;
-      chk_written <= '0;
-    end else begin
-      if (o_wr_req.valid && i_wr_gnt) begin
-        chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])] <= 1'b1;
-      end
-      if (i_disp_valid && o_disp_ready) begin
-        chk_lo[i_disp_entry]      <= i_disp_uop.dst.lo;
-        chk_hi[i_disp_entry]      <= i_disp_uop.dst.hi;
-        chk_written[i_disp_entry] <= '0;
-      end
-    end
-  end
-
-  chv_permute_wr_may_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |-> i_may_write[o_wr_req.entry]);
-
-  chv_permute_wr_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |->
-      ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
-
-  chv_permute_wr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> (o_wr_req.addr >= chk_lo[o_wr_req.entry]) &&
-                       (o_wr_req.addr <= chk_hi[o_wr_req.entry]));
-
-  chv_permute_wr_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> !chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])]);
-
-  chv_permute_rd_vs1_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[0] && !i_flush_mask[o_rd_req.entry] |->
-      ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
-
-  chv_permute_rd_vs2_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[1] && !i_flush_mask[o_rd_req.entry] |->
-      ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
-
-  chv_permute_rd_slot2_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid |-> !o_rd_req.slot_valid[2]);
-
-  chv_permute_rd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && !i_rd_gnt && !i_flush_mask[o_rd_req.entry] |=>
-      !o_rd_req.valid || $stable(o_rd_req));
-
-  chv_permute_wr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_wr_gnt && !drop_mask[o_wr_req.entry] |=>
-      !o_wr_req.valid || $stable(o_wr_req));
-
   chv_permute_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     occupancy <= (OUT_CNT_W + 1)'(OUT_DEPTH));
@@ -881,15 +837,6 @@ module chv_permute
   chv_permute_halt_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_evt.halted |-> !(o_wr_req.valid && (o_wr_req.entry == o_evt.halted_entry)));
-
-  chv_permute_done_not_halted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_evt.done && o_evt.halted && (o_evt.done_entry == o_evt.halted_entry)));
-
-  chv_permute_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(o_disp_ready) && !$isunknown(o_rd_req.valid) && !$isunknown(o_wr_req.valid) &&
-    !$isunknown(o_evt.done) && !$isunknown(o_evt.halted));
 `endif
 
 endmodule
