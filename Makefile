@@ -67,7 +67,7 @@ test-unit-lsu:
 	$(call check,test-unit-lsu,$(call UNIT_SIM_CMD,chv_lsu_tb,$(LSU_RTL) dv/unit/chv_lsu_tb.sv))
 
 ALU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_alu_pkg.sv chv_alu_slice.sv chv_alu_shift.sv chv_alu_red.sv \
-             chv_unit_events.sv chv_alu_exec.sv chv_alu.sv)
+             chv_unit_events.sv chv_write_queue.sv chv_alu_exec.sv chv_alu.sv)
 
 test-unit-alu:
 	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) +incdir+dv/unit dv/unit/chv_alu_tb.sv))
@@ -126,8 +126,8 @@ $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py
 test-unit-fpu: $(FPU_VECTORS)
 	$(call check,test-unit-fpu,$(call UNIT_SIM_CMD,chv_fpu_tb,$(FPU_RTL) dv/unit/chv_fpu_tb.sv +VECTORS=$(FPU_VECTORS)))
 
-PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_permute_pkg.sv chv_unit_events.sv chv_permute_exec.sv \
-              chv_permute.sv)
+PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_permute_pkg.sv chv_unit_events.sv chv_write_queue.sv \
+              chv_permute_exec.sv chv_permute.sv)
 
 test-unit-perm:
 	$(call check,test-unit-perm,$(call UNIT_SIM_CMD,chv_permute_tb,$(PERM_RTL) +incdir+dv/unit dv/unit/chv_permute_tb.sv))

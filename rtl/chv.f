@@ -14,6 +14,7 @@ chv_trap_ctrl.sv
 chv_issue.sv
 chv_sequencer.sv
 chv_unit_events.sv
+chv_write_queue.sv
 chv_alu_slice.sv
 chv_alu_shift.sv
 chv_alu_red.sv

@@ -145,7 +145,7 @@ module chv_alu
   logic       [WIN_IDX_W-1:0] p1_entry;
   logic                       p2_valid;
   logic       [WIN_IDX_W-1:0] p2_entry;
-  alu_out_t   [OUT_DEPTH-1:0] out_r;
+  logic       [  OUT_CNT_W:0] queued;
 
   logic       [ ELEM_IDX_W:0] elem_base;
   logic                       read_step;
@@ -215,10 +215,7 @@ module chv_alu
   // Issue slots: a step holds one from the request register until it
   // leaves the write-back queue
   always_comb begin
-    occupancy = (OUT_CNT_W + 1)'(p1_valid) + (OUT_CNT_W + 1)'(p2_valid);
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      occupancy = occupancy + (OUT_CNT_W + 1)'(out_r[i].valid);
-    end
+    occupancy = (OUT_CNT_W + 1)'(p1_valid) + (OUT_CNT_W + 1)'(p2_valid) + queued;
   end
 
   assign credit_ok = (occupancy + (OUT_CNT_W + 1)'(req_valid_r)) < (OUT_CNT_W + 1)'(OUT_DEPTH);
@@ -435,64 +432,53 @@ module chv_alu
   // Write-back queue
   // ===========================================================================
 
-  alu_out_t                 head;
+  localparam int unsigned PAYLOAD_W = 2 * EG_W + 1;
+
   logic                     pop;
   logic                     done_r;
   logic     [WIN_IDX_W-1:0] done_entry_r;
-  logic                     wr_valid_r;
-  logic                     wr_valid_nxt;
-  alu_out_t [OUT_DEPTH-1:0] out_nxt;
+  logic                     wr_valid;
+  logic                     head_done;
+  logic     [WIN_IDX_W-1:0] head_entry;
+  logic     [EG_ADDR_W-1:0] head_addr;
+  logic     [PAYLOAD_W-1:0] head_payload;
+  logic     [WIN_DEPTH-1:0] queue_holds;
 
-  assign head = out_r[0];
+  chv_write_queue #(
+      .DEPTH    (OUT_DEPTH),
+      .PAYLOAD_W(PAYLOAD_W),
+      .COUNT_W  (OUT_CNT_W + 1)
+  ) u_queue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_drop_mask   (i_flush_mask),
+      .i_push_valid  (result.valid),
+      .i_push_wr     (result.wr),
+      .i_push_done   (result.done),
+      .i_push_entry  (result.entry),
+      .i_push_addr   (result.addr),
+      .i_push_payload({result.data, result.bit_en, result.vxsat}),
+      .i_wr_limit    (i_wr_limit),
+      .i_may_write   (i_may_write),
+      .o_wr_valid    (wr_valid),
+      .i_wr_gnt      (i_wr_gnt),
+      .o_pop         (pop),
+      .o_head_done   (head_done),
+      .o_head_entry  (head_entry),
+      .o_head_addr   (head_addr),
+      .o_head_payload(head_payload),
+      .o_count       (queued),
+      .o_holds       (queue_holds)
+  );
 
   always_comb begin
     o_wr_req        = '0;
-    o_wr_req.valid  = wr_valid_r;
-    o_wr_req.entry  = head.entry;
-    o_wr_req.addr   = head.addr;
-    o_wr_req.data   = head.data;
-    o_wr_req.bit_en = head.bit_en;
-    o_wr_req.vxsat  = head.vxsat;
-  end
-
-  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
-
-  always_comb begin
-    logic placed;
-    out_nxt = out_r;
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (i_flush_mask[out_nxt[i].entry]) begin
-        out_nxt[i].valid = 1'b0;
-      end
-    end
-    if (pop) begin
-      for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
-        out_nxt[i] = out_nxt[i+1];
-      end
-      out_nxt[OUT_DEPTH-1] = '0;
-    end
-    placed = !result.valid || i_flush_mask[result.entry];
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (!placed && !out_nxt[i].valid) begin
-        out_nxt[i] = result;
-        placed     = 1'b1;
-      end
-    end
-  end
-
-  // Write request of the next head, checked against this cycle's limits,
-  // which only grow for a live entry
-  assign wr_valid_nxt = out_nxt[0].valid && out_nxt[0].wr && i_may_write[out_nxt[0].entry] &&
-                        ({1'b0, out_nxt[0].addr} < i_wr_limit[out_nxt[0].entry]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_r      <= '0;
-      wr_valid_r <= 1'b0;
-    end else begin
-      out_r      <= out_nxt;
-      wr_valid_r <= wr_valid_nxt;
-    end
+    o_wr_req.valid  = wr_valid;
+    o_wr_req.entry  = head_entry;
+    o_wr_req.addr   = head_addr;
+    o_wr_req.data   = head_payload[PAYLOAD_W-1-:EG_W];
+    o_wr_req.bit_en = head_payload[EG_W:1];
+    o_wr_req.vxsat  = head_payload[0];
   end
 
   // Completion
@@ -501,8 +487,8 @@ module chv_alu
       done_r       <= 1'b0;
       done_entry_r <= '0;
     end else begin
-      done_r       <= pop && head.done && !i_flush_mask[head.entry];
-      done_entry_r <= head.entry;
+      done_r       <= pop && head_done && !i_flush_mask[head_entry];
+      done_entry_r <= head_entry;
     end
   end
 
@@ -532,12 +518,8 @@ module chv_alu
 
   // Steps of the current instruction in the pipeline or the queue
   always_comb begin
-    entry_busy = (p1_valid && (p1_entry == cur_r.entry)) || (p2_valid && (p2_entry == cur_r.entry));
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (out_r[i].valid && (out_r[i].entry == cur_r.entry)) begin
-        entry_busy = 1'b1;
-      end
-    end
+    entry_busy = (p1_valid && (p1_entry == cur_r.entry)) || (p2_valid && (p2_entry == cur_r.entry)) ||
+                 queue_holds[cur_r.entry];
   end
 
   assign halt_release = halt_settled && !(group_open && !closed_r) && !entry_busy &&
