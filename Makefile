@@ -127,7 +127,7 @@ test-unit-fpu: $(FPU_VECTORS)
 	$(call check,test-unit-fpu,$(call UNIT_SIM_CMD,chv_fpu_tb,$(FPU_RTL) dv/unit/chv_fpu_tb.sv +VECTORS=$(FPU_VECTORS)))
 
 PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_permute_pkg.sv chv_unit_events.sv chv_write_queue.sv \
-              chv_permute_exec.sv chv_permute.sv)
+              chv_permute_decode.sv chv_permute_exec.sv chv_permute.sv)
 
 test-unit-perm:
 	$(call check,test-unit-perm,$(call UNIT_SIM_CMD,chv_permute_tb,$(PERM_RTL) +incdir+dv/unit dv/unit/chv_permute_tb.sv))

@@ -46,128 +46,13 @@ module chv_permute
   perm_phase_e       disp_first_phase;
   logic [STEP_W-1:0] disp_first;
 
-  always_comb begin
-    perm_op_e                   op;
-    logic     [            1:0] sew_lg;
-    logic     [            2:0] sh;
-    logic     [       VL_W-1:0] vl;
-    logic     [       VL_W-1:0] vmax;
-    logic     [   EG_ADDR_W:0]  dst_egs;
-    logic     [      XLEN-1:0] offset_raw;
-    logic     [ OFFSET_W-1:0]   offset;
-    logic signed [OFFSET_W-1:0] delta;
-    logic     [            1:0] rem;
-    logic                       up;
-    logic                       none;
-    logic signed [OFFSET_W-1:0] lo_eg;
-    logic [VSTART_W-1:0]        vstart;
-
-    op         = perm_op_e'(i_disp_uop.op);
-    sew_lg     = i_disp_uop.eew[1:0];
-    sh         = elems_log2(sew_lg);
-    vmax       = vlmax(i_disp_uop.vtype);
-    dst_egs    = (EG_ADDR_W + 1)'(i_disp_uop.dst.hi) - (EG_ADDR_W + 1)'(i_disp_uop.dst.lo) +
-                 (EG_ADDR_W + 1)'(1);
-
-    // Element count. A scalar move writes element 0 whenever vstart is below
-    // vl, even though element 0 is then below vstart.
-    vstart = (op == PERM_MV_S_X) ? '0 : i_disp_uop.vstart;
-    unique case (op)
-      PERM_MVNR:   vl = VL_W'(dst_egs << sh);
-      PERM_MV_S_X: vl = (i_disp_uop.vl > VL_W'(i_disp_uop.vstart)) ? VL_W'(1) : '0;
-      default:     vl = i_disp_uop.vl;
-    endcase
-    none = vl <= VL_W'(vstart);
-
-    disp_instr          = '0;
-    disp_instr.entry    = i_disp_entry;
-    disp_instr.op       = op;
-    disp_instr.sew_lg   = sew_lg;
-    disp_instr.vm       = i_disp_uop.vm;
-    disp_instr.src_vec  = i_disp_uop.src1_kind == SRC_VEC;
-    disp_instr.read_vs2 = op inside {PERM_MERGE, PERM_MVNR};
-    disp_instr.merge    = op == PERM_MERGE;
-    disp_instr.fp_box   = i_disp_uop.instr[14:12] == 3'b001;
-    disp_instr.ei16     = op == PERM_RGATHEREI16;
-    disp_instr.restart  = op inside {PERM_COMPRESS, PERM_IOTA, PERM_MSBF, PERM_MSIF, PERM_MSOF,
-                                     PERM_CPOP, PERM_FIRST};
-    disp_instr.sword    = replicate(i_disp_uop.scalar, sew_lg);
-    disp_instr.vstart   = i_disp_uop.vstart;
-    disp_instr.vl       = vl;
-    disp_instr.vlmax    = vmax;
-    disp_instr.vs1_lo   = i_disp_uop.src[OPND_VS1].lo;
-    disp_instr.vs2_lo   = i_disp_uop.src[OPND_VS2].lo;
-    disp_instr.dst_lo   = i_disp_uop.dst.lo;
-    disp_first    = STEP_W'(vstart >> sh);
-    disp_instr.last     = STEP_W'((vl - VL_W'(1)) >> sh);
-    disp_instr.src_last = STEP_W'((vmax - VL_W'(1)) >> sh);
-
-    // Kind
-    unique case (op)
-      PERM_SLIDEUP, PERM_SLIDEDOWN, PERM_SLIDE1UP, PERM_SLIDE1DOWN: disp_instr.kind = PK_SLIDE;
-      PERM_RGATHER, PERM_RGATHEREI16: begin
-        disp_instr.kind = (i_disp_uop.src1_kind == SRC_VEC) ? PK_GATHER_V : PK_GATHER_X;
-      end
-      PERM_COMPRESS:                             disp_instr.kind = PK_COMPRESS;
-      PERM_MERGE, PERM_MV, PERM_MV_S_X, PERM_MVNR: disp_instr.kind = PK_MOVE;
-      PERM_MV_X_S:                               disp_instr.kind = PK_SCALAR;
-      PERM_CPOP, PERM_FIRST, PERM_MSBF, PERM_MSIF, PERM_MSOF: disp_instr.kind = PK_SCAN;
-      PERM_IOTA:                                 disp_instr.kind = PK_IOTA;
-      default:                                   disp_instr.kind = PK_ID;
-    endcase
-    if (none && (op != PERM_MV_X_S)) begin
-      disp_instr.kind = PK_NONE;
-    end
-    disp_instr.none_result = (op == PERM_FIRST) ? '1 : '0;
-
-    // Mask scans step over mask words
-    if (disp_instr.kind == PK_SCAN) begin
-      disp_first = '0;
-      disp_instr.last  = STEP_W'((vl - VL_W'(1)) >> 5);
-    end
-    if (disp_instr.kind inside {PK_NONE, PK_SCALAR}) begin
-      disp_first = '0;
-      disp_instr.last  = '0;
-    end
-
-    // Slide offset, clamped above every VLMAX
-    up         = op inside {PERM_SLIDEUP, PERM_SLIDE1UP};
-    offset_raw = (op inside {PERM_SLIDE1UP, PERM_SLIDE1DOWN}) ? XLEN'(1) : i_disp_uop.scalar;
-    offset     = (offset_raw > XLEN'(255)) ? OFFSET_W'(255) : OFFSET_W'(offset_raw);
-    delta      = up ? -$signed(offset) : $signed(offset);
-    rem        = 2'(delta) & 2'((3'd1 << sh) - 3'd1);
-    disp_instr.offset   = offset;
-    disp_instr.base     = delta >>> sh;
-    disp_instr.rem_zero = rem == 2'd0;
-    disp_instr.shift    = (rem == 2'd0) ? 3'd4 : 3'({1'b0, rem} << sew_lg);
-    disp_instr.no_read  = up ? ({{(OFFSET_W - VL_W) {1'b0}}, vl} <= offset) :
-                               ({{(OFFSET_W - VL_W) {1'b0}}, vmax} <= offset);
-
-    // vrgather.vx and .vi read one element for the whole group
-    disp_instr.gather_ok = i_disp_uop.scalar < XLEN'(vmax);
-    disp_instr.gather_eg = i_disp_uop.src[OPND_VS2].lo +
-                           EG_ADDR_W'(i_disp_uop.scalar[ELEM_IDX_W-1:0] >> sh);
-    if (disp_instr.kind == PK_GATHER_X) begin
-      disp_instr.shift = {1'b0, i_disp_uop.scalar[1:0] & 2'((3'd1 << sh) - 3'd1)} << sew_lg;
-    end
-
-    // First phase
-    lo_eg = $signed(OFFSET_W'(disp_first)) + disp_instr.base;
-    disp_first_phase = PH_MAIN;
-    unique case (disp_instr.kind)
-      PK_SLIDE: begin
-        if (!disp_instr.rem_zero && !disp_instr.no_read && (lo_eg >= 0) &&
-            (lo_eg <= $signed(OFFSET_W'(disp_instr.src_last)))) begin
-          disp_first_phase = PH_PRIME;
-        end
-      end
-      PK_GATHER_X: begin
-        if (disp_instr.gather_ok) disp_first_phase = PH_PRIME;
-      end
-      PK_GATHER_V: disp_first_phase = PH_INDEX0;
-      default:     disp_first_phase = PH_MAIN;
-    endcase
-  end
+  chv_permute_decode u_decode (
+      .i_entry      (i_disp_entry),
+      .i_uop        (i_disp_uop),
+      .o_instr      (disp_instr),
+      .o_first      (disp_first),
+      .o_first_phase(disp_first_phase)
+  );
 
   // ===========================================================================
   // Read sequencer
@@ -206,7 +91,7 @@ module chv_permute
   logic        [   OUT_CNT_W:0]     occupancy;
   logic        [   OUT_CNT_W:0]     reserved;
   perm_step_t                       step;
-  perm_out_t   [   OUT_DEPTH-1:0]   out_r;
+  logic        [   OUT_CNT_W:0]     queued;
   logic                             p1_valid;
   logic                             drain_busy;
   logic        [   WIN_DEPTH-1:0]   drop_mask;
@@ -455,10 +340,7 @@ module chv_permute
                         (cur_r.restart || req_boundary_r);
 
   always_comb begin
-    occupancy = (OUT_CNT_W + 1)'(p1_valid);
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      occupancy = occupancy + (OUT_CNT_W + 1)'(out_r[i].valid);
-    end
+    occupancy = (OUT_CNT_W + 1)'(p1_valid) + queued;
   end
 
   // The step in the request register holds a queue entry, so a granted
@@ -634,71 +516,52 @@ module chv_permute
   // Write-back queue
   // ===========================================================================
 
-  perm_out_t                            head;
-  logic                                 pop;
-  logic                                 wr_valid_r;
-  logic                                 wr_valid_nxt;
-  logic      [OUT_CNT_W:0]              queued;
-  perm_out_t [OUT_DEPTH-1:0]            out_nxt;
+  localparam int unsigned PAYLOAD_W = 2 * EG_W;
 
-  assign head = out_r[0];
+  logic                 pop;
+  logic                 wr_valid;
+  logic                 head_done;
+  logic [WIN_IDX_W-1:0] head_entry;
+  logic [EG_ADDR_W-1:0] head_addr;
+  logic [PAYLOAD_W-1:0] head_payload;
+  logic [WIN_DEPTH-1:0] queue_holds;
 
-  always_comb begin
-    queued = '0;
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      queued = queued + (OUT_CNT_W + 1)'(out_r[i].valid);
-    end
-  end
+  chv_write_queue #(
+      .DEPTH    (OUT_DEPTH),
+      .PAYLOAD_W(PAYLOAD_W),
+      .COUNT_W  (OUT_CNT_W + 1)
+  ) u_queue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_drop_mask   (drop_mask),
+      .i_push_valid  (result.valid),
+      .i_push_wr     (result.wr),
+      .i_push_done   (result.done),
+      .i_push_entry  (result.entry),
+      .i_push_addr   (result.addr),
+      .i_push_payload({result.data, result.bit_en}),
+      .i_wr_limit    (i_wr_limit),
+      .i_may_write   (i_may_write),
+      .o_wr_valid    (wr_valid),
+      .i_wr_gnt      (i_wr_gnt),
+      .o_pop         (pop),
+      .o_head_done   (head_done),
+      .o_head_entry  (head_entry),
+      .o_head_addr   (head_addr),
+      .o_head_payload(head_payload),
+      .o_count       (queued),
+      .o_holds       (queue_holds)
+  );
 
   assign drain_room = queued < (OUT_CNT_W + 1)'(OUT_DEPTH);
 
   always_comb begin
     o_wr_req        = '0;
-    o_wr_req.valid  = wr_valid_r;
-    o_wr_req.entry  = head.entry;
-    o_wr_req.addr   = head.addr;
-    o_wr_req.data   = head.data;
-    o_wr_req.bit_en = head.bit_en;
-  end
-
-  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
-
-  always_comb begin
-    logic placed;
-    out_nxt = out_r;
-    if (pop) begin
-      for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
-        out_nxt[i] = out_nxt[i+1];
-      end
-      out_nxt[OUT_DEPTH-1] = '0;
-    end
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (drop_mask[out_nxt[i].entry]) begin
-        out_nxt[i].valid = 1'b0;
-      end
-    end
-    placed = !result.valid || drop_mask[result.entry];
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (!placed && !out_nxt[i].valid) begin
-        out_nxt[i] = result;
-        placed     = 1'b1;
-      end
-    end
-  end
-
-  // Write request of the next head, checked against this cycle's limits,
-  // which only grow for a live entry
-  assign wr_valid_nxt = out_nxt[0].valid && out_nxt[0].wr && i_may_write[out_nxt[0].entry] &&
-                        ({1'b0, out_nxt[0].addr} < i_wr_limit[out_nxt[0].entry]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_r      <= '0;
-      wr_valid_r <= 1'b0;
-    end else begin
-      out_r      <= out_nxt;
-      wr_valid_r <= wr_valid_nxt;
-    end
+    o_wr_req.valid  = wr_valid;
+    o_wr_req.entry  = head_entry;
+    o_wr_req.addr   = head_addr;
+    o_wr_req.data   = head_payload[PAYLOAD_W-1-:EG_W];
+    o_wr_req.bit_en = head_payload[EG_W-1:0];
   end
 
   // ===========================================================================
@@ -735,9 +598,7 @@ module chv_permute
   always_comb begin
     halt_busy = p1_valid && (p1_entry == halt_entry_r);
     if (drain_busy && (drain_entry == halt_entry_r)) halt_busy = 1'b1;
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (out_r[i].valid && (out_r[i].entry == halt_entry_r)) halt_busy = 1'b1;
-    end
+    if (queue_holds[halt_entry_r]) halt_busy = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -752,9 +613,9 @@ module chv_permute
       halt_vstart_r <= '0;
       halted_r      <= 1'b0;
     end else begin
-      done_r        <= pop && head.done && !drop_mask[head.entry];
-      done_entry_r  <= head.entry;
-      done_result_r <= head.data;
+      done_r        <= pop && head_done && !drop_mask[head_entry];
+      done_entry_r  <= head_entry;
+      done_result_r <= head_payload[PAYLOAD_W-1-:EG_W];
 
       if (o_wr_req.valid && i_wr_gnt) begin
         wrote_r[o_wr_req.entry] <= 1'b1;
