@@ -109,8 +109,8 @@ mutants:
 	     { print "FAIL mutant-" $$2 " (" tolower($$1) ")"; failed = 1 } \
 	     END { exit failed }' $(BUILD)/mutants.log
 
-MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_mul_pkg.sv chv_mul_slice.sv chv_mul_acc.sv chv_mul_round.sv \
-             chv_div.sv chv_mul_beat.sv chv_mul_queue.sv chv_unit_events.sv chv_mul.sv)
+MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_mul_pkg.sv chv_alu_pkg.sv chv_mul_slice.sv chv_mul_acc.sv \
+             chv_mul_round.sv chv_div.sv chv_mul_beat.sv chv_mul_queue.sv chv_unit_events.sv chv_mul.sv)
 
 test-unit-mul:
 	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) +incdir+dv/unit dv/unit/chv_mul_tb.sv))

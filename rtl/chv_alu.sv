@@ -222,11 +222,13 @@ module chv_alu
   assign last_step = step_r == cur_r.last;
 
   always_comb begin
-    case (cur_r.kind)
-      KIND_NONE: final_step = 1'b1;
-      KIND_RED:  final_step = phase_r == 2'd3;
-      default:   final_step = last_step;
-    endcase
+    if (cur_r.kind == KIND_NONE) begin
+      final_step = 1'b1;
+    end else if (cur_r.kind == KIND_RED) begin
+      final_step = phase_r == 2'd3;
+    end else begin
+      final_step = last_step;
+    end
   end
 
   // A step halted in the request register is handed back to the sequencer
@@ -260,9 +262,11 @@ module chv_alu
 
   // Step control
   always_comb begin
-    logic [LANES-1:0] mask_bit;
+    logic [   LANES-1:0] mask_bit;
+    logic [ELEM_IDX_W:0] elem;
 
     mask_bit      = '0;
+    elem          = '0;
     step          = '0;
     step.entry    = cur_r.entry;
     step.op       = cur_r.op;
@@ -289,44 +293,42 @@ module chv_alu
       end
     end else begin
       for (int unsigned j = 0; j < LANES; j++) begin
-        logic [ELEM_IDX_W:0] elem;
         elem = elem_base + (ELEM_IDX_W + 1)'(j);
         mask_bit[j] = i_v0[elem[ELEM_IDX_W-1:0]];
         step.active[j] = (j < (LANES >> cur_r.ow)) &&
                          (elem >= (ELEM_IDX_W + 1)'(cur_r.vstart)) &&
                          (elem < cur_r.vl) &&
                          (cur_r.vm || mask_bit[j]);
-        case (cur_r.op)
-          ALU_ADC:  step.cin[j] = mask_bit[j];
-          ALU_SBC:  step.cin[j] = !mask_bit[j];
-          ALU_MADC: step.cin[j] = cur_r.carry_in && mask_bit[j];
-          ALU_MSBC: step.cin[j] = !(cur_r.carry_in && mask_bit[j]);
-          default:  step.cin[j] = alu_ctl(cur_r.op).inv_y;
-        endcase
+        if (cur_r.op == ALU_ADC) begin
+          step.cin[j] = mask_bit[j];
+        end else if (cur_r.op == ALU_SBC) begin
+          step.cin[j] = !mask_bit[j];
+        end else if (cur_r.op == ALU_MADC) begin
+          step.cin[j] = cur_r.carry_in && mask_bit[j];
+        end else if (cur_r.op == ALU_MSBC) begin
+          step.cin[j] = !(cur_r.carry_in && mask_bit[j]);
+        end else begin
+          step.cin[j] = alu_ctl(cur_r.op).inv_y;
+        end
       end
     end
 
     // Destination groups
-    case (cur_r.kind)
-      KIND_NARROW: begin
-        step.grp_first = !step_r[0] || (step_r == cur_r.first);
-        step.grp_last  = step_r[0] || last_step;
-      end
-      KIND_MASK: begin
-        step.grp_first = ((step_r & group_mask_wide(cur_r.dst_shift)) == '0) ||
-            (step_r == cur_r.first);
-        step.grp_last = ((step_r & group_mask_wide(cur_r.dst_shift)) ==
-                         group_mask_wide(cur_r.dst_shift)) || last_step;
-      end
-      KIND_RED: begin
-        step.grp_first = (phase_r == 2'd0) && (step_r == cur_r.first);
-        step.grp_last  = phase_r == 2'd3;
-      end
-      default: begin
-        step.grp_first = 1'b1;
-        step.grp_last  = 1'b1;
-      end
-    endcase
+    if (cur_r.kind == KIND_NARROW) begin
+      step.grp_first = !step_r[0] || (step_r == cur_r.first);
+      step.grp_last  = step_r[0] || last_step;
+    end else if (cur_r.kind == KIND_MASK) begin
+      step.grp_first = ((step_r & group_mask_wide(cur_r.dst_shift)) == '0) ||
+                       (step_r == cur_r.first);
+      step.grp_last  = ((step_r & group_mask_wide(cur_r.dst_shift)) ==
+                        group_mask_wide(cur_r.dst_shift)) || last_step;
+    end else if (cur_r.kind == KIND_RED) begin
+      step.grp_first = (phase_r == 2'd0) && (step_r == cur_r.first);
+      step.grp_last  = phase_r == 2'd3;
+    end else begin
+      step.grp_first = 1'b1;
+      step.grp_last  = 1'b1;
+    end
     step.red_phase = phase_r;
     step.done      = final_step;
 

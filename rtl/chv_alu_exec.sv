@@ -163,9 +163,9 @@ module chv_alu_exec
         sl_fn_xor[s]    = 1'b0;
         sl_inv_out[s]   = 1'b0;
       end else begin
-        sl_x[s]         = opnd_x[pos*SLICE_W+:SLICE_W];
-        sl_y[s]         = opnd_y[pos*SLICE_W+:SLICE_W];
-        sl_start[s]     = (pos & 2'((1 << p1_r.ow) - 1)) == 2'd0;
+        sl_x[s]         = opnd_x[{pos, 3'd0}+:SLICE_W];
+        sl_y[s]         = opnd_y[{pos, 3'd0}+:SLICE_W];
+        sl_start[s]     = (pos & elem_low_mask(p1_r.ow)) == 2'd0;
         sl_cin_start[s] = p1_r.cin[pos>>p1_r.ow];
         sl_inv_y[s]     = ctl1.inv_y;
         sl_fn_and[s]    = ctl1.fn_and;
@@ -392,40 +392,53 @@ module chv_alu_exec
 
       // Averaging keeps the carry as bit SEW of the sum
       avg_top[lane] = (is_signed_op & x_msb) ^ (is_signed_op ? y_msb : inv_y2) ^ p2_cout_r[top];
-      case (p2_r.vxrm)
-        VXRM_RNU: avg_rnd[lane] = p2_res_r[{low, 3'd0}];
-        VXRM_RNE: avg_rnd[lane] = p2_res_r[{low, 3'd0}] & p2_res_r[{low, 3'd1}];
-        VXRM_RDN: avg_rnd[lane] = 1'b0;
-        default:  avg_rnd[lane] = p2_res_r[{low, 3'd0}] & !p2_res_r[{low, 3'd1}];
-      endcase
+      // The sum is one bit right of the average, so its bit 0 is the first
+      // bit shifted out
+      avg_rnd[lane] = round_increment(p2_r.vxrm, p2_res_r[{low, 3'd1}], p2_res_r[{low, 3'd0}],
+                                      1'b0);
 
-      case (p2_r.op)
-        ALU_MSEQ:  lane_flag[lane] = lane_eq[lane];
-        ALU_MSNE:  lane_flag[lane] = !lane_eq[lane];
-        ALU_MSLTU: lane_flag[lane] = lane_ltu[lane];
-        ALU_MSLT:  lane_flag[lane] = lane_lts[lane];
-        ALU_MSLEU: lane_flag[lane] = lane_ltu[lane] | lane_eq[lane];
-        ALU_MSLE:  lane_flag[lane] = lane_lts[lane] | lane_eq[lane];
-        ALU_MSGTU: lane_flag[lane] = !(lane_ltu[lane] | lane_eq[lane]);
-        ALU_MSGT:  lane_flag[lane] = !(lane_lts[lane] | lane_eq[lane]);
-        ALU_MSBC:  lane_flag[lane] = !lane_cout[lane];
-        default:   lane_flag[lane] = lane_cout[lane];
-      endcase
+      // Mask results
+      if (p2_r.op == ALU_MSEQ) begin
+        lane_flag[lane] = lane_eq[lane];
+      end else if (p2_r.op == ALU_MSNE) begin
+        lane_flag[lane] = !lane_eq[lane];
+      end else if (p2_r.op == ALU_MSLTU) begin
+        lane_flag[lane] = lane_ltu[lane];
+      end else if (p2_r.op == ALU_MSLT) begin
+        lane_flag[lane] = lane_lts[lane];
+      end else if (p2_r.op == ALU_MSLEU) begin
+        lane_flag[lane] = lane_ltu[lane] | lane_eq[lane];
+      end else if (p2_r.op == ALU_MSLE) begin
+        lane_flag[lane] = lane_lts[lane] | lane_eq[lane];
+      end else if (p2_r.op == ALU_MSGTU) begin
+        lane_flag[lane] = !(lane_ltu[lane] | lane_eq[lane]);
+      end else if (p2_r.op == ALU_MSGT) begin
+        lane_flag[lane] = !(lane_lts[lane] | lane_eq[lane]);
+      end else if (p2_r.op == ALU_MSBC) begin
+        lane_flag[lane] = !lane_cout[lane];
+      end else begin
+        lane_flag[lane] = lane_cout[lane];
+      end
 
-      case (p2_r.op)
-        ALU_MINU: lane_take_y[lane] = !lane_ltu[lane];
-        ALU_MIN:  lane_take_y[lane] = !lane_lts[lane];
-        ALU_MAXU: lane_take_y[lane] = lane_ltu[lane];
-        ALU_MAX:  lane_take_y[lane] = lane_lts[lane];
-        default:  lane_take_y[lane] = 1'b0;
-      endcase
+      // Min and max
+      if (p2_r.op == ALU_MINU) begin
+        lane_take_y[lane] = !lane_ltu[lane];
+      end else if (p2_r.op == ALU_MIN) begin
+        lane_take_y[lane] = !lane_lts[lane];
+      end else if (p2_r.op == ALU_MAXU) begin
+        lane_take_y[lane] = lane_ltu[lane];
+      end else begin
+        lane_take_y[lane] = (p2_r.op == ALU_MAX) && lane_lts[lane];
+      end
 
-      case (p2_r.op)
-        ALU_SADDU:          lane_sat[lane] = lane_cout[lane];
-        ALU_SSUBU:          lane_sat[lane] = !lane_cout[lane];
-        ALU_SADD, ALU_SSUB: lane_sat[lane] = lane_ovf[lane];
-        default:            lane_sat[lane] = 1'b0;
-      endcase
+      // Saturation
+      if (p2_r.op == ALU_SADDU) begin
+        lane_sat[lane] = lane_cout[lane];
+      end else if (p2_r.op == ALU_SSUBU) begin
+        lane_sat[lane] = !lane_cout[lane];
+      end else begin
+        lane_sat[lane] = (p2_r.op inside {ALU_SADD, ALU_SSUB}) && lane_ovf[lane];
+      end
     end
   end
 
@@ -476,16 +489,17 @@ module chv_alu_exec
         sat_byte = 8'hFF;
       end
 
-      case (p2_r.op)
-        ALU_MINU, ALU_MIN, ALU_MAXU, ALU_MAX:
+      if (p2_r.op inside {ALU_MINU, ALU_MIN, ALU_MAXU, ALU_MAX}) begin
         elem_word[p*8+:8] = lane_take_y[lane] ? p2_y_r[p*8+:8] : p2_x_r[p*8+:8];
-        ALU_SADDU, ALU_SADD, ALU_SSUBU, ALU_SSUB:
+      end else if (p2_r.op inside {ALU_SADDU, ALU_SADD, ALU_SSUBU, ALU_SSUB}) begin
         elem_word[p*8+:8] = lane_sat[lane] ? sat_byte : p2_res_r[p*8+:8];
-        ALU_AADDU, ALU_AADD, ALU_ASUBU, ALU_ASUB, ALU_SSRL, ALU_SSRA:
+      end else if (p2_r.op inside {ALU_AADDU, ALU_AADD, ALU_ASUBU, ALU_ASUB, ALU_SSRL, ALU_SSRA}) begin
         elem_word[p*8+:8] = inc_word[p*8+:8];
-        ALU_SLL, ALU_SRL, ALU_SRA: elem_word[p*8+:8] = p2_sh_r[p*8+:8];
-        default: elem_word[p*8+:8] = p2_res_r[p*8+:8];
-      endcase
+      end else if (p2_r.op inside {ALU_SLL, ALU_SRL, ALU_SRA}) begin
+        elem_word[p*8+:8] = p2_sh_r[p*8+:8];
+      end else begin
+        elem_word[p*8+:8] = p2_res_r[p*8+:8];
+      end
     end
   end
 
@@ -567,31 +581,25 @@ module chv_alu_exec
     place_data = '0;
     place_en   = '0;
     place_sat  = 1'b0;
-    case (p2_r.kind)
-      KIND_NARROW: begin
-        half_en = (p2_r.ow == 2'd1) ? {{8{lanes_on[1]}}, {8{lanes_on[0]}}} : {16{lanes_on[0]}};
-        place_en = p2_r.part[0] ? {half_en, 16'h0000} : {16'h0000, half_en};
-        place_data = (p2_r.part[0] ? {narrow_word, 16'h0000} : {16'h0000, narrow_word}) & place_en;
-        place_sat = |(narrow_sat & lanes_on);
-      end
-      KIND_MASK: begin
-        place_en   = EG_W'(lanes_on) << p2_r.bitpos;
-        place_data = EG_W'(lane_flag & lanes_on) << p2_r.bitpos;
-      end
-      KIND_MLOGIC: begin
-        place_en   = p2_r.active;
-        place_data = p2_res_r;
-      end
-      KIND_RED: begin
-        place_en   = lane_mask(p2_r.ow);
-        place_data = red_word;
-      end
-      default: begin
-        place_en   = expand_lanes(lanes_on, p2_r.ow);
-        place_data = elem_word;
-        place_sat  = |(lane_sat & lanes_on);
-      end
-    endcase
+    if (p2_r.kind == KIND_NARROW) begin
+      half_en = (p2_r.ow == 2'd1) ? {{8{lanes_on[1]}}, {8{lanes_on[0]}}} : {16{lanes_on[0]}};
+      place_en = p2_r.part[0] ? {half_en, 16'h0000} : {16'h0000, half_en};
+      place_data = (p2_r.part[0] ? {narrow_word, 16'h0000} : {16'h0000, narrow_word}) & place_en;
+      place_sat = |(narrow_sat & lanes_on);
+    end else if (p2_r.kind == KIND_MASK) begin
+      place_en   = EG_W'(lanes_on) << p2_r.bitpos;
+      place_data = EG_W'(lane_flag & lanes_on) << p2_r.bitpos;
+    end else if (p2_r.kind == KIND_MLOGIC) begin
+      place_en   = p2_r.active;
+      place_data = p2_res_r;
+    end else if (p2_r.kind == KIND_RED) begin
+      place_en   = lane_mask(p2_r.ow);
+      place_data = red_word;
+    end else begin
+      place_en   = expand_lanes(lanes_on, p2_r.ow);
+      place_data = elem_word;
+      place_sat  = |(lane_sat & lanes_on);
+    end
   end
 
   assign gather     = (p2_r.kind inside {KIND_NARROW, KIND_MASK}) && !p2_r.grp_first;

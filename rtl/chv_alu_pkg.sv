@@ -153,6 +153,28 @@ package chv_alu_pkg;
     return word;
   endfunction
 
+  // Rounding increment of a right shift under vxrm, from the kept LSB, the
+  // first bit shifted out and the OR of the bits below it
+  function automatic logic round_increment(vxrm_e vxrm, logic lsb, logic half, logic sticky);
+    if (vxrm == VXRM_RNU) begin
+      return half;
+    end else if (vxrm == VXRM_RNE) begin
+      return half & (sticky | lsb);
+    end else if (vxrm == VXRM_RDN) begin
+      return 1'b0;
+    end
+    return !lsb & (half | sticky);
+  endfunction
+
+  // Byte position bits inside an element
+  function automatic logic [1:0] elem_low_mask(logic [1:0] ow);
+    case (ow)
+      2'd0:    return 2'b00;
+      2'd1:    return 2'b01;
+      default: return 2'b11;
+    endcase
+  endfunction
+
   // Lowest and highest byte of an element lane, clipped to the EG for the
   // lanes that hold no element at this width
   function automatic logic [1:0] lane_low_byte(logic [1:0] lane, logic [1:0] ow);

@@ -4,6 +4,7 @@
 
 module chv_alu_shift
   import chv_pkg::*;
+  import chv_alu_pkg::*;
 #(
     parameter int unsigned WIDTH   = 8,
     parameter int unsigned SHAMT_W = $clog2(WIDTH)
@@ -34,13 +35,6 @@ module chv_alu_shift
   assign sticky = |spill[WIDTH-2:0];
 
   // Rounding increment
-  always_comb begin
-    case (i_vxrm)
-      VXRM_RNU: o_round = half;
-      VXRM_RNE: o_round = half & (sticky | lsb);
-      VXRM_RDN: o_round = 1'b0;
-      default:  o_round = !lsb & (half | sticky);
-    endcase
-  end
+  assign o_round = round_increment(i_vxrm, lsb, half, sticky);
 
 endmodule

@@ -72,15 +72,15 @@ module chv_div
   assign last_elem = 2'(3'd4 >> sew_lg_r) - 2'd1;
 
   always_comb begin
-    unique case (sew_lg_r)
+    case (sew_lg_r)
       2'd0: begin
-        elem_a = {{24{signed_r & dividend_r[elem_r*8+7]}}, dividend_r[elem_r*8+:8]};
-        elem_b = {{24{signed_r & divisor_word_r[elem_r*8+7]}}, divisor_word_r[elem_r*8+:8]};
+        elem_a = {{24{signed_r & dividend_r[{elem_r, 3'd7}]}}, dividend_r[{elem_r, 3'd0}+:8]};
+        elem_b = {{24{signed_r & divisor_word_r[{elem_r, 3'd7}]}}, divisor_word_r[{elem_r, 3'd0}+:8]};
       end
       2'd1: begin
-        elem_a = {{16{signed_r & dividend_r[elem_r[0]*16+15]}}, dividend_r[elem_r[0]*16+:16]};
+        elem_a = {{16{signed_r & dividend_r[{elem_r[0], 4'd15}]}}, dividend_r[{elem_r[0], 4'd0}+:16]};
         elem_b = {
-          {16{signed_r & divisor_word_r[elem_r[0]*16+15]}}, divisor_word_r[elem_r[0]*16+:16]
+          {16{signed_r & divisor_word_r[{elem_r[0], 4'd15}]}}, divisor_word_r[{elem_r[0], 4'd0}+:16]
         };
       end
       default: begin
@@ -120,7 +120,7 @@ module chv_div
   assign low_diff = {1'b0, shifted[LOW_W-1:0]} - {1'b0, divisor_r[LOW_W-1:0]};
   assign high_diff_clear = {1'b0, shifted[EG_W:LOW_W]} - {1'b0, (HIGH_W)'(divisor_r[EG_W-1:LOW_W])};
   assign high_diff_borrow = {1'b0, shifted[EG_W:LOW_W]} -
-                            {1'b0, (HIGH_W)'(divisor_r[EG_W-1:LOW_W])} - (HIGH_W + 1)'(1);
+                            {1'b0, (HIGH_W)'(divisor_r[EG_W-1:LOW_W])} - (HIGH_W + 1)'(1'b1);
 
   always_comb begin
     logic [HIGH_W:0] high_diff;
@@ -140,7 +140,7 @@ module chv_div
   logic [EG_W-1:0] placed;
   logic [EG_W-1:0] place_mask;
 
-  assign quot_mask = (width == 6'd32) ? '1 : ((EG_W'(1) << width) - EG_W'(1));
+  assign quot_mask = (width == 6'd32) ? '1 : ((EG_W'(1'b1) << width) - EG_W'(1'b1));
 
   always_comb begin
     quot_fixed = neg_quot_r ? -quot_r : quot_r;
@@ -149,14 +149,14 @@ module chv_div
     end
     rem_fixed   = neg_rem_r ? -part_r : part_r;
     elem_result = (rem_r ? rem_fixed : quot_fixed) & quot_mask;
-    unique case (sew_lg_r)
-      2'd0:    place_mask = EG_W'(8'hFF) << (elem_r * 8);
-      2'd1:    place_mask = EG_W'(16'hFFFF) << (elem_r[0] * 16);
+    case (sew_lg_r)
+      2'd0:    place_mask = EG_W'(8'hFF) << {elem_r, 3'd0};
+      2'd1:    place_mask = EG_W'(16'hFFFF) << {elem_r[0], 4'd0};
       default: place_mask = '1;
     endcase
-    unique case (sew_lg_r)
-      2'd0:    placed = elem_result << (elem_r * 8);
-      2'd1:    placed = elem_result << (elem_r[0] * 16);
+    case (sew_lg_r)
+      2'd0:    placed = elem_result << {elem_r, 3'd0};
+      2'd1:    placed = elem_result << {elem_r[0], 4'd0};
       default: placed = elem_result;
     endcase
   end
@@ -187,7 +187,7 @@ module chv_div
     end else if (i_abort) begin
       state_r <= DIV_IDLE;
     end else begin
-      unique case (state_r)
+      case (state_r)
         DIV_IDLE: begin
           if (i_start) begin
             state_r        <= DIV_PREP;

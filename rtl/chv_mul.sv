@@ -186,7 +186,7 @@ module chv_mul
       limits_ok = 1'b0;
     end
     if (step_start && use_v0 &&
-        (EG_LIMIT_W'(elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
+        ((elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
       limits_ok = 1'b0;
     end
   end
@@ -209,7 +209,7 @@ module chv_mul
   // is checked one cycle before it can be granted, so the step waiting in the
   // request register counts as issued, and the beat stage is judged for the
   // next cycle.
-  assign step_cost = (cur_r.kind == MKIND_WIDE) ? (OUT_CNT_W + 1)'(2) : (OUT_CNT_W + 1)'(1);
+  assign step_cost = (cur_r.kind == MKIND_WIDE) ? (OUT_CNT_W + 1)'(2'd2) : (OUT_CNT_W + 1)'(1'b1);
   assign credit_ok = (occupancy + req_cost + step_cost) <= (OUT_CNT_W + 1)'(OUT_DEPTH);
   assign pipe_ok = (cur_r.kind == MKIND_DIV) ? (div_free && !req_div) : !beat_block_next;
 
@@ -256,7 +256,7 @@ module chv_mul
       elem = elem_base + ELEM_W'(i);
       step.active[i] = (i < (4 >> cur_r.sew_lg)) &&
                        (elem >= ELEM_W'(cur_r.vstart)) &&
-                       (elem < ELEM_W'(cur_r.vl)) &&
+                       (elem < cur_r.vl) &&
                        (cur_r.vm || i_v0[elem[ELEM_IDX_W-1:0]]);
     end
     if (cur_r.kind == MKIND_WIDE) begin

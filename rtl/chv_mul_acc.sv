@@ -55,9 +55,9 @@ module chv_mul_acc
             ((PROD_W + 17)'($signed(slot_product[q])) <<< (8 * ((q & 1) + (q >> 1))));
       end
     end
-    wide_sum = ACC_W'(pass_sum);
+    wide_sum = {{(ACC_W - PROD_W - 17) {pass_sum[PROD_W+16]}}, pass_sum};
     combined = '0;
-    unique case (i_beat.step.sew_lg)
+    case (i_beat.step.sew_lg)
       2'd0: begin
         for (int unsigned q = 0; q < NUM_SLICES; q++) begin
           combined[q*16+:16] = i_beat.slots[q] ? slot_product[q][15:0] : 16'h0000;

@@ -61,7 +61,7 @@ module chv_mul_beat
     vdq_pop = '0;
     if (i_arrival.three) begin
       if (i_arrival.step.wide) begin
-        unique case ({
+        case ({
           i_arrival.step.wr_hi, i_arrival.step.wr_lo
         })
           2'b11:   addend = {vdq_r[1], vdq_r[0]};
@@ -82,7 +82,7 @@ module chv_mul_beat
   function automatic logic [ACC_W-1:0] place_addend(logic [EG_W-1:0] word, logic [1:0] sew_lg);
     logic [ACC_W-1:0] lanes;
     lanes = '0;
-    unique case (sew_lg)
+    case (sew_lg)
       2'd0: begin
         for (int unsigned e = 0; e < 4; e++) begin
           lanes[e*16+:8] = word[e*8+:8];
@@ -114,7 +114,7 @@ module chv_mul_beat
       if (arr_mul) begin
         for (int unsigned n = 0; n < 2; n++) begin
           if (n < vdq_pop) begin
-            queue = {{EG_W{1'b0}}, queue[VDQ_DEPTH-1:1]};
+            queue = queue >> EG_W;
             count = count - 2'd1;
           end
         end
@@ -211,7 +211,7 @@ module chv_mul_beat
       logic       a_top;
       logic       b_top;
       slot = beat_t[1:0] + 2'(k);
-      unique case (beat_step.sew_lg)
+      case (beat_step.sew_lg)
         2'd0: begin
           a_byte = slot;
           b_byte = slot;
@@ -233,8 +233,8 @@ module chv_mul_beat
       endcase
       if (beat_valid && (!beat_half || k < 2)) begin
         slice_en[k]       = 1'b1;
-        slice_a[k]        = beat_a[a_byte*8+:8];
-        slice_b[k]        = beat_b[b_byte*8+:8];
+        slice_a[k]        = beat_a[{a_byte, 3'd0}+:8];
+        slice_b[k]        = beat_b[{b_byte, 3'd0}+:8];
         slice_a_signed[k] = beat_step.a_signed & a_top;
         slice_b_signed[k] = beat_step.b_signed & b_top;
       end

@@ -119,7 +119,7 @@ package chv_mul_pkg;
 
   // Scalar operand repeated over the elements of a word
   function automatic logic [EG_W-1:0] replicate(logic [EG_W-1:0] value, logic [1:0] sew_lg);
-    unique case (sew_lg)
+    case (sew_lg)
       2'd0:    return {4{value[7:0]}};
       2'd1:    return {2{value[15:0]}};
       default: return value;
@@ -139,7 +139,7 @@ package chv_mul_pkg;
 
   // Smaller of an element count and vl
   function automatic logic [ELEM_W-1:0] clip_vl(logic [ELEM_W:0] elem, logic [VL_W-1:0] vl);
-    return (elem > (ELEM_W + 1)'(vl)) ? ELEM_W'(vl) : ELEM_W'(elem);
+    return (elem > (ELEM_W + 1)'(vl)) ? vl : ELEM_W'(elem);
   endfunction
 
 endpackage

@@ -5,6 +5,7 @@
 module chv_mul_round
   import chv_pkg::*;
   import chv_mul_pkg::*;
+  import chv_alu_pkg::round_increment;
 (
     input  logic      [WIN_DEPTH-1:0] i_flush_mask,
     // Only the step record of the beat is used here
@@ -35,7 +36,7 @@ module chv_mul_round
   always_comb begin
     narrow = '0;
     sat    = '0;
-    unique case (rstep.sew_lg)
+    case (rstep.sew_lg)
       2'd0: begin
         for (int unsigned e = 0; e < 4; e++) begin
           logic [15:0] lane;
@@ -43,7 +44,7 @@ module chv_mul_round
           if (rstep.smul) begin
             sat[e] = !lane[15] && lane[14];
             narrow[e*8+:8] = sat[e] ? 8'h7F :
-                lane[14:7] + 8'(round_bit(lane[7], lane[6], |lane[5:0], rstep.vxrm));
+                lane[14:7] + 8'(round_increment(rstep.vxrm, lane[7], lane[6], |lane[5:0]));
           end else begin
             narrow[e*8+:8] = rstep.high ? lane[15:8] : lane[7:0];
           end
@@ -56,7 +57,7 @@ module chv_mul_round
           if (rstep.smul) begin
             sat[e] = !lane[31] && lane[30];
             narrow[e*16+:16] = sat[e] ? 16'h7FFF :
-                lane[30:15] + 16'(round_bit(lane[15], lane[14], |lane[13:0], rstep.vxrm));
+                lane[30:15] + 16'(round_increment(rstep.vxrm, lane[15], lane[14], |lane[13:0]));
           end else begin
             narrow[e*16+:16] = rstep.high ? lane[31:16] : lane[15:0];
           end
@@ -66,7 +67,7 @@ module chv_mul_round
         if (rstep.smul) begin
           sat[0] = !i_acc[63] && i_acc[62];
           narrow = sat[0] ? 32'h7FFF_FFFF :
-              i_acc[62:31] + 32'(round_bit(i_acc[31], i_acc[30], |i_acc[29:0], rstep.vxrm));
+              i_acc[62:31] + 32'(round_increment(rstep.vxrm, i_acc[31], i_acc[30], |i_acc[29:0]));
         end else begin
           narrow = rstep.high ? i_acc[63:32] : i_acc[31:0];
         end
@@ -75,15 +76,6 @@ module chv_mul_round
     narrow_en = EG_W'(expand(rstep.active, rstep.sew_lg));
     wide_en   = expand(rstep.active, rstep.sew_lg + 2'd1);
   end
-
-  function automatic logic round_bit(logic lsb, logic half_bit, logic sticky, vxrm_e vxrm);
-    unique case (vxrm)
-      VXRM_RNU: return half_bit;
-      VXRM_RNE: return half_bit & (sticky | lsb);
-      VXRM_RDN: return 1'b0;
-      default:  return !lsb & (half_bit | sticky);
-    endcase
-  endfunction
 
   // Writes of the step
 
@@ -97,7 +89,7 @@ module chv_mul_round
     o_hi          = '0;
     o_hi.entry    = rstep.entry;
     o_hi.wr       = 1'b1;
-    o_hi.addr     = rstep.addr + EG_ADDR_W'(1);
+    o_hi.addr     = rstep.addr + EG_ADDR_W'(1'b1);
     o_hi.data     = i_acc[ACC_W-1:EG_W];
     o_hi.bit_en   = wide_en[ACC_W-1:EG_W];
     o_hi.end_elem = clip_vl((ELEM_W + 1)'(rstep.elem_base) + span, rstep.vl);

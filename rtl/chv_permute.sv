@@ -129,7 +129,13 @@ module chv_permute
     logic        [LANES-1:0]    mask;
     logic        [EG_W-1:0]     index;
     logic        [ELEM_W-1:0]   elem;
+    logic        [ELEM_W-1:0]   bit_elem;
+    logic        [OFFSET_W-1:0] elem_wide;
+    logic                       in_range;
 
+    bit_elem   = '0;
+    elem_wide  = '0;
+    in_range   = 1'b0;
     rd0        = 1'b0;
     rd1        = 1'b0;
     addr0      = cur_r.vs1_lo + EG_ADDR_W'(step_r);
@@ -157,13 +163,13 @@ module chv_permute
       elem    = elem_base + ELEM_W'(j);
       body[j] = (j <= 32'(lane_count)) &&
                 ((elem >= ELEM_W'(cur_r.vstart)) || (cur_r.op == PERM_MV_S_X)) &&
-                (elem < ELEM_W'(cur_r.vl));
+                (elem < cur_r.vl);
       mask[j] = cur_r.vm || i_v0[elem[ELEM_IDX_W-1:0]];
     end
 
     // Source groups of a slide step
-    hi_eg = $signed(OFFSET_W'(step_r)) + cur_r.base + OFFSET_W'(!cur_r.rem_zero);
     lo_eg = $signed(OFFSET_W'(step_r)) + cur_r.base;
+    hi_eg = lo_eg + $signed({{(OFFSET_W - 1) {1'b0}}, !cur_r.rem_zero});
     hi_ok = !cur_r.no_read && (hi_eg >= 0) && (hi_eg <= $signed(OFFSET_W'(cur_r.src_last)));
     lo_ok = !cur_r.no_read && (lo_eg >= 0) && (lo_eg <= $signed(OFFSET_W'(cur_r.src_last)));
 
@@ -171,12 +177,12 @@ module chv_permute
     if (!cur_r.ei16) begin
       index = lane_value(index_view[31:0], lane_r, cur_r.sew_lg);
     end else if (cur_r.sew_lg == 2'd2) begin
-      index = EG_W'(index_view[16*step_r[0]+:16]);
+      index = EG_W'(index_view[{1'b0, step_r[0], 4'd0}+:16]);
     end else begin
-      index = EG_W'(index_view[16*lane_r+:16]);
+      index = EG_W'(index_view[{lane_r, 4'd0}+:16]);
     end
 
-    unique case (cur_r.kind)
+    case (cur_r.kind)
       PK_NONE: begin
         step.wr   = 1'b0;
         final_step = 1'b1;
@@ -193,7 +199,7 @@ module chv_permute
         rd0        = cur_r.src_vec;
         rd1        = cur_r.read_vs2;
         step.lanes = body;
-        step.pick  = cur_r.merge ? mask : (cur_r.read_vs2 ? '0 : '1);
+        step.pick  = cur_r.merge ? mask : {LANES{!cur_r.read_vs2}};
       end
 
       PK_ID: step.lanes = body & mask;
@@ -208,9 +214,8 @@ module chv_permute
         rd1            = 1'b1;
         step.elem_base = {1'b0, step_r[1:0], 5'd0};
         for (int unsigned b = 0; b < EG_W; b++) begin
-          logic [ELEM_W-1:0] bit_elem;
           bit_elem       = {1'b0, step_r[1:0], 5'(b)};
-          step.bit_en[b] = (bit_elem < ELEM_W'(cur_r.vl)) &&
+          step.bit_en[b] = (bit_elem < cur_r.vl) &&
                            (cur_r.vm || i_v0[bit_elem[ELEM_IDX_W-1:0]]);
         end
         step.wr = cur_r.op inside {PERM_MSBF, PERM_MSIF, PERM_MSOF};
@@ -219,30 +224,24 @@ module chv_permute
       PK_SLIDE: begin
         if (phase_r == PH_PRIME) begin
           rd1        = lo_ok;
-          addr1      = cur_r.vs2_lo + EG_ADDR_W'(lo_eg);
+          addr1      = cur_r.vs2_lo + lo_eg[EG_ADDR_W-1:0];
           step.wr    = 1'b0;
           final_step = 1'b0;
         end else begin
           rd1   = hi_ok;
-          addr1 = cur_r.vs2_lo + EG_ADDR_W'(hi_eg);
+          addr1 = cur_r.vs2_lo + hi_eg[EG_ADDR_W-1:0];
           for (int unsigned j = 0; j < LANES; j++) begin
-            logic [OFFSET_W-1:0] elem_wide;
             elem_wide = OFFSET_W'(elem_base) + OFFSET_W'(j);
-            unique case (cur_r.op)
-              PERM_SLIDEUP: step.lanes[j] = body[j] && mask[j] && (elem_wide >= cur_r.offset);
-              PERM_SLIDEDOWN: begin
-                step.lanes[j] = body[j] && mask[j];
-                step.zero[j]  = (elem_wide + cur_r.offset) >= OFFSET_W'(cur_r.vlmax);
-              end
-              PERM_SLIDE1UP: begin
-                step.lanes[j]       = body[j] && mask[j];
-                step.scalar_lane[j] = elem_wide == '0;
-              end
-              default: begin
-                step.lanes[j]       = body[j] && mask[j];
-                step.scalar_lane[j] = elem_wide == OFFSET_W'(cur_r.vl - VL_W'(1));
-              end
-            endcase
+            step.lanes[j] = body[j] && mask[j];
+            if (cur_r.op == PERM_SLIDEUP) begin
+              step.lanes[j] = step.lanes[j] && (elem_wide >= cur_r.offset);
+            end else if (cur_r.op == PERM_SLIDEDOWN) begin
+              step.zero[j] = (elem_wide + cur_r.offset) >= OFFSET_W'(cur_r.vlmax);
+            end else if (cur_r.op == PERM_SLIDE1UP) begin
+              step.scalar_lane[j] = elem_wide == '0;
+            end else begin
+              step.scalar_lane[j] = elem_wide == OFFSET_W'(cur_r.vl - VL_W'(1'b1));
+            end
           end
         end
       end
@@ -260,39 +259,34 @@ module chv_permute
       end
 
       PK_GATHER_V: begin
-        unique case (phase_r)
-          PH_INDEX0, PH_INDEX1: begin
-            rd0             = 1'b1;
-            step.index      = 1'b1;
-            step.index_half = phase_r == PH_INDEX1;
-            step.wr         = 1'b0;
-            boundary        = phase_r == PH_INDEX0;
-            final_step      = 1'b0;
-            if (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) begin
-              addr0 = cur_r.vs1_lo + EG_ADDR_W'({step_r, phase_r == PH_INDEX1});
-            end else if (cur_r.ei16 && (cur_r.sew_lg == 2'd2)) begin
-              addr0 = cur_r.vs1_lo + EG_ADDR_W'(step_r >> 1);
-            end
+        in_range = index < EG_W'(cur_r.vlmax);
+        if (phase_r inside {PH_INDEX0, PH_INDEX1}) begin
+          rd0             = 1'b1;
+          step.index      = 1'b1;
+          step.index_half = phase_r == PH_INDEX1;
+          step.wr         = 1'b0;
+          boundary        = phase_r == PH_INDEX0;
+          final_step      = 1'b0;
+          if (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) begin
+            addr0 = cur_r.vs1_lo + EG_ADDR_W'({step_r, phase_r == PH_INDEX1});
+          end else if (cur_r.ei16 && (cur_r.sew_lg == 2'd2)) begin
+            addr0 = cur_r.vs1_lo + EG_ADDR_W'(step_r >> 1);
           end
-          PH_WAIT: begin
-            pass       = 1'b0;
-            boundary   = 1'b0;
-            final_step = 1'b0;
-          end
-          default: begin
-            logic in_range;
-            boundary             = 1'b0;
-            in_range             = index < EG_W'(cur_r.vlmax);
-            step.lanes[lane_r]   = body[lane_r] && mask[lane_r];
-            step.zero[lane_r]    = !in_range;
-            step.lane            = lane_r;
-            step.shift           = {1'b0, index[1:0] & lane_count} << cur_r.sew_lg;
-            step.wr              = lane_r == lane_count;
-            rd1                  = body[lane_r] && mask[lane_r] && in_range;
-            addr1                = cur_r.vs2_lo + EG_ADDR_W'(index[ELEM_IDX_W-1:0] >> sh);
-            final_step           = final_step && (lane_r == lane_count);
-          end
-        endcase
+        end else if (phase_r == PH_WAIT) begin
+          pass       = 1'b0;
+          boundary   = 1'b0;
+          final_step = 1'b0;
+        end else begin
+          boundary           = 1'b0;
+          step.lanes[lane_r] = body[lane_r] && mask[lane_r];
+          step.zero[lane_r]  = !in_range;
+          step.lane          = lane_r;
+          step.shift         = {1'b0, index[1:0] & lane_count} << cur_r.sew_lg;
+          step.wr            = lane_r == lane_count;
+          rd1                = body[lane_r] && mask[lane_r] && in_range;
+          addr1              = cur_r.vs2_lo + (index[ELEM_IDX_W-1:0] >> sh);
+          final_step         = final_step && (lane_r == lane_count);
+        end
       end
 
       PK_COMPRESS: begin
@@ -304,7 +298,10 @@ module chv_permute
         step.wr    = 1'b0;
       end
 
+      // Unused encodings, because the kind register is only loaded with named kinds
+      // verilator coverage_off
       default: ;
+      // verilator coverage_on
     endcase
 
     if (cur_r.kind != PK_SCAN) begin
@@ -418,25 +415,24 @@ module chv_permute
       end
 
       if (load && !final_load) begin
-        unique case (phase_r)
-          PH_PRIME: phase_r <= PH_MAIN;
-          PH_INDEX0: begin
-            phase_r <= (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) ? PH_INDEX1 : PH_WAIT;
+        if (phase_r == PH_PRIME) begin
+          phase_r <= PH_MAIN;
+        end else if (phase_r == PH_INDEX0) begin
+          phase_r <= (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) ? PH_INDEX1 : PH_WAIT;
+        end else if (phase_r == PH_INDEX1) begin
+          phase_r <= PH_WAIT;
+        end else if (phase_r == PH_WAIT) begin
+          phase_r <= PH_ELEM;
+          lane_r  <= '0;
+        end else if (phase_r == PH_ELEM) begin
+          lane_r <= lane_r + 2'd1;
+          if (lane_r == lane_count) begin
+            phase_r <= PH_INDEX0;
+            step_r  <= step_r + STEP_W'(1'b1);
           end
-          PH_INDEX1: phase_r <= PH_WAIT;
-          PH_WAIT: begin
-            phase_r <= PH_ELEM;
-            lane_r  <= '0;
-          end
-          PH_ELEM: begin
-            lane_r <= lane_r + 2'd1;
-            if (lane_r == lane_count) begin
-              phase_r <= PH_INDEX0;
-              step_r  <= step_r + STEP_W'(1);
-            end
-          end
-          default: step_r <= step_r + STEP_W'(1);
-        endcase
+        end else begin
+          step_r <= step_r + STEP_W'(1'b1);
+        end
       end
 
       if (req_stop) begin

@@ -37,16 +37,18 @@ module chv_permute_decode
     sew_lg = i_uop.eew[1:0];
     sh = elems_log2(sew_lg);
     vmax = vlmax(i_uop.vtype);
-    dst_egs = (EG_ADDR_W + 1)'(i_uop.dst.hi) - (EG_ADDR_W + 1)'(i_uop.dst.lo) + (EG_ADDR_W + 1)'(1);
+    dst_egs = (EG_ADDR_W + 1)'(i_uop.dst.hi) - (EG_ADDR_W + 1)'(i_uop.dst.lo) + (EG_ADDR_W + 1)'(1'b1);
 
     // Element count. A scalar move writes element 0 whenever vstart is below
     // vl, even though element 0 is then below vstart.
     vstart = (op == PERM_MV_S_X) ? '0 : i_uop.vstart;
-    unique case (op)
-      PERM_MVNR:   vl = VL_W'(dst_egs << sh);
-      PERM_MV_S_X: vl = (i_uop.vl > VL_W'(i_uop.vstart)) ? VL_W'(1) : '0;
-      default:     vl = i_uop.vl;
-    endcase
+    if (op == PERM_MVNR) begin
+      vl = dst_egs << sh;
+    end else if (op == PERM_MV_S_X) begin
+      vl = (i_uop.vl > VL_W'(i_uop.vstart)) ? VL_W'(1'b1) : '0;
+    end else begin
+      vl = i_uop.vl;
+    end
     none = vl <= VL_W'(vstart);
 
     o_instr = '0;
@@ -69,22 +71,27 @@ module chv_permute_decode
     o_instr.vs2_lo = i_uop.src[OPND_VS2].lo;
     o_instr.dst_lo = i_uop.dst.lo;
     o_first = STEP_W'(vstart >> sh);
-    o_instr.last = STEP_W'((vl - VL_W'(1)) >> sh);
-    o_instr.src_last = STEP_W'((vmax - VL_W'(1)) >> sh);
+    o_instr.last = STEP_W'((vl - VL_W'(1'b1)) >> sh);
+    o_instr.src_last = STEP_W'((vmax - VL_W'(1'b1)) >> sh);
 
     // Kind
-    unique case (op)
-      PERM_SLIDEUP, PERM_SLIDEDOWN, PERM_SLIDE1UP, PERM_SLIDE1DOWN: o_instr.kind = PK_SLIDE;
-      PERM_RGATHER, PERM_RGATHEREI16: begin
-        o_instr.kind = (i_uop.src1_kind == SRC_VEC) ? PK_GATHER_V : PK_GATHER_X;
-      end
-      PERM_COMPRESS:                                                o_instr.kind = PK_COMPRESS;
-      PERM_MERGE, PERM_MV, PERM_MV_S_X, PERM_MVNR:                  o_instr.kind = PK_MOVE;
-      PERM_MV_X_S:                                                  o_instr.kind = PK_SCALAR;
-      PERM_CPOP, PERM_FIRST, PERM_MSBF, PERM_MSIF, PERM_MSOF:       o_instr.kind = PK_SCAN;
-      PERM_IOTA:                                                    o_instr.kind = PK_IOTA;
-      default:                                                      o_instr.kind = PK_ID;
-    endcase
+    if (op inside {PERM_SLIDEUP, PERM_SLIDEDOWN, PERM_SLIDE1UP, PERM_SLIDE1DOWN}) begin
+      o_instr.kind = PK_SLIDE;
+    end else if (op inside {PERM_RGATHER, PERM_RGATHEREI16}) begin
+      o_instr.kind = (i_uop.src1_kind == SRC_VEC) ? PK_GATHER_V : PK_GATHER_X;
+    end else if (op == PERM_COMPRESS) begin
+      o_instr.kind = PK_COMPRESS;
+    end else if (op inside {PERM_MERGE, PERM_MV, PERM_MV_S_X, PERM_MVNR}) begin
+      o_instr.kind = PK_MOVE;
+    end else if (op == PERM_MV_X_S) begin
+      o_instr.kind = PK_SCALAR;
+    end else if (op inside {PERM_CPOP, PERM_FIRST, PERM_MSBF, PERM_MSIF, PERM_MSOF}) begin
+      o_instr.kind = PK_SCAN;
+    end else if (op == PERM_IOTA) begin
+      o_instr.kind = PK_IOTA;
+    end else begin
+      o_instr.kind = PK_ID;
+    end
     if (none && (op != PERM_MV_X_S)) begin
       o_instr.kind = PK_NONE;
     end
@@ -93,7 +100,7 @@ module chv_permute_decode
     // Mask scans step over mask words
     if (o_instr.kind == PK_SCAN) begin
       o_first = '0;
-      o_instr.last = STEP_W'((vl - VL_W'(1)) >> 5);
+      o_instr.last = STEP_W'((vl - VL_W'(1'b1)) >> 5);
     end
     if (o_instr.kind inside {PK_NONE, PK_SCALAR}) begin
       o_first = '0;
@@ -102,20 +109,20 @@ module chv_permute_decode
 
     // Slide offset, clamped above every VLMAX
     up = op inside {PERM_SLIDEUP, PERM_SLIDE1UP};
-    offset_raw = (op inside {PERM_SLIDE1UP, PERM_SLIDE1DOWN}) ? XLEN'(1) : i_uop.scalar;
-    offset = (offset_raw > XLEN'(255)) ? OFFSET_W'(255) : OFFSET_W'(offset_raw);
+    offset_raw = (op inside {PERM_SLIDE1UP, PERM_SLIDE1DOWN}) ? XLEN'(1'b1) : i_uop.scalar;
+    offset = (offset_raw > XLEN'(8'd255)) ? OFFSET_W'(255) : OFFSET_W'(offset_raw);
     delta = up ? -$signed(offset) : $signed(offset);
-    rem = 2'(delta) & 2'((3'd1 << sh) - 3'd1);
+    rem = delta[1:0] & 2'((3'd1 << sh) - 3'd1);
     o_instr.offset = offset;
     o_instr.base = delta >>> sh;
     o_instr.rem_zero = rem == 2'd0;
-    o_instr.shift = (rem == 2'd0) ? 3'd4 : 3'({1'b0, rem} << sew_lg);
+    o_instr.shift = (rem == 2'd0) ? 3'd4 : ({1'b0, rem} << sew_lg);
     o_instr.no_read  = up ? ({{(OFFSET_W - VL_W) {1'b0}}, vl} <= offset) :
                                ({{(OFFSET_W - VL_W) {1'b0}}, vmax} <= offset);
 
     // vrgather.vx and .vi read one element for the whole group
     o_instr.gather_ok = i_uop.scalar < XLEN'(vmax);
-    o_instr.gather_eg = i_uop.src[OPND_VS2].lo + EG_ADDR_W'(i_uop.scalar[ELEM_IDX_W-1:0] >> sh);
+    o_instr.gather_eg = i_uop.src[OPND_VS2].lo + (i_uop.scalar[ELEM_IDX_W-1:0] >> sh);
     if (o_instr.kind == PK_GATHER_X) begin
       o_instr.shift = {1'b0, i_uop.scalar[1:0] & 2'((3'd1 << sh) - 3'd1)} << sew_lg;
     end
@@ -123,20 +130,16 @@ module chv_permute_decode
     // First phase
     lo_eg = $signed(OFFSET_W'(o_first)) + o_instr.base;
     o_first_phase = PH_MAIN;
-    unique case (o_instr.kind)
-      PK_SLIDE: begin
-        if (!o_instr.rem_zero && !o_instr.no_read && (lo_eg >= 0) && (lo_eg <= $signed(
-                OFFSET_W'(o_instr.src_last)
-            ))) begin
-          o_first_phase = PH_PRIME;
-        end
+    if (o_instr.kind == PK_SLIDE) begin
+      if (!o_instr.rem_zero && !o_instr.no_read && (lo_eg >= 0) &&
+          (lo_eg <= $signed(OFFSET_W'(o_instr.src_last)))) begin
+        o_first_phase = PH_PRIME;
       end
-      PK_GATHER_X: begin
-        if (o_instr.gather_ok) o_first_phase = PH_PRIME;
-      end
-      PK_GATHER_V: o_first_phase = PH_INDEX0;
-      default:     o_first_phase = PH_MAIN;
-    endcase
+    end else if (o_instr.kind == PK_GATHER_X) begin
+      if (o_instr.gather_ok) o_first_phase = PH_PRIME;
+    end else if (o_instr.kind == PK_GATHER_V) begin
+      o_first_phase = PH_INDEX0;
+    end
   end
 
 endmodule

@@ -114,6 +114,13 @@ module chv_permute_exec
     logic [1:0]          sb_lg;
     logic                state_clear;
 
+    element       = '0;
+    moved         = '0;
+    word          = '0;
+    bits          = '0;
+    running       = '0;
+    set           = '0;
+    lowest        = '0;
     state_clear   = p1_r.first;
     hold_nxt      = hold_r;
     acc_nxt       = state_clear ? '0 : acc_r;
@@ -140,12 +147,14 @@ module chv_permute_exec
 
     src_a  = p1_r.rd0 ? i_rd_data[0] : p1_r.sword;
     src_b  = i_rd_data[1];
-    window = {i_rd_data[1], hold_r} >> (8 * p1_r.shift);
+    window = {i_rd_data[1], hold_r} >> {p1_r.shift, 3'd0};
 
-    unique case (p1_r.kind)
+    case (p1_r.kind)
+      PK_NONE: ;
+
       PK_SCALAR: begin
         element = i_rd_data[1];
-        unique case (sb_lg)
+        case (sb_lg)
           2'd0:    o_result.data = {{24{element[7]}}, element[7:0]};
           2'd1: begin
             o_result.data = p1_r.fp_box ? {16'hFFFF, element[15:0]} :
@@ -169,8 +178,8 @@ module chv_permute_exec
         word = '0;
         for (int unsigned j = 0; j < LANES; j++) begin
           logic [EG_W-1:0] value;
-          value = EG_W'(p1_r.elem_base) + EG_W'(j);
-          unique case (sb_lg)
+          value = EG_W'(p1_r.elem_base) + j;
+          case (sb_lg)
             2'd0:    word[8*j+:8] = value[7:0];
             2'd1:    if (j < 2) word[16*j+:16] = value[15:0];
             default: if (j == 0) word = value;
@@ -185,7 +194,7 @@ module chv_permute_exec
         if (state_clear) running = '0;
         word = '0;
         for (int unsigned j = 0; j < LANES; j++) begin
-          unique case (sb_lg)
+          case (sb_lg)
             2'd0:    word[8*j+:8] = running;
             2'd1:    if (j < 2) word[16*j+:16] = 16'(running);
             default: if (j == 0) word = EG_W'(running);
@@ -198,25 +207,28 @@ module chv_permute_exec
 
       PK_SCAN: begin
         set    = i_rd_data[1] & p1_r.bit_en;
-        lowest = set & (~set + EG_W'(1));
-        word   = '0;
-        if (!found_nxt) begin
-          unique case (p1_r.op)
-            PERM_MSBF: word = (set == '0) ? '1 : (lowest - EG_W'(1));
-            PERM_MSIF: word = (set == '0) ? '1 : (lowest | (lowest - EG_W'(1)));
-            default:   word = lowest;
-          endcase
+        lowest = set & (~set + EG_W'(1'b1));
+        if (found_nxt) begin
+          word = '0;
+        end else if (p1_r.op == PERM_MSBF) begin
+          word = (set == '0) ? '1 : (lowest - EG_W'(1'b1));
+        end else if (p1_r.op == PERM_MSIF) begin
+          word = (set == '0) ? '1 : (lowest | (lowest - EG_W'(1'b1)));
+        end else begin
+          word = lowest;
         end
         if (!found_nxt && (set != '0)) begin
-          first_idx_nxt = COUNT_W'(p1_r.elem_base) + COUNT_W'(lowest_set(set));
+          first_idx_nxt = p1_r.elem_base + COUNT_W'(lowest_set(set));
         end
         found_nxt = found_nxt || (set != '0);
         count_nxt = count_nxt + COUNT_W'(popcount(set));
-        unique case (p1_r.op)
-          PERM_CPOP:  o_result.data = EG_W'(count_nxt);
-          PERM_FIRST: o_result.data = found_nxt ? EG_W'(first_idx_nxt) : '1;
-          default:    o_result.data = word;
-        endcase
+        if (p1_r.op == PERM_CPOP) begin
+          o_result.data = EG_W'(count_nxt);
+        end else if (p1_r.op == PERM_FIRST) begin
+          o_result.data = found_nxt ? EG_W'(first_idx_nxt) : '1;
+        end else begin
+          o_result.data = word;
+        end
       end
 
       PK_SLIDE: begin
@@ -232,13 +244,13 @@ module chv_permute_exec
       end
 
       PK_GATHER_X: begin
-        element = replicate(hold_r >> (8 * p1_r.shift), sb_lg);
+        element = replicate(hold_r >> {p1_r.shift, 3'd0}, sb_lg);
         if (p1_r.rd1) hold_nxt = i_rd_data[1];
         o_result.data = (p1_r.zero[0]) ? '0 : element;
       end
 
       PK_GATHER_V: begin
-        element = replicate(i_rd_data[1] >> (8 * p1_r.shift), sb_lg);
+        element = replicate(i_rd_data[1] >> {p1_r.shift, 3'd0}, sb_lg);
         if (p1_r.zero[p1_r.lane]) element = '0;
         if (!p1_r.index) begin
           for (int unsigned b = 0; b < EG_W; b++) begin
@@ -260,10 +272,10 @@ module chv_permute_exec
         fill   = fill_nxt;
         for (int unsigned j = 0; j < LANES; j++) begin
           if (select[j]) begin
-            unique case (sb_lg)
-              2'd0:    pack_nxt[8*fill+:8] = i_rd_data[1][8*j+:8];
-              2'd1:    pack_nxt[16*fill+:16] = i_rd_data[1][16*j+:16];
-              default: pack_nxt[32*fill[0]+:32] = i_rd_data[1];
+            case (sb_lg)
+              2'd0:    pack_nxt[{fill, 3'd0}+:8] = i_rd_data[1][8*j+:8];
+              2'd1:    pack_nxt[{fill[1:0], 4'd0}+:16] = i_rd_data[1][16*j+:16];
+              default: pack_nxt[{fill[0], 5'd0}+:32] = i_rd_data[1];
             endcase
             fill = fill + 3'd1;
           end
@@ -279,13 +291,16 @@ module chv_permute_exec
           o_result.done  = p1_r.last && (out_step_nxt == (STEP_W + 1)'(p1_r.dst_last));
           pack_nxt       = pack_nxt >> EG_W;
           fill           = fill - lanes_n;
-          out_step_nxt   = out_step_nxt + (STEP_W + 1)'(1);
+          out_step_nxt   = out_step_nxt + (STEP_W + 1)'(1'b1);
         end
         fill_nxt    = fill;
         drain_start = p1_valid_r && p1_r.last && !o_result.done && !i_drop_mask[p1_r.entry];
       end
 
+      // Unused encodings, because the kind register is only loaded with named kinds
+      // verilator coverage_off
       default: ;
+      // verilator coverage_on
     endcase
 
     // Remaining compress groups, one write a cycle
@@ -346,7 +361,7 @@ module chv_permute_exec
         drain_sew_r   <= p1_r.sew_lg;
       end else if (drain_r && i_drain_room) begin
         drain_lead_r <= 1'b0;
-        out_step_r   <= out_step_r + (STEP_W + 1)'(1);
+        out_step_r   <= out_step_r + (STEP_W + 1)'(1'b1);
         if (o_result.done) drain_r <= 1'b0;
       end
 

@@ -129,7 +129,7 @@ package chv_permute_pkg;
     logic [EG_W-1:0] bits;
     bits = '0;
     for (int unsigned b = 0; b < EG_W; b++) begin
-      unique case (sew_lg)
+      case (sew_lg)
         2'd0:    bits[b] = lanes[b/8];
         2'd1:    bits[b] = lanes[b/16];
         default: bits[b] = lanes[0];
@@ -140,7 +140,7 @@ package chv_permute_pkg;
 
   // Low SEW bits of a value copied to every lane
   function automatic logic [EG_W-1:0] replicate(logic [EG_W-1:0] value, logic [1:0] sew_lg);
-    unique case (sew_lg)
+    case (sew_lg)
       2'd0:    return {4{value[7:0]}};
       2'd1:    return {2{value[15:0]}};
       default: return value;
@@ -150,9 +150,9 @@ package chv_permute_pkg;
   // Lane j of a word, zero-extended
   function automatic logic [EG_W-1:0] lane_value(logic [EG_W-1:0] word, logic [1:0] lane,
                                                  logic [1:0] sew_lg);
-    unique case (sew_lg)
-      2'd0:    return EG_W'(word[8*lane+:8]);
-      2'd1:    return EG_W'(word[16*lane[0]+:16]);
+    case (sew_lg)
+      2'd0:    return EG_W'(word[{lane, 3'd0}+:8]);
+      2'd1:    return EG_W'(word[{lane[0], 4'd0}+:16]);
       default: return word;
     endcase
   endfunction
@@ -170,8 +170,8 @@ package chv_permute_pkg;
   function automatic logic [4:0] lowest_set(logic [EG_W-1:0] bits);
     logic [4:0] index;
     index = '0;
-    for (int b = EG_W - 1; b >= 0; b--) begin
-      if (bits[b]) index = 5'(b);
+    for (int unsigned b = EG_W; b > 0; b--) begin
+      if (bits[b-1]) index = 5'(b - 1);
     end
     return index;
   endfunction
