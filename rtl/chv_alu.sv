@@ -608,6 +608,8 @@ module chv_alu
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_alu_halt_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -623,5 +625,6 @@ module chv_alu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     occupancy <= (OUT_CNT_W + 1)'(OUT_DEPTH));
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -243,7 +243,10 @@ module chv_div
             state_r <= DIV_IDLE;
           end
         end
+        // Unused encodings, because the state register is only loaded with the five named states
+        // verilator coverage_off
         default: state_r <= DIV_IDLE;
+        // verilator coverage_on
       endcase
     end
   end
@@ -257,6 +260,8 @@ module chv_div
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_div_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -269,5 +274,6 @@ module chv_div
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == DIV_LOOP |-> count_r != 6'd0 && count_r <= 6'd32);
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -664,6 +664,8 @@ module chv_mul
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   // No bundle reads one bank three times
   chv_mul_rd_banks :
@@ -672,5 +674,6 @@ module chv_mul
       !((o_rd_req.addr[0][1:0] == o_rd_req.addr[1][1:0]) &&
         (o_rd_req.addr[1][1:0] == o_rd_req.addr[2][1:0])));
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -127,6 +127,8 @@ module chv_mul_queue
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_mul_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -136,5 +138,6 @@ module chv_mul_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_div.valid |-> !i_lo.valid && !i_hi.valid);
 `endif
+  // verilator coverage_on
 
 endmodule

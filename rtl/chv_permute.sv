@@ -678,6 +678,8 @@ module chv_permute
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_permute_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -695,5 +697,6 @@ module chv_permute
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_evt.halted |-> !(o_wr_req.valid && (o_wr_req.entry == o_evt.halted_entry)));
 `endif
+  // verilator coverage_on
 
 endmodule

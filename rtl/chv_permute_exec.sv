@@ -375,6 +375,8 @@ module chv_permute_exec
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_permute_exec_drain_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -388,5 +390,6 @@ module chv_permute_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     drain_r |-> (out_step_r <= (STEP_W + 1)'(drain_last_r)));
 `endif
+  // verilator coverage_on
 
 endmodule
