@@ -17,6 +17,7 @@ module chv_alu_tb;
   localparam bit          AIM_AT_READS           = 1'b0;
   localparam bit          HALT_WAITS_FOR_WRITERS = 1'b1;
 
+`define CHV_UNIT_OP alu_op_e
   `include "chv_unit_harness.svh"
 
   logic half;
@@ -31,6 +32,15 @@ module chv_alu_tb;
 
   function automatic bit get_bit(int reg_num, int idx);
     return model_vreg[reg_num][idx];
+  endfunction
+
+  // Signed result clipped to smin and smax, with vxsat set by a clip
+  function automatic longint clip_signed(longint value, longint smin, longint smax,
+                                         inout bit vxsat);
+    if (value > smax || value < smin) begin
+      vxsat = 1'b1;
+    end
+    return (value > smax) ? smax : ((value < smin) ? smin : value);
   endfunction
 
   function automatic void model_exec(uop_t uop, output bit vxsat, output logic [31:0] result,
@@ -214,13 +224,7 @@ module chv_alu_tb;
           ALU_SADD, ALU_SSUB: begin
             sres = (op == ALU_SADD) ? sext_val(s2, sew) + sext_val(s1, sew) :
                                       sext_val(s2, sew) - sext_val(s1, sew);
-            if (sres > smax) begin
-              sres  = smax;
-              vxsat = 1'b1;
-            end else if (sres < smin) begin
-              sres  = smin;
-              vxsat = 1'b1;
-            end
+            sres = clip_signed(sres, smin, smax, vxsat);
             set_elem(vd, i, sew, trunc(sres, sew));
           end
           ALU_AADDU, ALU_ASUBU: begin
@@ -260,13 +264,7 @@ module chv_alu_tb;
             int d;
             d    = s1 % wsew;
             sres = (sext_val(s2, wsew) >>> d) + longint'(round_inc(s2, d, uop.vxrm));
-            if (sres > smax) begin
-              sres  = smax;
-              vxsat = 1'b1;
-            end else if (sres < smin) begin
-              sres  = smin;
-              vxsat = 1'b1;
-            end
+            sres = clip_signed(sres, smin, smax, vxsat);
             set_elem(vd, i, sew, trunc(sres, sew));
           end
           ALU_WADDU, ALU_WSUBU: begin
@@ -290,11 +288,6 @@ module chv_alu_tb;
     end
   endfunction
 
-  function automatic string op_name(logic [OP_W-1:0] code);
-    alu_op_e op;
-    op = alu_op_e'(code);
-    return op.name();
-  endfunction
 
   // A halted reduction writes nothing and starts again
   function automatic bit restarts(uop_t uop);
@@ -372,15 +365,7 @@ module chv_alu_tb;
       uop.vxrm      = vxrm_e'($urandom_range(0, 3));
       uop.trap_free = 1'b1;
 
-      case ($urandom_range(0, 9))
-        0:       uop.vl = '0;
-        1, 2:    uop.vl = VL_W'(vlmax);
-        default: uop.vl = VL_W'($urandom_range(1, vlmax));
-      endcase
-      uop.vstart = '0;
-      if (!red && $urandom_range(0, 3) == 0) begin
-        uop.vstart = VSTART_W'($urandom_range(0, (uop.vl == 0) ? 4 : int'(uop.vl)));
-      end
+      random_vl(uop, vlmax, 2, !red);
 
       // Source kind and carry
       src1_vec = mlog || red || ($urandom_range(0, 2) != 0);

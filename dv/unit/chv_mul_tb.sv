@@ -17,6 +17,7 @@ module chv_mul_tb;
   localparam bit          AIM_AT_READS           = 1'b1;
   localparam bit          HALT_WAITS_FOR_WRITERS = 1'b0;
 
+`define CHV_UNIT_OP mul_op_e
   `include "chv_unit_harness.svh"
 
   logic half;
@@ -121,11 +122,6 @@ module chv_mul_tb;
     end
   endfunction
 
-  function automatic string op_name(logic [OP_W-1:0] code);
-    mul_op_e op;
-    op = mul_op_e'(code);
-    return op.name();
-  endfunction
 
   // No multiply or divide starts again after a halt
   function automatic bit restarts(uop_t uop);
@@ -177,15 +173,7 @@ module chv_mul_tb;
       uop.vxrm      = vxrm_e'($urandom_range(0, 3));
       uop.trap_free = 1'b1;
 
-      case ($urandom_range(0, 9))
-        0:       uop.vl = '0;
-        1, 2, 3: uop.vl = VL_W'(vlmax);
-        default: uop.vl = VL_W'($urandom_range(1, vlmax));
-      endcase
-      uop.vstart = '0;
-      if ($urandom_range(0, 3) == 0) begin
-        uop.vstart = VSTART_W'($urandom_range(0, (uop.vl == 0) ? 4 : int'(uop.vl)));
-      end
+      random_vl(uop, vlmax, 3, 1'b1);
 
       src1_vec = (op != MUL_WMACCUS) && ($urandom_range(0, 2) != 0);
       if (src1_vec) begin

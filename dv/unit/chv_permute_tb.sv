@@ -17,6 +17,7 @@ module chv_permute_tb;
   localparam bit          AIM_AT_READS           = 1'b0;
   localparam bit          HALT_WAITS_FOR_WRITERS = 1'b1;
 
+`define CHV_UNIT_OP perm_op_e
   `include "chv_unit_harness.svh"
 
   // ===========================================================================
@@ -183,11 +184,6 @@ module chv_permute_tb;
     endcase
   endfunction
 
-  function automatic string op_name(logic [OP_W-1:0] code);
-    perm_op_e op;
-    op = perm_op_e'(code);
-    return op.name();
-  endfunction
 
   // These operations start again after a halt, and their earlier writes do not count
   function automatic bit restarts(uop_t uop);
@@ -206,6 +202,15 @@ module chv_permute_tb;
       2:       return 0;
       default: return $urandom_range(0, vlmax);
     endcase
+  endfunction
+
+  // An SEW 16 scalar operand is an FP16 value in half of the draws
+  function automatic void fp_scalar(ref uop_t uop, ref bit fp);
+    if ($urandom_range(0, 1)) begin
+      fp            = 1'b1;
+      uop.src1_kind = SRC_F;
+      uop.scalar    = {16'h0000, 16'($urandom())};
+    end
   endfunction
 
   function automatic uop_t random_uop();
@@ -244,15 +249,7 @@ module chv_permute_tb;
       uop.instr     = 32'h0000_2057;
       uop.vm        = $urandom_range(0, 1);
 
-      case ($urandom_range(0, 9))
-        0:       uop.vl = '0;
-        1, 2:    uop.vl = VL_W'(vlmax);
-        default: uop.vl = VL_W'($urandom_range(1, vlmax));
-      endcase
-      uop.vstart = '0;
-      if ($urandom_range(0, 3) == 0) begin
-        uop.vstart = VSTART_W'($urandom_range(0, (uop.vl == 0) ? 4 : int'(uop.vl)));
-      end
+      random_vl(uop, vlmax, 2, 1'b1);
 
       d_regs     = regs;
       s1_regs    = regs;
@@ -273,11 +270,7 @@ module chv_permute_tb;
         end
         PERM_SLIDE1UP, PERM_SLIDE1DOWN: begin
           no_overlap = op == PERM_SLIDE1UP;
-          if (sew_lg == 1 && $urandom_range(0, 1)) begin
-            fp            = 1'b1;
-            uop.src1_kind = SRC_F;
-            uop.scalar    = {16'h0000, 16'($urandom())};
-          end
+          if (sew_lg == 1) fp_scalar(uop, fp);
         end
         PERM_RGATHER: begin
           no_overlap = 1'b1;
@@ -321,11 +314,7 @@ module chv_permute_tb;
               uop.scalar    = 32'($signed(5'($urandom_range(0, 31))));
             end
             default: begin
-              if (sew_lg == 1 && $urandom_range(0, 1)) begin
-                fp            = 1'b1;
-                uop.src1_kind = SRC_F;
-                uop.scalar    = {16'h0000, 16'($urandom())};
-              end
+              if (sew_lg == 1) fp_scalar(uop, fp);
             end
           endcase
         end
@@ -340,11 +329,7 @@ module chv_permute_tb;
           masked_ok = 1'b0;
           d_regs    = 1;
           use_vs2   = 1'b0;
-          if (sew_lg == 1 && $urandom_range(0, 1)) begin
-            fp            = 1'b1;
-            uop.src1_kind = SRC_F;
-            uop.scalar    = {16'h0000, 16'($urandom())};
-          end
+          if (sew_lg == 1) fp_scalar(uop, fp);
         end
         PERM_MVNR: begin
           int nregs;

@@ -4,8 +4,9 @@
 
 // Included inside a unit testbench module, which declares the settings
 // NUM_INSTR, MAX_CYCLES, HALT_PCT, ERROR_LIMIT, AIM_AT_READS and
-// HALT_WAITS_FOR_WRITERS and defines random_uop, model_exec, model_evl,
-// op_name, restarts, check_halt and start_word.
+// HALT_WAITS_FOR_WRITERS, names its operation type in the macro CHV_UNIT_OP
+// and defines random_uop, model_exec, model_evl, restarts, check_halt and
+// start_word.
 
   // ===========================================================================
   // Clock and reset
@@ -101,6 +102,31 @@
     range.lo    = EG_ADDR_W'(reg_num * 4);
     range.hi    = EG_ADDR_W'(reg_num * 4 + regs * 4 - 1);
     return range;
+  endfunction
+
+  // Random vl, full in full_weight of ten draws and zero in one, and a
+  // random vstart up to vl in a quarter of the uops that allow one
+  function automatic void random_vl(ref uop_t uop, input int vlmax, input int full_weight,
+                                    input bit vstart_ok);
+    int draw;
+    draw = $urandom_range(0, 9);
+    if (draw == 0) begin
+      uop.vl = '0;
+    end else if (draw <= full_weight) begin
+      uop.vl = VL_W'(vlmax);
+    end else begin
+      uop.vl = VL_W'($urandom_range(1, vlmax));
+    end
+    uop.vstart = '0;
+    if (vstart_ok && $urandom_range(0, 3) == 0) begin
+      uop.vstart = VSTART_W'($urandom_range(0, (uop.vl == 0) ? 4 : int'(uop.vl)));
+    end
+  endfunction
+
+  function automatic string op_name(logic [OP_W-1:0] code);
+    `CHV_UNIT_OP op;
+    op = `CHV_UNIT_OP'(code);
+    return op.name();
   endfunction
 
   function automatic bit overlap(int a, int a_regs, int b, int b_regs);
