@@ -17,6 +17,8 @@ chv_issue_csr.sv
 chv_issue_rq.sv
 chv_issue.sv
 chv_sequencer.sv
+chv_unit_events.sv
+chv_write_queue.sv
 chv_alu_slice.sv
 chv_alu_shift.sv
 chv_alu_red.sv
@@ -37,6 +39,7 @@ chv_fpu_red.sv
 chv_fpu_wb.sv
 chv_fpu_opnd.sv
 chv_fpu.sv
+chv_permute_decode.sv
 chv_permute_exec.sv
 chv_permute.sv
 chv_mul_slice.sv

@@ -145,7 +145,7 @@ module chv_alu
   logic       [WIN_IDX_W-1:0] p1_entry;
   logic                       p2_valid;
   logic       [WIN_IDX_W-1:0] p2_entry;
-  alu_out_t   [OUT_DEPTH-1:0] out_r;
+  logic       [  OUT_CNT_W:0] queued;
 
   logic       [ ELEM_IDX_W:0] elem_base;
   logic                       read_step;
@@ -215,21 +215,20 @@ module chv_alu
   // Issue slots: a step holds one from the request register until it
   // leaves the write-back queue
   always_comb begin
-    occupancy = (OUT_CNT_W + 1)'(p1_valid) + (OUT_CNT_W + 1)'(p2_valid);
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      occupancy = occupancy + (OUT_CNT_W + 1)'(out_r[i].valid);
-    end
+    occupancy = (OUT_CNT_W + 1)'(p1_valid) + (OUT_CNT_W + 1)'(p2_valid) + queued;
   end
 
   assign credit_ok = (occupancy + (OUT_CNT_W + 1)'(req_valid_r)) < (OUT_CNT_W + 1)'(OUT_DEPTH);
   assign last_step = step_r == cur_r.last;
 
   always_comb begin
-    case (cur_r.kind)
-      KIND_NONE: final_step = 1'b1;
-      KIND_RED:  final_step = phase_r == 2'd3;
-      default:   final_step = last_step;
-    endcase
+    if (cur_r.kind == KIND_NONE) begin
+      final_step = 1'b1;
+    end else if (cur_r.kind == KIND_RED) begin
+      final_step = phase_r == 2'd3;
+    end else begin
+      final_step = last_step;
+    end
   end
 
   // A step halted in the request register is handed back to the sequencer
@@ -263,9 +262,11 @@ module chv_alu
 
   // Step control
   always_comb begin
-    logic [LANES-1:0] mask_bit;
+    logic [   LANES-1:0] mask_bit;
+    logic [ELEM_IDX_W:0] elem;
 
     mask_bit      = '0;
+    elem          = '0;
     step          = '0;
     step.entry    = cur_r.entry;
     step.op       = cur_r.op;
@@ -292,44 +293,42 @@ module chv_alu
       end
     end else begin
       for (int unsigned j = 0; j < LANES; j++) begin
-        logic [ELEM_IDX_W:0] elem;
         elem = elem_base + (ELEM_IDX_W + 1)'(j);
         mask_bit[j] = i_v0[elem[ELEM_IDX_W-1:0]];
         step.active[j] = (j < (LANES >> cur_r.ow)) &&
                          (elem >= (ELEM_IDX_W + 1)'(cur_r.vstart)) &&
                          (elem < cur_r.vl) &&
                          (cur_r.vm || mask_bit[j]);
-        case (cur_r.op)
-          ALU_ADC:  step.cin[j] = mask_bit[j];
-          ALU_SBC:  step.cin[j] = !mask_bit[j];
-          ALU_MADC: step.cin[j] = cur_r.carry_in && mask_bit[j];
-          ALU_MSBC: step.cin[j] = !(cur_r.carry_in && mask_bit[j]);
-          default:  step.cin[j] = alu_ctl(cur_r.op).inv_y;
-        endcase
+        if (cur_r.op == ALU_ADC) begin
+          step.cin[j] = mask_bit[j];
+        end else if (cur_r.op == ALU_SBC) begin
+          step.cin[j] = !mask_bit[j];
+        end else if (cur_r.op == ALU_MADC) begin
+          step.cin[j] = cur_r.carry_in && mask_bit[j];
+        end else if (cur_r.op == ALU_MSBC) begin
+          step.cin[j] = !(cur_r.carry_in && mask_bit[j]);
+        end else begin
+          step.cin[j] = alu_ctl(cur_r.op).inv_y;
+        end
       end
     end
 
     // Destination groups
-    case (cur_r.kind)
-      KIND_NARROW: begin
-        step.grp_first = !step_r[0] || (step_r == cur_r.first);
-        step.grp_last  = step_r[0] || last_step;
-      end
-      KIND_MASK: begin
-        step.grp_first = ((step_r & group_mask_wide(cur_r.dst_shift)) == '0) ||
-            (step_r == cur_r.first);
-        step.grp_last = ((step_r & group_mask_wide(cur_r.dst_shift)) ==
-                         group_mask_wide(cur_r.dst_shift)) || last_step;
-      end
-      KIND_RED: begin
-        step.grp_first = (phase_r == 2'd0) && (step_r == cur_r.first);
-        step.grp_last  = phase_r == 2'd3;
-      end
-      default: begin
-        step.grp_first = 1'b1;
-        step.grp_last  = 1'b1;
-      end
-    endcase
+    if (cur_r.kind == KIND_NARROW) begin
+      step.grp_first = !step_r[0] || (step_r == cur_r.first);
+      step.grp_last  = step_r[0] || last_step;
+    end else if (cur_r.kind == KIND_MASK) begin
+      step.grp_first = ((step_r & group_mask_wide(cur_r.dst_shift)) == '0) ||
+                       (step_r == cur_r.first);
+      step.grp_last  = ((step_r & group_mask_wide(cur_r.dst_shift)) ==
+                        group_mask_wide(cur_r.dst_shift)) || last_step;
+    end else if (cur_r.kind == KIND_RED) begin
+      step.grp_first = (phase_r == 2'd0) && (step_r == cur_r.first);
+      step.grp_last  = phase_r == 2'd3;
+    end else begin
+      step.grp_first = 1'b1;
+      step.grp_last  = 1'b1;
+    end
     step.red_phase = phase_r;
     step.done      = final_step;
 
@@ -435,64 +434,53 @@ module chv_alu
   // Write-back queue
   // ===========================================================================
 
-  alu_out_t                 head;
+  localparam int unsigned PAYLOAD_W = 2 * EG_W + 1;
+
   logic                     pop;
   logic                     done_r;
   logic     [WIN_IDX_W-1:0] done_entry_r;
-  logic                     wr_valid_r;
-  logic                     wr_valid_nxt;
-  alu_out_t [OUT_DEPTH-1:0] out_nxt;
+  logic                     wr_valid;
+  logic                     head_done;
+  logic     [WIN_IDX_W-1:0] head_entry;
+  logic     [EG_ADDR_W-1:0] head_addr;
+  logic     [PAYLOAD_W-1:0] head_payload;
+  logic     [WIN_DEPTH-1:0] queue_holds;
 
-  assign head = out_r[0];
+  chv_write_queue #(
+      .DEPTH    (OUT_DEPTH),
+      .PAYLOAD_W(PAYLOAD_W),
+      .COUNT_W  (OUT_CNT_W + 1)
+  ) u_queue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_drop_mask   (i_flush_mask),
+      .i_push_valid  (result.valid),
+      .i_push_wr     (result.wr),
+      .i_push_done   (result.done),
+      .i_push_entry  (result.entry),
+      .i_push_addr   (result.addr),
+      .i_push_payload({result.data, result.bit_en, result.vxsat}),
+      .i_wr_limit    (i_wr_limit),
+      .i_may_write   (i_may_write),
+      .o_wr_valid    (wr_valid),
+      .i_wr_gnt      (i_wr_gnt),
+      .o_pop         (pop),
+      .o_head_done   (head_done),
+      .o_head_entry  (head_entry),
+      .o_head_addr   (head_addr),
+      .o_head_payload(head_payload),
+      .o_count       (queued),
+      .o_holds       (queue_holds)
+  );
 
   always_comb begin
     o_wr_req        = '0;
-    o_wr_req.valid  = wr_valid_r;
-    o_wr_req.entry  = head.entry;
-    o_wr_req.addr   = head.addr;
-    o_wr_req.data   = head.data;
-    o_wr_req.bit_en = head.bit_en;
-    o_wr_req.vxsat  = head.vxsat;
-  end
-
-  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
-
-  always_comb begin
-    logic placed;
-    out_nxt = out_r;
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (i_flush_mask[out_nxt[i].entry]) begin
-        out_nxt[i].valid = 1'b0;
-      end
-    end
-    if (pop) begin
-      for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
-        out_nxt[i] = out_nxt[i+1];
-      end
-      out_nxt[OUT_DEPTH-1] = '0;
-    end
-    placed = !result.valid || i_flush_mask[result.entry];
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (!placed && !out_nxt[i].valid) begin
-        out_nxt[i] = result;
-        placed     = 1'b1;
-      end
-    end
-  end
-
-  // Write request of the next head, checked against this cycle's limits,
-  // which only grow for a live entry
-  assign wr_valid_nxt = out_nxt[0].valid && out_nxt[0].wr && i_may_write[out_nxt[0].entry] &&
-                        ({1'b0, out_nxt[0].addr} < i_wr_limit[out_nxt[0].entry]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_r      <= '0;
-      wr_valid_r <= 1'b0;
-    end else begin
-      out_r      <= out_nxt;
-      wr_valid_r <= wr_valid_nxt;
-    end
+    o_wr_req.valid  = wr_valid;
+    o_wr_req.entry  = head_entry;
+    o_wr_req.addr   = head_addr;
+    o_wr_req.data   = head_payload[PAYLOAD_W-1-:EG_W];
+    o_wr_req.bit_en = head_payload[EG_W:1];
+    o_wr_req.vxsat  = head_payload[0];
   end
 
   // Completion
@@ -501,8 +489,8 @@ module chv_alu
       done_r       <= 1'b0;
       done_entry_r <= '0;
     end else begin
-      done_r       <= pop && head.done && !i_flush_mask[head.entry];
-      done_entry_r <= head.entry;
+      done_r       <= pop && head_done && !i_flush_mask[head_entry];
+      done_entry_r <= head_entry;
     end
   end
 
@@ -532,12 +520,8 @@ module chv_alu
 
   // Steps of the current instruction in the pipeline or the queue
   always_comb begin
-    entry_busy = (p1_valid && (p1_entry == cur_r.entry)) || (p2_valid && (p2_entry == cur_r.entry));
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (out_r[i].valid && (out_r[i].entry == cur_r.entry)) begin
-        entry_busy = 1'b1;
-      end
-    end
+    entry_busy = (p1_valid && (p1_entry == cur_r.entry)) || (p2_valid && (p2_entry == cur_r.entry)) ||
+                 queue_holds[cur_r.entry];
   end
 
   assign halt_release = halt_settled && !(group_open && !closed_r) && !entry_busy &&
@@ -590,100 +574,43 @@ module chv_alu
   // Events
   // ===========================================================================
 
-  always_comb begin
-    o_evt               = '0;
-    o_evt.done          = done_r;
-    o_evt.done_entry    = done_entry_r;
-    o_evt.halted        = halted_r;
-    o_evt.halted_entry  = halted_entry_r;
-    o_evt.halted_wrote  = halted_wrote_r;
-    o_evt.halted_vstart = halted_vstart_r;
-  end
+  chv_unit_events #(
+      .CHECK_VSTART(1'b1),
+      .FLUSH_EXEMPT(1'b1),
+      .READS_SLOT2 (1'b0)
+  ) u_events (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_done         (done_r),
+      .i_done_entry   (done_entry_r),
+      .i_done_result  ('0),
+      .i_halted       (halted_r),
+      .i_halted_entry (halted_entry_r),
+      .i_halted_wrote (halted_wrote_r),
+      .i_halted_vstart(halted_vstart_r),
+      .o_evt          (o_evt),
+      .i_disp_valid   (i_disp_valid),
+      .i_disp_ready   (o_disp_ready),
+      .i_disp_entry   (i_disp_entry),
+      .i_disp_uop     (i_disp_uop),
+      .i_rd_limit     (i_rd_limit),
+      .i_wr_limit     (i_wr_limit),
+      .i_may_write    (i_may_write),
+      .i_flush_mask   (i_flush_mask),
+      .i_drop_mask    (i_flush_mask),
+      .i_rd_req       (o_rd_req),
+      .i_rd_gnt       (i_rd_gnt),
+      .i_wr_req       (o_wr_req),
+      .i_wr_gnt       (i_wr_gnt)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_lo;
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_hi;
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_first;
-  logic [WIN_DEPTH-1:0][     EG_W-1:0] chk_written;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chk_lo      <= '0;
-      chk_hi      <= '0;
-      chk_first   <= '0;
-      chk_written <= '0;
-    end else begin
-      if (o_wr_req.valid && i_wr_gnt) begin
-        chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])] <= 1'b1;
-      end
-      if (i_disp_valid && o_disp_ready) begin
-        chk_lo[i_disp_entry]      <= i_disp_uop.dst.lo;
-        chk_hi[i_disp_entry]      <= i_disp_uop.dst.hi;
-        chk_written[i_disp_entry] <= '0;
-        if (i_disp_uop.mask_dst) begin
-          chk_first[i_disp_entry] <= i_disp_uop.vstart >> 5;
-        end else begin
-          chk_first[i_disp_entry] <= i_disp_uop.vstart >>
-                                     (2'd2 - (i_disp_uop.vtype.vsew[1:0] + 2'(i_disp_uop.wide_dst)));
-        end
-      end
-    end
-  end
-
-  chv_alu_wr_may_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |-> i_may_write[o_wr_req.entry]);
-
-  chv_alu_wr_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |->
-      ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
-
-  chv_alu_wr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> (o_wr_req.addr >= chk_lo[o_wr_req.entry]) &&
-                       (o_wr_req.addr <= chk_hi[o_wr_req.entry]));
-
-  chv_alu_wr_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> !chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])]);
-
-  chv_alu_wr_vstart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> (o_wr_req.addr - chk_lo[o_wr_req.entry]) >= chk_first[o_wr_req.entry]);
-
-  chv_alu_rd_vs1_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[0] && !i_flush_mask[o_rd_req.entry] |->
-      ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
-
-  chv_alu_rd_vs2_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[1] && !i_flush_mask[o_rd_req.entry] |->
-      ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
-
-  chv_alu_rd_slot2_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid |-> !o_rd_req.slot_valid[2]);
-
-  chv_alu_rd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && !i_rd_gnt && !i_flush_mask[o_rd_req.entry] |=>
-      !o_rd_req.valid || $stable(
-      o_rd_req
-  ));
-
-  chv_alu_wr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_wr_gnt && !i_flush_mask[o_wr_req.entry] |=>
-      !o_wr_req.valid || $stable(
-      o_wr_req
-  ));
-
   chv_alu_halt_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     halt_settled |-> !(o_rd_req.valid && (o_rd_req.entry == cur_r.entry)));
@@ -694,22 +621,10 @@ module chv_alu
                      !(p2_valid && (p2_entry == o_evt.halted_entry)) &&
                      !(o_wr_req.valid && (o_wr_req.entry == o_evt.halted_entry)));
 
-  chv_alu_halt_not_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_evt.halted && o_evt.done |-> (o_evt.halted_entry != o_evt.done_entry));
-
   chv_alu_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     occupancy <= (OUT_CNT_W + 1)'(OUT_DEPTH));
-
-  chv_alu_ready_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      o_disp_ready
-  ) && !$isunknown(
-      o_rd_req.valid
-  ) && !$isunknown(
-      o_wr_req.valid
-  ));
 `endif
+  // verilator coverage_on
 
 endmodule
