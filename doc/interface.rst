@@ -292,13 +292,14 @@ The memory system must be reset with the block, and no response may arrive for a
 
 The block presents a byte range on ``o_pmp_addr`` and ``o_pmp_len`` with ``o_pmp_valid`` and the access type on
 ``o_pmp_write``. The PMP answers in the same cycle with ``i_pmp_allow`` high when every byte of the range is
-allowed. The block drives these outputs from flip-flops and captures the answer in a flip-flop.
+allowed. The block drives these outputs from flip-flops and captures the answer in a flip-flop. A new range can be
+presented in every cycle.
 
 A unit-stride or strided access is checked once over the bytes from its first to its last body element (masked-off
 elements included), from the lower of the two addresses. When that check fails, or the range crosses the top of the
-address space, and for every indexed access, the block checks the active elements one at a time in element order
-with a length of EEW, and the first one that fails traps with an access fault. Masked-off elements are never checked
-and never fault.
+address space, and for every indexed access, the block checks the active elements in element order with a length of
+EEW, at most one per cycle, and the first one that fails traps with an access fault. Elements after a failing one may
+be checked as well, and their answers are ignored. Masked-off elements are never checked and never fault.
 
 9. Width sideband
 =================
@@ -384,8 +385,8 @@ and ceil(vl/8) elements.
 
 This release executes the vsetvl family, the CSR instructions above, every integer, fixed-point, multiply and divide
 instruction of Zve32x, the binary16 instructions of the Zvfh subset, the permutation and mask-scan instructions, and
-unit-stride, whole-register and mask loads and stores. Strided, indexed and fault-only-first accesses decode fully
-but raise an illegal-instruction trap in this release.
+unit-stride, strided, indexed (ordered and unordered), fault-only-first, whole-register and mask loads and stores.
+Segment accesses are outside the subset and trap by rule 1 of section 11.4.
 
 11.4 Legality
 -------------
@@ -429,7 +430,6 @@ and frm in effect when it issues.
    ``vfwcvt.f.xu.v``, ``vfwcvt.f.x.v``, ``vfncvt.xu.f.w``, ``vfncvt.x.f.w``, ``vfncvt.rtz.xu.f.w`` and
    ``vfncvt.rtz.x.f.w``.
 10. A floating-point instruction other than ``vfmv.f.s`` and ``vfmv.s.f`` issues with frm = 5, 6 or 7.
-11. The instruction belongs to a unit or an access mode that this release does not execute (section 11.3).
 
 The legality of CSR instructions is given in section 10. The vsetvl family is never illegal.
 

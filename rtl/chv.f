@@ -8,17 +8,25 @@ chv_fifo.sv
 chv_ram_2r1w.sv
 chv_vrf_bank.sv
 chv_vrf.sv
+chv_decode_pkg.sv
+chv_decode_rows.sv
 chv_decode_table.sv
 chv_decode.sv
 chv_trap_ctrl.sv
+chv_issue_csr.sv
+chv_issue_rq.sv
 chv_issue.sv
 chv_sequencer.sv
+chv_unit_events.sv
+chv_write_queue.sv
 chv_alu_slice.sv
 chv_alu_shift.sv
 chv_alu_red.sv
 chv_alu_exec.sv
 chv_alu.sv
 chv_lsu_pkg.sv
+chv_lsu_queue.sv
+chv_lsu_check.sv
 chv_lsu_elem.sv
 chv_lsu_write.sv
 chv_lsu_addr.sv
@@ -29,7 +37,9 @@ chv_fpu_cmp.sv
 chv_fpu_cvt.sv
 chv_fpu_red.sv
 chv_fpu_wb.sv
+chv_fpu_opnd.sv
 chv_fpu.sv
+chv_permute_decode.sv
 chv_permute_exec.sv
 chv_permute.sv
 chv_mul_slice.sv

@@ -6,44 +6,44 @@ module chv_fpu_wb
   import chv_pkg::*;
   import chv_fpu_pkg::*;
 #(
-    parameter int unsigned PORTS = 2 * LANES
+  parameter int unsigned PORTS = 2 * LANES
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Sequencer state
-    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
-    input logic [WIN_DEPTH-1:0]                 i_may_write,
-    input logic [WIN_DEPTH-1:0]                 i_flush_mask,
+  // Sequencer state
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                 i_flush_mask,
 
-    // Slot allocation and the open group
-    input  fpu_slot_t              i_push,
-    input  logic                   i_push_valid,
-    input  logic                   i_join_valid,
-    input  logic      [PEND_W-1:0] i_join_count,
-    input  logic                   i_join_closed,
-    input  logic                   i_join_done,
-    input  logic                   i_close_open,
-    output logic      [SLOT_W-1:0] o_tail,
-    output logic                   o_slot_free,
-    output logic                   o_free_next,
-    output logic                   o_empty,
+  // Slot allocation and the open group
+  input  fpu_slot_t              i_push,
+  input  logic                   i_push_valid,
+  input  logic                   i_join_valid,
+  input  logic      [PEND_W-1:0] i_join_count,
+  input  logic                   i_join_closed,
+  input  logic                   i_join_done,
+  input  logic                   i_close_open,
+  output logic      [SLOT_W-1:0] o_tail,
+  output logic                   o_slot_free,
+  output logic                   o_free_next,
+  output logic                   o_empty,
 
-    // Lane results
-    input logic     [PORTS-1:0]       i_port_valid,
-    input fpu_tag_t [PORTS-1:0]       i_port_tag,
-    input logic     [PORTS-1:0][31:0] i_port_value,
-    input logic     [PORTS-1:0][ 4:0] i_port_fflags,
+  // Lane results
+  input logic     [PORTS-1:0]       i_port_valid,
+  input fpu_tag_t [PORTS-1:0]       i_port_tag,
+  input logic     [PORTS-1:0][31:0] i_port_value,
+  input logic     [PORTS-1:0][ 4:0] i_port_fflags,
 
-    // Slots held for one entry
-    input  logic [WIN_IDX_W-1:0] i_query_entry,
-    output logic                 o_query_hit,
+  // Slots held for one entry
+  input  logic [WIN_IDX_W-1:0] i_query_entry,
+  output logic                 o_query_hit,
 
-    // Register write and completion
-    output vrf_wr_req_t                 o_wr_req,
-    input  logic                        i_wr_gnt,
-    output logic                        o_done,
-    output logic        [WIN_IDX_W-1:0] o_done_entry
+  // Register write and completion
+  output vrf_wr_req_t                 o_wr_req,
+  input  logic                        i_wr_gnt,
+  output logic                        o_done,
+  output logic        [WIN_IDX_W-1:0] o_done_entry
 );
 
   // ===========================================================================
@@ -118,7 +118,7 @@ module chv_fpu_wb
   fpu_slot_t [ SLOTS-1:0] slots_upd;
   logic      [SLOT_W-1:0] open;
 
-  assign open = tail_r[SLOT_W-1:0] - SLOT_W'(1);
+  assign open = tail_r[SLOT_W-1:0] - SLOT_W'(1'b1);
 
   always_comb begin
     slots_kept = slots_r;
@@ -134,7 +134,7 @@ module chv_fpu_wb
           slots_kept[i].bit_en = slots_kept[i].bit_en |
               (size_mask(i_port_tag[p].size) << i_port_tag[p].pos);
           slots_kept[i].fflags = slots_kept[i].fflags | i_port_fflags[p];
-          hits = hits + PEND_W'(1);
+          hits = hits + PEND_W'(1'b1);
         end
       end
       slots_kept[i].pending = slots_kept[i].pending - hits;
@@ -177,10 +177,10 @@ module chv_fpu_wb
       slots_r <= slots_upd;
       if (pop) begin
         slots_r[head_r[SLOT_W-1:0]].valid <= 1'b0;
-        head_r <= head_r + (SLOT_W + 1)'(1);
+        head_r                            <= head_r + (SLOT_W + 1)'(1'b1);
       end
       if (i_push_valid) begin
-        tail_r <= tail_r + (SLOT_W + 1)'(1);
+        tail_r <= tail_r + (SLOT_W + 1)'(1'b1);
       end
     end
   end
@@ -194,7 +194,7 @@ module chv_fpu_wb
   vrf_wr_req_t            stay_req;
   vrf_wr_req_t            next_req;
 
-  assign after = head_r + (SLOT_W + 1)'(1);
+  assign after = head_r + (SLOT_W + 1)'(1'b1);
   assign o_free_next = (tail_r + (SLOT_W + 1)'(i_push_valid) - head_r - (SLOT_W + 1)'(pop))
                        < (SLOT_W + 1)'(SLOTS);
 
@@ -232,6 +232,8 @@ module chv_fpu_wb
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fpu_wb_may_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -254,5 +256,6 @@ module chv_fpu_wb
       o_wr_req
   ));
 `endif
+  // verilator coverage_on
 
 endmodule
