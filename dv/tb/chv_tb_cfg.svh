@@ -33,6 +33,9 @@ class chv_tb_cfg;
   // Reset in mid-traffic
   int unsigned reset_delay    = 0;
   int unsigned reset_length   = 3;
+  int unsigned reset_count    = 0;
+  int unsigned reset_gap      = 400;
+  bit          reset_noise    = 1;
 
   // Interrupt stops
   int unsigned stop_percent   = 0;
@@ -47,6 +50,7 @@ class chv_tb_cfg;
   int unsigned check_stream   = 0;
   int unsigned check_work     = 0;
   int unsigned check_fma      = 0;
+  int unsigned check_elements = 0;
 
   // Final memory image, for comparing runs of one program
   string       image_path     = "";
@@ -78,6 +82,9 @@ class chv_tb_cfg;
     end
     void'($value$plusargs("RESET_DELAY=%d", reset_delay));
     void'($value$plusargs("RESET_LENGTH=%d", reset_length));
+    void'($value$plusargs("RESETS=%d", reset_count));
+    void'($value$plusargs("RESET_GAP=%d", reset_gap));
+    void'($value$plusargs("RESET_NOISE=%d", reset_noise));
     void'($value$plusargs("STOP_PCT=%d", stop_percent));
     void'($value$plusargs("STOP_DELAY=%d", stop_delay_max));
     void'($value$plusargs("STOP_CHECK=%d", stop_check));
@@ -86,6 +93,7 @@ class chv_tb_cfg;
     void'($value$plusargs("CHECK_STREAM=%d", check_stream));
     void'($value$plusargs("CHECK_WORK=%d", check_work));
     void'($value$plusargs("CHECK_FMA=%d", check_fma));
+    void'($value$plusargs("CHECK_ELEMENTS=%d", check_elements));
     void'($value$plusargs("IMAGE_OUT=%s", image_path));
 
     // Latency below one cycle would answer in the grant cycle
@@ -93,6 +101,7 @@ class chv_tb_cfg;
     if (latency_max < latency_min) latency_max = latency_min;
     if (window_max > 24) window_max = 24;
     if (reset_length == 0) reset_length = 1;
+    if (reset_gap < 20) reset_gap = 20;
   endfunction
 
   // Every request is granted in its request cycle
@@ -109,6 +118,8 @@ class chv_tb_cfg;
     if (error_enable) $display("tb: error region %h..%h", error_lo, error_hi);
     if (stop_percent > 0) $display("tb: stops after %0d%% of accepts, delay 0..%0d", stop_percent,
                                    stop_delay_max);
+    if (reset_count > 0) $display("tb: %0d resets of 1..%0d cycles, 20..%0d cycles apart", reset_count,
+                                  reset_length, reset_gap);
     for (int r = 0; r < 2; r++) begin
       if (deny_enable[r]) $display("tb: PMP deny region %h..%h", deny_lo[r], deny_hi[r]);
     end

@@ -30,6 +30,7 @@ class chv_tb_meter;
   // Cover counters
   int unsigned count_accepts        = 0;
   int unsigned count_acks           = 0;
+  int unsigned count_program_acks   = 0;
   int unsigned count_traps[16];
   int unsigned count_kills          = 0;
   int unsigned count_kills_store    = 0;
@@ -73,6 +74,22 @@ class chv_tb_meter;
   int          span_end             = -1;
   longint      span_fmas            = 0;
 
+  // Element requests in the span, one word each
+  int unsigned span_grants          = 0;
+  int          span_first_grant     = -1;
+  int          span_last_grant      = -1;
+
+  // Resets, by the traffic they hit
+  int unsigned count_reset_traffic  = 0;
+  int unsigned count_reset_idle     = 0;
+  int unsigned count_reset_store    = 0;
+  int unsigned count_reset_load     = 0;
+  int unsigned count_reset_stop     = 0;
+  int unsigned count_reset_width    = 0;
+  int unsigned count_reset_trim     = 0;
+  int unsigned count_reset_checks   = 0;
+  int unsigned count_first_accept   = 0;
+
   static function bit in_data(bit [31:0] addr);
     return addr >= DATA_LO && addr <= DATA_HI;
   endfunction
@@ -86,6 +103,11 @@ class chv_tb_meter;
     count_grants++;
     if (delay == 0) count_zero_grant++;
     if (outstanding == 2) count_two_out++;
+    if (in_span(cycle) && in_data(addr)) begin
+      span_grants++;
+      if (span_first_grant < 0) span_first_grant = cycle;
+      span_last_grant = cycle;
+    end
     if (write || !in_data(addr)) return;
 
     if (first_load_grant < 0) first_load_grant = cycle;
@@ -122,6 +144,21 @@ class chv_tb_meter;
     else count_stop_discard++;
     if (restart && vstart != 0) count_stop_vstart++;
     if (latency > worst_stop_latency) worst_stop_latency = latency;
+  endfunction
+
+  // A reset that finds nothing in flight is idle, any other is in traffic
+  function void on_reset(bit idle, bit store, bit load, bit stop, bit width, bit trim);
+    count_resets++;
+    if (idle) begin
+      count_reset_idle++;
+      return;
+    end
+    count_reset_traffic++;
+    if (store) count_reset_store++;
+    if (load) count_reset_load++;
+    if (stop) count_reset_stop++;
+    if (width) count_reset_width++;
+    if (trim) count_reset_trim++;
   endfunction
 
   function bit in_span(int cycle);
@@ -233,6 +270,34 @@ class chv_tb_meter;
       return 1;
     end
     return 0;
+  endfunction
+
+  // Element requests per cycle between the span hints, limit in hundredths
+  function int check_elements(int unsigned limit);
+    int  span;
+    real rate;
+    if (span_begin < 0 || span_end < 0 || span_grants == 0) begin
+      $error("elements: no measured span or no data request in it");
+      return 1;
+    end
+    span = span_last_grant - span_first_grant + 1;
+    rate = real'(span_grants) / real'(span);
+    $display("FIGURE elements: %0d element requests in %0d cycles, %0.3f per cycle", span_grants, span,
+             rate);
+    if (rate * 100.0 < real'(limit)) begin
+      $error("elements: %0.3f element requests per cycle, below %0.2f", rate, real'(limit) / 100.0);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function void report_resets();
+    if (count_resets == 0) return;
+    $display("FIGURE reset: %0d resets, %0d in traffic, %0d idle, %0d first-cycle accepts, %0d state checks",
+             count_resets, count_reset_traffic, count_reset_idle, count_first_accept,
+             count_reset_checks);
+    $display("cover: reset-store-outstanding %0d reset-load-outstanding %0d reset-stop %0d reset-width-switch %0d reset-fof-trim %0d",
+             count_reset_store, count_reset_load, count_reset_stop, count_reset_width, count_reset_trim);
   endfunction
 
   function void report(int cycles);
