@@ -131,6 +131,7 @@ class chv_tb_core;
   bit [31:0] stop_due_pc;
   entry_t    check_queue[$];
   bit        stop_hint_used[bit [31:0]];
+  bit        reset_check;
 
   function new(virtual chv_tb_if vif, chv_tb_cfg cfg, chv_tb_meter meter,
                chv_tb_scoreboard scoreboard, chv_mem_image image);
@@ -172,6 +173,7 @@ class chv_tb_core;
     stop_hint_delay   = -1;
     stop_due_pc       = NO_PC;
     check_queue.delete();
+    reset_check       = 0;
     idle_outputs();
   endfunction
 
@@ -537,9 +539,19 @@ class chv_tb_core;
     check_queue.push_back(synthetic({12'h008, 5'd11, 3'b001, 5'd0, OPC_SYSTEM}, 32'(vstart)));
   endfunction
 
+  // The environment's check after a reset runs ahead of the program, like the
+  // check after a stop
+  function void check_after_reset(entry_t entries[$]);
+    check_queue = entries;
+    stop_state  = STOP_CHECK;
+    reset_check = 1;
+  endfunction
+
   function void finish_state_check();
     scoreboard.compare_memory();
-    meter.count_stop_checks++;
+    if (reset_check) meter.count_reset_checks++;
+    else meter.count_stop_checks++;
+    reset_check = 0;
     stop_state = STOP_IDLE;
   endfunction
 
