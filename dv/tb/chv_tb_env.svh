@@ -8,6 +8,21 @@ class chv_tb_env;
   localparam bit [31:0] INIT_HI = 32'h0000_e1ff;
   localparam int        RESET_CYCLES = 5;
 
+  // Random resets wait this long for their traffic state, then take any
+  localparam int        RESET_WAIT_MAX = 2000;
+  localparam int        TRIM_WINDOW    = 8;
+
+  // vl8re32.v v0, (x10), the access in the first cycle after a reset
+  localparam bit [31:0] RESET_LOAD = {3'b111, 1'b0, 2'b00, 1'b1, 5'b01000, 5'd10, 3'b110, 5'd0, 7'b0000111};
+
+  typedef enum {
+    TARGET_ANY,
+    TARGET_STORE,
+    TARGET_STOP,
+    TARGET_WIDTH,
+    TARGET_TRIM
+  } target_e;
+
   virtual chv_tb_if vif;
   chv_tb_cfg        cfg;
   chv_tb_meter      meter;
@@ -26,6 +41,18 @@ class chv_tb_env;
   bit was_reset;
   bit last_half;
   int half_toggle_cycle;
+
+  // Resets in mid-traffic
+  int          resets_left;
+  int          reset_armed;
+  target_e     reset_target;
+  int          reset_low;
+  bit          mid_reset;
+  int          first_cycle;
+  int          last_deny_cycle;
+  int unsigned accepts_since_reset;
+  int unsigned accesses_since_reset;
+  int          errors_env;
 
   function new(virtual chv_tb_if vif);
     this.vif  = vif;
@@ -69,6 +96,10 @@ class chv_tb_env;
     reset_countdown  = -1;
     half_countdown   = $urandom_range(300, 20);
     half_toggle_cycle = -1;
+    resets_left      = cfg.reset_count;
+    reset_armed      = -1;
+    last_deny_cycle  = -1000;
+    arm_reset();
     cfg.print();
   endfunction
 
@@ -81,18 +112,186 @@ class chv_tb_env;
     end
   endfunction
 
-  function void start_reset();
-    meter.count_resets++;
-    reset_hold = cfg.reset_length;
+  function void start_reset(int length);
+    bit store = 0;
+    bit load  = 0;
+    bit idle;
+
+    foreach (mem.responses[i]) begin
+      if (mem.responses[i].write) store = 1;
+      else load = 1;
+    end
+    idle = core.window.size() == 0 && !core.presenting && vif.idle === 1'b1 && !store && !load &&
+           core.stop_state != chv_tb_core::STOP_WAIT;
+    meter.on_reset(idle, store, load, core.stop_state == chv_tb_core::STOP_WAIT,
+                   half_toggle_cycle >= 0, trim_in_progress());
+    $display("tb: reset asserted at cycle %0d for %0d cycles, %0d in flight%s%s%s%s%s", cycle, length,
+             core.window.size(), store ? ", store outstanding" : "", load ? ", load outstanding" : "",
+             core.stop_state == chv_tb_core::STOP_WAIT ? ", stop requested" : "",
+             half_toggle_cycle >= 0 ? ", width switch" : "", trim_in_progress() ? ", fof trim" : "");
+
+    reset_hold        = length;
+    reset_low         = 0;
+    mid_reset         = 1;
+    half_toggle_cycle = -1;
     core.restart();
     mem.reset();
     restore_memory();
     model.reset();
-    $display("tb: reset asserted at cycle %0d for %0d cycles", cycle, reset_hold);
+
+    // The register file is not reset, so the registers that the check does
+    // not load take the block's values at the dump
+    scoreboard.loose_regs = 32'hffff_ff00;
+    queue_reset_check();
+  endfunction
+
+  // A whole-register load in the first cycle, the CSRs against their reset
+  // values, then every register to the dump area and a memory comparison
+  function void queue_reset_check();
+    chv_tb_core::entry_t entries[$];
+    bit [11:0] csrs[9] = '{12'hc20, 12'hc21, 12'h008, 12'h00a, 12'h009, 12'h003, 12'h00f, 12'hc22,
+                           12'hfc0};
+
+    entries.push_back(core.synthetic(RESET_LOAD, INIT_LO));
+    foreach (csrs[i]) entries.push_back(core.synthetic({csrs[i], 5'd0, 3'b010, 5'd10, 7'b1110011}, 0));
+    for (int group = 0; group < 4; group++) begin
+      entries.push_back(core.synthetic(chv_tb_core::dump_store(group),
+                                       chv_tb_core::DUMP_BASE + 32'h80 * group));
+    end
+    core.check_after_reset(entries);
+  endfunction
+
+  // ===========================================================================
+  // Random resets
+  // ===========================================================================
+
+  function void arm_reset();
+    target_e choices[$];
+    if (resets_left == 0) begin
+      reset_armed = -1;
+      return;
+    end
+    choices.push_back(TARGET_ANY);
+    choices.push_back(TARGET_STORE);
+    if (cfg.stop_percent > 0) choices.push_back(TARGET_STOP);
+    if (cfg.half_mode == 2) choices.push_back(TARGET_WIDTH);
+    if (cfg.deny_enable[0] || cfg.deny_enable[1]) choices.push_back(TARGET_TRIM);
+    reset_target = choices[$urandom_range(choices.size() - 1)];
+    reset_armed  = cycle + $urandom_range(cfg.reset_gap, 20);
+  endfunction
+
+  function bit is_fof_load(bit [31:0] instr);
+    return instr[6:0] == 7'b0000111 && chv_tb_core::is_vector(instr) && instr[27:26] == 2'b00 &&
+           instr[24:20] == 5'b10000;
+  endfunction
+
+  // A fault-only-first load in flight while denied PMP checks are answered
+  function bit trim_in_progress();
+    if (cycle - last_deny_cycle > TRIM_WINDOW) return 0;
+    foreach (core.window[i]) begin
+      if (is_fof_load(core.window[i].instr)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit in_traffic();
+    return core.window.size() != 0 || vif.idle !== 1'b1 || mem.responses.size() != 0;
+  endfunction
+
+  function bit random_reset_due();
+    bit hit;
+    if (reset_armed < 0 || cycle < reset_armed || core.reset_check || core.done()) return 0;
+    case (reset_target)
+      TARGET_STORE: begin
+        hit = 0;
+        foreach (mem.responses[i]) if (mem.responses[i].write) hit = 1;
+      end
+      TARGET_STOP:  hit = core.stop_state == chv_tb_core::STOP_WAIT;
+      TARGET_WIDTH: hit = half_toggle_cycle >= 0 && in_traffic();
+      TARGET_TRIM:  hit = trim_in_progress();
+      default:      hit = in_traffic();
+    endcase
+    if (!hit && cycle - reset_armed > RESET_WAIT_MAX) hit = in_traffic();
+    return hit;
+  endfunction
+
+  // Every input toggles at random while the block is held in reset, and the
+  // block must ignore all of it
+  function void drive_noise();
+    vif.issue_valid   = 1'($urandom);
+    vif.issue_tag     = 5'($urandom);
+    vif.issue_instr   = $urandom;
+    vif.issue_rs1     = $urandom;
+    vif.issue_rs2     = $urandom;
+    vif.issue_frs1    = $urandom;
+    vif.resolve_valid = 1'($urandom);
+    vif.resolve_tag   = 5'($urandom);
+    vif.resolve_kill  = 1'($urandom);
+    vif.stop_req      = 1'($urandom);
+    vif.fflags_valid  = 1'($urandom);
+    vif.fflags        = 5'($urandom);
+    vif.mem_gnt       = 1'($urandom);
+    vif.mem_rvalid    = 1'($urandom);
+    vif.mem_rdata     = $urandom;
+    vif.mem_err       = 1'($urandom);
+  endfunction
+
+  // ===========================================================================
+  // Port checks after a reset
+  // ===========================================================================
+
+  function void env_error(string message);
+    errors_env++;
+    $error("reset: %s", message);
+  endfunction
+
+  static function bit is_access(bit [31:0] instr);
+    return (instr[6:0] == 7'b0000111 || instr[6:0] == 7'b0100111) && chv_tb_core::is_vector(instr);
+  endfunction
+
+  // Nothing from before the reset may surface: no acknowledge before an
+  // accepted instruction, and no memory or PMP traffic before an accepted access
+  function void sample_after_reset();
+    bit accepted = vif.issue_valid === 1'b1 && vif.issue_ready === 1'b1;
+
+    // The block leaves reset at the first clock edge that samples i_rst_n
+    // high, one cycle after the rise, as it enters reset one cycle after the
+    // fall, so the instruction presented with the rise is accepted by the
+    // second cycle
+    if (first_cycle > 0) begin
+      if (vif.issue_valid !== 1'b1) begin
+        if (mid_reset) env_error($sformatf("cycle %0d: nothing presented after the reset", cycle));
+        first_cycle = 0;
+      end else if (accepted) begin
+        meter.count_first_accept++;
+        first_cycle = 0;
+      end else if (first_cycle == 2) begin
+        env_error($sformatf("cycle %0d: ready low in the second cycle after the reset", cycle));
+        first_cycle = 0;
+      end else begin
+        first_cycle++;
+      end
+    end
+    if (accepts_since_reset == 0 && vif.report_valid === 1'b1) begin
+      env_error($sformatf("cycle %0d: acknowledge of tag %0d with nothing accepted since the reset", cycle,
+                          vif.report_tag));
+    end
+    if (accesses_since_reset == 0) begin
+      if (vif.mem_req === 1'b1) env_error($sformatf("cycle %0d: memory request with no access accepted since the reset", cycle));
+      if (vif.pmp_valid === 1'b1) env_error($sformatf("cycle %0d: PMP check with no access accepted since the reset", cycle));
+      if (vif.vaccess_pending === 1'b1) begin
+        env_error($sformatf("cycle %0d: access pending with no access accepted since the reset", cycle));
+      end
+    end
+    if (vif.pmp_valid === 1'b1 && vif.pmp_allow !== 1'b1) last_deny_cycle = cycle;
+    if (accepted) begin
+      accepts_since_reset++;
+      if (is_access(vif.issue_instr)) accesses_since_reset++;
+    end
   endfunction
 
   function int errors();
-    return core.errors + scoreboard.errors + mem.errors;
+    return core.errors + scoreboard.errors + mem.errors + errors_env;
   endfunction
 
   // ===========================================================================
@@ -110,11 +309,16 @@ class chv_tb_env;
         reset_countdown--;
       end else if (reset_countdown == 0) begin
         reset_countdown = -1;
-        start_reset();
+        start_reset(cfg.reset_length);
       end
       if (core.reset_request) begin
         core.reset_request = 0;
         reset_countdown    = (cfg.reset_delay > 0) ? cfg.reset_delay : $urandom_range(40, 5);
+      end
+      if (reset_hold == 0 && random_reset_due()) begin
+        resets_left--;
+        start_reset($urandom_range(cfg.reset_length, 1));
+        arm_reset();
       end
 
       if (reset_hold > 0) begin
@@ -123,11 +327,12 @@ class chv_tb_env;
         was_reset = 1;
         core.idle_outputs();
         mem.reset();
+        if (reset_low > 0 && cfg.reset_noise) drive_noise();
+        reset_low++;
       end else begin
         vif.rst_n = 1;
         mem.drive(cycle);
-        core.drive(cycle, was_reset);
-        was_reset = 0;
+        drive_core(cycle);
         drive_half();
       end
 
@@ -135,6 +340,10 @@ class chv_tb_env;
       if (vif.rst_n) begin
         mem.sample(cycle);
         pmp.sample();
+        sample_after_reset();
+        if (vif.report_valid === 1'b1 && core.window.size() != 0 && !core.window[0].synthetic) begin
+          meter.count_program_acks++;
+        end
         core.sample(cycle);
       end
       if (vif.half_active !== last_half) begin
@@ -161,6 +370,24 @@ class chv_tb_env;
       end
     end
   endtask
+
+  // The first cycle after a mid-traffic reset always presents, and the width
+  // in effect must follow a request that it does not match within the usual
+  // switch time
+  function void drive_core(int cycle);
+    int unsigned bubbles = cfg.bubble_percent;
+
+    if (was_reset) begin
+      first_cycle          = 1;
+      accepts_since_reset  = 0;
+      accesses_since_reset = 0;
+      if (mid_reset) cfg.bubble_percent = 0;
+      if (vif.half_active !== vif.half_req) half_toggle_cycle = cycle;
+    end
+    core.drive(cycle, was_reset);
+    cfg.bubble_percent = bubbles;
+    was_reset          = 0;
+  endfunction
 
   function void drive_half();
     if (cfg.half_mode != 2) return;
@@ -206,9 +433,12 @@ class chv_tb_env;
     if (cfg.check_fma > 0) failures += meter.check_fma(cfg.check_fma);
     failures += meter.check_stops(cfg.one_cycle_grant());
     failures += meter.check_width();
+    if (cfg.check_elements > 0) failures += meter.check_elements(cfg.check_elements);
     if (cfg.image_path != "") write_image(cfg.image_path);
+    meter.report_resets();
     meter.report(cycle);
-    $display("tb: %0d instructions compared, %0d cycles", scoreboard.checked, cycle);
+    $display("tb: %0d instructions compared, %0d from the program, %0d cycles", scoreboard.checked,
+             meter.count_program_acks, cycle);
 
     if (core.done() && errors() == 0 && failures == 0 && cycle < cfg.max_cycles) begin
       $display("TEST PASSED");
