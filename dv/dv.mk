@@ -63,7 +63,7 @@ TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              reset_traffic fault_unit_stride trap_younger add_basic_random_state \
              fcsr_flags resolve_removed resolve_removed_kill work_war kill_store fof_trim \
              stop_masked stop_reduce stop_indexed stop_vxsat fir decimate gemm_fwd gemm_bwd \
-             pmp_vstart setvl_flags decode_forms whole_move_vstart
+             pmp_vstart setvl_flags decode_forms whole_move_vstart indexed_stream strided_stream
 
 TOP_SEEDS ?= 1 2
 
@@ -99,6 +99,10 @@ TEST_ARGS_stop_masked            := $(ONE_CYCLE_MEMORY)
 TEST_ARGS_stop_reduce            := $(ONE_CYCLE_MEMORY)
 TEST_ARGS_stop_vxsat             := $(ONE_CYCLE_MEMORY) +HALF=2
 TEST_ARGS_stop_indexed           := +KILL_PCT=0 +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT_MAX=8
+
+# Element streams: at least 0.9 element requests per cycle with one-cycle memory
+TEST_ARGS_indexed_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=90
+TEST_ARGS_strided_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=90
 
 # Kernels: at least 1.6 of the peak 2 FMAs per cycle
 TEST_ARGS_gemm_fwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160
