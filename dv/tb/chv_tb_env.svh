@@ -146,11 +146,12 @@ class chv_tb_env;
   endfunction
 
   // A whole-register load in the first cycle, the CSRs against their reset
-  // values, then every register to the dump area and a memory comparison
+  // values, then every register to the dump area and a memory comparison.
+  // vimpl is left out, because its width bit follows the synchronizer, which
+  // settles again after the reset while the read is in flight.
   function void queue_reset_check();
     chv_tb_core::entry_t entries[$];
-    bit [11:0] csrs[9] = '{12'hc20, 12'hc21, 12'h008, 12'h00a, 12'h009, 12'h003, 12'h00f, 12'hc22,
-                           12'hfc0};
+    bit [11:0] csrs[8] = '{12'hc20, 12'hc21, 12'h008, 12'h00a, 12'h009, 12'h003, 12'h00f, 12'hc22};
 
     entries.push_back(core.synthetic(RESET_LOAD, INIT_LO));
     foreach (csrs[i]) entries.push_back(core.synthetic({csrs[i], 5'd0, 3'b010, 5'd10, 7'b1110011}, 0));
