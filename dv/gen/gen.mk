@@ -2,12 +2,10 @@
 # gen.mk : random regression and reference-simulator comparison
 # =============================================================================
 
-GEN_SEEDS       ?= 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 36 53 130
-GEN_TRAP_SEEDS  ?= 21 22 23 24 25 26 27 28 29 30
+GEN_SCALE       ?= 1
+GEN_JOBS        ?= $(shell nproc)
+GEN_BUILD       ?= $(BUILD)/gen
 GEN_SPIKE_SEEDS ?= 101 102 103 104 105
-GEN_STOP_SEEDS  ?= 1 2 3 4 5 6 7 8 12 36 53 130
-GEN_LATENCY_SEEDS ?= 41 42 43 44 45 46
-GEN_BUILD       := $(BUILD)/gen
 SPIKE_BUILD     := $(BUILD)/spike
 SPIKE_CHECK     := python3 dv/spike/chv_spike.py
 
@@ -19,56 +17,144 @@ DV_PROG_HEX     ?= $(BUILD)/tests/$(1).hex
 # simulator include, and the verdict and summary lines from dv.mk
 GEN_NEED_RUN = $(if $(value TB_RUN),,$(error the simulator include defines no TB_RUN))
 
-.PHONY: test-random test-spike
+.PHONY: test-random test-spike regress
+
+# =============================================================================
+# Seeds and settings of the run groups
+# =============================================================================
+
+# $(2) seeds from $(1), times GEN_SCALE
+gen_seeds = $(shell seq $(1) $$(( $(1) + $(2) * $(GEN_SCALE) - 1 )))
+
+GEN_SEEDS         ?= $(call gen_seeds,1,100) 130
+GEN_TRAP_SEEDS    ?= $(call gen_seeds,1001,200)
+GEN_STOP_SEEDS    ?= $(call gen_seeds,1,8) 12 36 53 130
+GEN_LATENCY_SEEDS ?= $(call gen_seeds,41,30)
+GEN_RESET_SEEDS   ?= $(call gen_seeds,201,40)
+
+GEN_SEEDS         := $(sort $(GEN_SEEDS))
+GEN_TRAP_SEEDS    := $(sort $(GEN_TRAP_SEEDS))
+GEN_STOP_SEEDS    := $(sort $(GEN_STOP_SEEDS))
+GEN_LATENCY_SEEDS := $(sort $(GEN_LATENCY_SEEDS))
+GEN_RESET_SEEDS   := $(sort $(GEN_RESET_SEEDS))
+
+# Illegal arithmetic and two PMP deny regions in the first KiB of the data
+# area, where most accesses fall
+GEN_DENY_ARGS   := +PMP_DENY0_LO=8100 +PMP_DENY0_HI=81ff +PMP_DENY1_LO=8340 +PMP_DENY1_HI=837f
+GEN_TRAP_ARGS   := +GEN_ILLEGAL=20 $(GEN_DENY_ARGS)
+GEN_FAULT_ARGS  := +GEN_ILLEGAL=5 +PMP_DENY0_LO=8100 +PMP_DENY0_HI=81ff
+
+# Stops after 4 % of the accepted instructions with the default memory, and
+# after 25 % with one-cycle memory for the latency bound
+GEN_STOP_ARGS   := +STOP_PCT=4
+GEN_LATENCY_ARGS := +STOP_PCT=25 +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1
+
+# Resets on top of kills, stops, width toggles and memory delays
+GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
+
+# =============================================================================
+# Targets of the totals
+# =============================================================================
+
+GEN_TARGET_TRAPS     := 2000
+GEN_TARGET_CAUSE     := 100
+GEN_TARGET_STOPS     := 1000
+GEN_TARGET_LATENCY   := 24
+GEN_TARGET_RESETS    := 200
+GEN_TARGET_COMPARED  := 50000
 
 # =============================================================================
 # Random programs through the testbench
 # =============================================================================
 
-# Stops after 4 % of the accepted instructions, with the default memory and
-# with one-cycle memory for the latency bound
-GEN_STOP_ARGS   := +STOP_PCT=4
-GEN_ONE_CYCLE   := +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1
+# One run: $(1) name, $(2) plusargs, $(3) run whose final memory it must match.
+# The verdict line goes to a file, so the runs can go in parallel.
+define gen_one
+  log=$(GEN_BUILD)/$(1).log; ok=0; passed=0; failed=0; known=0; \
+  if $(call TB_RUN,$(2) +IMAGE_OUT=$(GEN_BUILD)/$(1).image) > $$log 2>&1 && \
+     grep -q '^TEST PASSED' $$log $(if $(3),&& cmp -s $(GEN_BUILD)/$(1).image $(GEN_BUILD)/$(3).image); then \
+    ok=1; \
+  fi; \
+  { $(call verdict,$(1)) } > $(GEN_BUILD)/$(1).verdict
+endef
 
-# A run with stops must end with the memory of the same program run without
-# them, which the stop seeds take from the legal runs of the same seed
+define GEN_RUN_RULE
+GEN_RUNS += $(1)
+$(GEN_BUILD)/$(1).verdict: $(if $(3),$(GEN_BUILD)/$(3).verdict)
+	@$$(call gen_one,$(1),$(2),$(3))
+endef
+
+GEN_RUNS :=
+$(foreach s,$(GEN_SEEDS),$(eval $(call GEN_RUN_RULE,random-$(s),+GEN_SEED=$(s))))
+$(foreach s,$(GEN_TRAP_SEEDS),$(eval $(call GEN_RUN_RULE,random-trap-$(s),+GEN_SEED=$(s) $(GEN_TRAP_ARGS))))
+$(foreach s,$(GEN_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-stop-$(s),+GEN_SEED=$(s) $(GEN_STOP_ARGS),random-$(s))))
+$(foreach s,$(GEN_LATENCY_SEEDS),$(eval $(call GEN_RUN_RULE,random-latency-$(s),+GEN_SEED=$(s) $(GEN_LATENCY_ARGS))))
+$(foreach s,$(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-fault-$(s),+GEN_SEED=$(s) $(GEN_FAULT_ARGS))))
+$(foreach s,$(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-reset-$(s),\
+  +GEN_SEED=$(s) $(GEN_RESET_ARGS) $(GEN_FAULT_ARGS),random-fault-$(s))))
+
+# Totals over every log of the run, each a figure with its own verdict line
+define gen_figures
+  logs="$(addprefix $(GEN_BUILD)/,$(addsuffix .log,$(GEN_RUNS)))"; \
+  set -- $$(cat $$logs 2> /dev/null | awk '/^cover: traps/ { i += $$4; lm += $$6; lf += $$8; sm += $$10; sf += $$12 } \
+    END { print i + 0, lm + 0, lf + 0, sm + 0, sf + 0 }'); \
+  traps=$$(( $$1 + $$2 + $$3 + $$4 + $$5 )); \
+  echo "FIGURE traps: $$traps (illegal $$1, load-misaligned $$2, load-fault $$3, store-misaligned $$4, store-fault $$5)"; \
+  ok=1; [ $$traps -ge $(GEN_TARGET_TRAPS) ] || ok=0; \
+  for n in $$1 $$2 $$3 $$4 $$5; do [ $$n -ge $(GEN_TARGET_CAUSE) ] || ok=0; done; \
+  [ $$ok = 1 ] || echo "random-traps: below $(GEN_TARGET_TRAPS) in all or $(GEN_TARGET_CAUSE) for a cause"; \
+  $(call verdict,random-traps) \
+  set -- $$(cat $$logs 2> /dev/null | sed -n 's/^FIGURE stop: \([0-9]*\) stops, worst latency \([0-9]*\) cycles with one-cycle grants$$/\1 \2/p' | \
+    awk '{ n += $$1; if ($$2 > w) w = $$2 } END { print n + 0, w + 0 }'); \
+  echo "FIGURE stop: worst latency $$2 cycles over $$1 stops with one-cycle grants"; \
+  ok=1; [ $$1 -ge $(GEN_TARGET_STOPS) ] && [ $$2 -le $(GEN_TARGET_LATENCY) ] || ok=0; \
+  [ $$ok = 1 ] || echo "random-stops: below $(GEN_TARGET_STOPS) stops or above $(GEN_TARGET_LATENCY) cycles"; \
+  $(call verdict,random-stops) \
+  set -- $$(cat $$logs 2> /dev/null | awk '/^FIGURE reset:/ { n += $$5 } \
+    /^cover: reset-store-outstanding/ { s += $$3; l += $$5; p += $$7; w += $$9; t += $$11 } \
+    END { print n + 0, s + 0, l + 0, p + 0, w + 0, t + 0 }'); \
+  echo "FIGURE reset: $$1 resets in traffic (store outstanding $$2, load outstanding $$3, stop $$4, width switch $$5, fof trim $$6)"; \
+  ok=1; [ $$1 -ge $(GEN_TARGET_RESETS) ] || ok=0; \
+  for n in $$2 $$4 $$5 $$6; do [ $$n -gt 0 ] || ok=0; done; \
+  [ $$ok = 1 ] || echo "random-resets: below $(GEN_TARGET_RESETS), or a traffic state never hit"; \
+  $(call verdict,random-resets) \
+  compared=$$(cat $$logs 2> /dev/null | sed -n 's/^tb: .* compared, \([0-9]*\) from the program.*/\1/p' | \
+    awk '{ n += $$1 } END { print n + 0 }'); \
+  echo "FIGURE compared: $$compared program instructions compared with the reference model"; \
+  ok=1; [ $$compared -ge $(GEN_TARGET_COMPARED) ] || ok=0; \
+  $(call verdict,random-compared) \
+  switches=$$(cat $$logs 2> /dev/null | sed -n 's/^FIGURE width: \([0-9]*\) switches.*/\1/p' | \
+    awk '{ n += $$1 } END { print n + 0 }'); \
+  wworst=$$(cat $$logs 2> /dev/null | sed -n 's/^FIGURE width: .* worst \([0-9]*\) cycles.*/\1/p' | sort -n | tail -n 1); \
+  echo "FIGURE width: $$switches switches under random traffic, worst $${wworst:-none} cycles to take effect";
+endef
+
+# Every run goes through make in parallel, then the verdicts are read back in
+# run order and the totals are checked
 test-random:
 	$(GEN_NEED_RUN)
 	@mkdir -p $(GEN_BUILD)
-	@passed=0; failed=0; known=0; \
-	for seed in $(GEN_SEEDS); do \
-	  log=$(GEN_BUILD)/random-$$seed.log; ok=0; \
-	  if $(call TB_RUN,+GEN_SEED=$$seed +IMAGE_OUT=$(GEN_BUILD)/random-$$seed.image) > $$log 2>&1 && \
-	     grep -q '^TEST PASSED' $$log; then ok=1; fi; \
-	  $(call verdict,random-$$seed) \
+	@rm -f $(GEN_BUILD)/*.verdict $(GEN_BUILD)/*.log $(GEN_BUILD)/*.image
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(GEN_JOBS) $(addprefix $(GEN_BUILD)/,$(addsuffix .verdict,$(GEN_RUNS))) \
+	  > $(GEN_BUILD)/make.log 2>&1; \
+	passed=0; failed=0; known=0; \
+	for run in $(GEN_RUNS); do \
+	  if [ -s $(GEN_BUILD)/$$run.verdict ]; then \
+	    line=$$(cat $(GEN_BUILD)/$$run.verdict); \
+	  else \
+	    line="FAIL $$run (no verdict)"; \
+	  fi; \
+	  echo "$$line"; \
+	  case "$$line" in PASS*) passed=$$((passed + 1));; KNOWN*) known=$$((known + 1));; *) failed=$$((failed + 1));; esac; \
 	done; \
-	for seed in $(GEN_TRAP_SEEDS); do \
-	  log=$(GEN_BUILD)/random-trap-$$seed.log; ok=0; \
-	  if $(call TB_RUN,+GEN_SEED=$$seed +GEN_ILLEGAL=10) > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then ok=1; fi; \
-	  $(call verdict,random-trap-$$seed) \
-	done; \
-	for seed in $(GEN_STOP_SEEDS); do \
-	  log=$(GEN_BUILD)/random-stop-$$seed.log; image=$(GEN_BUILD)/random-stop-$$seed.image; ok=0; \
-	  if $(call TB_RUN,+GEN_SEED=$$seed $(GEN_STOP_ARGS) +IMAGE_OUT=$$image) > $$log 2>&1 && \
-	     grep -q '^TEST PASSED' $$log && cmp -s $$image $(GEN_BUILD)/random-$$seed.image; then ok=1; fi; \
-	  $(call verdict,random-stop-$$seed) \
-	done; \
-	worst=0; \
-	for seed in $(GEN_LATENCY_SEEDS); do \
-	  log=$(GEN_BUILD)/random-latency-$$seed.log; ok=0; \
-	  if $(call TB_RUN,+GEN_SEED=$$seed $(GEN_STOP_ARGS) $(GEN_ONE_CYCLE)) > $$log 2>&1 && \
-	     grep -q '^TEST PASSED' $$log; then ok=1; fi; \
-	  latency=$$(sed -n 's/^FIGURE stop: .* worst latency \([0-9]*\) .*/\1/p' $$log); \
-	  if [ -n "$$latency" ] && [ $$latency -gt $$worst ]; then worst=$$latency; fi; \
-	  $(call verdict,random-latency-$$seed) \
-	done; \
-	echo "FIGURE stop: worst latency $$worst cycles over seeds $(GEN_LATENCY_SEEDS) with one-cycle grants"; \
-	switches=$$(cat $(GEN_BUILD)/random-*.log | sed -n 's/^FIGURE width: \([0-9]*\) switches.*/\1/p' | \
-	  awk '{ n += $$1 } END { print n + 0 }'); \
-	wworst=$$(cat $(GEN_BUILD)/random-*.log | sed -n 's/^FIGURE width: .* worst \([0-9]*\) cycles.*/\1/p' | \
-	  sort -n | tail -n 1); \
-	echo "FIGURE width: $$switches switches under random traffic, worst $${wworst:-none} cycles to take effect"; \
+	$(gen_figures) \
+	echo "FIGURE runs: $(words $(GEN_RUNS)) runs in $$(( $$(date +%s) - start )) s on $(GEN_JOBS) jobs"; \
 	$(summary)
+
+# The same groups with ten times the seeds, outside CI
+regress:
+	@$(MAKE) --no-print-directory test-random GEN_SCALE=10 GEN_BUILD=$(BUILD)/regress
 
 # =============================================================================
 # Commit-by-commit comparison
