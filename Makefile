@@ -12,7 +12,7 @@ include tools/tools.mk
 -include dv/coverage.mk
 include formal/formal.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test
+.PHONY: all lint lint-verilator lint-slang lint-format format elab test
 
 all: lint test elab
 
@@ -30,13 +30,34 @@ endef
 # Lint
 # =============================================================================
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(call check,lint-verilator,verilator --lint-only -Wall --top-module $(TOP) rtl/chv.vlt -F $(RTL_LIST))
 
+# Warning classes left off, with their reasons:
+#   unused             unused signals are checked by Verilator -Wall, with waivers in chv.vlt
+#   useless-cast       casts to named widths that equal the operand width in this geometry,
+#                      kept so that other geometries elaborate
+#   case-enum-explicit decoders over wide enumerations name the values they handle and leave
+#                      the others to a default
+SLANG_WAIVED := -Wno-unused -Wno-useless-cast -Wno-case-enum-explicit
+
 lint-slang:
-	$(call check,lint-slang,slang --top $(TOP) --error-limit 50 -Weverything -Wno-unused -F $(RTL_LIST))
+	$(call check,lint-slang,slang --top $(TOP) --error-limit 50 -Weverything $(SLANG_WAIVED) -F $(RTL_LIST))
+
+# Formatting by Verible with the settings in .verible-format. The check lists
+# every file of the RTL list that the formatter would change.
+FORMAT_FLAGS := .verible-format
+RTL_FILES     = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(shell cat $(RTL_LIST))))
+
+lint-format:
+	$(call check,lint-format,sh -c 'bad=0; for f in $(RTL_FILES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$f > /dev/null 2>&1 \
+	  || { echo "not formatted: $$f"; bad=1; }; done; exit $$bad')
+
+format:
+	@for f in $(RTL_FILES); do verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $$f; done
 
 # =============================================================================
 # Elaboration by synthesis
@@ -60,14 +81,14 @@ test-unit: test-unit-vrf test-unit-lsu test-unit-alu test-unit-seq test-unit-mul
 test-unit-vrf:
 	$(call check,test-unit-vrf,$(call UNIT_SIM_CMD,chv_vrf_tb,$(UNIT_RTL) dv/unit/chv_vrf_tb.sv))
 
-LSU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_lsu_pkg.sv chv_fifo.sv chv_lsu_elem.sv chv_lsu_write.sv chv_lsu_addr.sv \
+LSU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_lsu_pkg.sv chv_fifo.sv chv_lsu_queue.sv chv_lsu_check.sv chv_lsu_elem.sv chv_lsu_write.sv chv_lsu_addr.sv \
              chv_lsu_data.sv chv_lsu.sv)
 
 test-unit-lsu:
 	$(call check,test-unit-lsu,$(call UNIT_SIM_CMD,chv_lsu_tb,$(LSU_RTL) dv/unit/chv_lsu_tb.sv))
 
 ALU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_alu_pkg.sv chv_alu_slice.sv chv_alu_shift.sv chv_alu_red.sv \
-             chv_alu_exec.sv chv_alu.sv)
+             chv_unit_events.sv chv_write_queue.sv chv_alu_exec.sv chv_alu.sv)
 
 test-unit-alu:
 	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) +incdir+dv/unit dv/unit/chv_alu_tb.sv))
@@ -109,14 +130,14 @@ mutants:
 	     { print "FAIL mutant-" $$2 " (" tolower($$1) ")"; failed = 1 } \
 	     END { exit failed }' $(BUILD)/mutants.log
 
-MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_mul_pkg.sv chv_mul_slice.sv chv_mul_acc.sv chv_mul_round.sv \
-             chv_div.sv chv_mul_beat.sv chv_mul_queue.sv chv_mul.sv)
+MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_mul_pkg.sv chv_alu_pkg.sv chv_mul_slice.sv chv_mul_acc.sv \
+             chv_mul_round.sv chv_div.sv chv_mul_beat.sv chv_mul_queue.sv chv_unit_events.sv chv_mul.sv)
 
 test-unit-mul:
 	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) +incdir+dv/unit dv/unit/chv_mul_tb.sv))
 
 FPU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fpu_pkg.sv chv_fma16.sv chv_fpu_cmp.sv chv_fpu_cvt.sv \
-             chv_fpu_red.sv chv_fpu_wb.sv chv_fpu.sv)
+             chv_fpu_red.sv chv_fpu_wb.sv chv_fpu_opnd.sv chv_fpu.sv)
 FPU_VECTORS := $(BUILD)/unit/fp16_vectors.txt
 
 $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py
@@ -126,7 +147,8 @@ $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py
 test-unit-fpu: $(FPU_VECTORS)
 	$(call check,test-unit-fpu,$(call UNIT_SIM_CMD,chv_fpu_tb,$(FPU_RTL) dv/unit/chv_fpu_tb.sv +VECTORS=$(FPU_VECTORS)))
 
-PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_permute_pkg.sv chv_permute_exec.sv chv_permute.sv)
+PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_permute_pkg.sv chv_unit_events.sv chv_write_queue.sv \
+              chv_permute_decode.sv chv_permute_exec.sv chv_permute.sv)
 
 test-unit-perm:
 	$(call check,test-unit-perm,$(call UNIT_SIM_CMD,chv_permute_tb,$(PERM_RTL) +incdir+dv/unit dv/unit/chv_permute_tb.sv))

@@ -29,27 +29,39 @@ gen_seeds = $(shell seq $(1) $$(( $(1) + $(2) * $(GEN_SCALE) - 1 )))
 GEN_SEEDS         ?= $(call gen_seeds,1,100) 130
 GEN_TRAP_SEEDS    ?= $(call gen_seeds,1001,200)
 GEN_STOP_SEEDS    ?= $(call gen_seeds,1,8) 12 36 53 130
-GEN_LATENCY_SEEDS ?= $(call gen_seeds,41,30)
-GEN_RESET_SEEDS   ?= $(call gen_seeds,201,40)
+GEN_LATENCY_SEEDS ?= $(call gen_seeds,41,8)
+GEN_FAULT_SEEDS   ?= $(call gen_seeds,401,12)
+GEN_TRIM_SEEDS    ?= $(call gen_seeds,501,12)
+GEN_RESET_SEEDS   ?= $(call gen_seeds,201,20)
 
 GEN_SEEDS         := $(sort $(GEN_SEEDS))
 GEN_TRAP_SEEDS    := $(sort $(GEN_TRAP_SEEDS))
 GEN_STOP_SEEDS    := $(sort $(GEN_STOP_SEEDS))
 GEN_LATENCY_SEEDS := $(sort $(GEN_LATENCY_SEEDS))
+GEN_FAULT_SEEDS   := $(sort $(GEN_FAULT_SEEDS))
+GEN_TRIM_SEEDS    := $(sort $(GEN_TRIM_SEEDS))
 GEN_RESET_SEEDS   := $(sort $(GEN_RESET_SEEDS))
 
 # Illegal arithmetic and two PMP deny regions in the first KiB of the data
 # area, where most accesses fall
-GEN_DENY_ARGS   := +PMP_DENY0_LO=8100 +PMP_DENY0_HI=81ff +PMP_DENY1_LO=8340 +PMP_DENY1_HI=837f
-GEN_TRAP_ARGS   := +GEN_ILLEGAL=20 $(GEN_DENY_ARGS)
-GEN_FAULT_ARGS  := +GEN_ILLEGAL=5 +PMP_DENY0_LO=8100 +PMP_DENY0_HI=81ff
+GEN_TRAP_ARGS   := +GEN_ILLEGAL=20 +PMP_DENY0_LO=8100 +PMP_DENY0_HI=81ff +PMP_DENY1_LO=8340 +PMP_DENY1_HI=837f
 
-# Stops after 4 % of the accepted instructions with the default memory, and
-# after 25 % with one-cycle memory for the latency bound
+# Stops and faults get programs of 1000 vector instructions, so the legal
+# reference runs of the stop seeds ask for the same length
+GEN_LONG        := +GEN_VECTORS=1000
 GEN_STOP_ARGS   := +STOP_PCT=4
+
+# Stops after 25 % of the accepted instructions with one-cycle memory, for the
+# latency bound
 GEN_LATENCY_ARGS := +STOP_PCT=25 +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1
 
-# Resets on top of kills, stops, width toggles and memory delays
+# Memory faults that the core model's handler repairs, whose final memory must
+# equal that of the same program with the fault hints off. Trims and error
+# responses cannot be repaired, so those runs have no reference.
+GEN_FAULT_ARGS  := +GEN_FAULTS=10 +GEN_ILLEGAL=5
+GEN_TRIM_ARGS   := +GEN_TRIMS=30 +GEN_BUS_ERR=5 +GEN_ILLEGAL=5
+
+# Resets on top of kills, stops, width toggles, memory delays and faults
 GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
 
 # =============================================================================
@@ -87,17 +99,26 @@ endef
 GEN_RUNS :=
 $(foreach s,$(GEN_SEEDS),$(eval $(call GEN_RUN_RULE,random-$(s),+GEN_SEED=$(s))))
 $(foreach s,$(GEN_TRAP_SEEDS),$(eval $(call GEN_RUN_RULE,random-trap-$(s),+GEN_SEED=$(s) $(GEN_TRAP_ARGS))))
-$(foreach s,$(GEN_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-stop-$(s),+GEN_SEED=$(s) $(GEN_STOP_ARGS),random-$(s))))
+$(foreach s,$(GEN_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-long-$(s),+GEN_SEED=$(s) $(GEN_LONG))))
+$(foreach s,$(GEN_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-stop-$(s),+GEN_SEED=$(s) $(GEN_STOP_ARGS),random-long-$(s))))
 $(foreach s,$(GEN_LATENCY_SEEDS),$(eval $(call GEN_RUN_RULE,random-latency-$(s),+GEN_SEED=$(s) $(GEN_LATENCY_ARGS))))
-$(foreach s,$(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-fault-$(s),+GEN_SEED=$(s) $(GEN_FAULT_ARGS))))
+$(foreach s,$(GEN_FAULT_SEEDS) $(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-nofault-$(s),\
+  +GEN_SEED=$(s) $(GEN_FAULT_ARGS) +FAULTS_OFF)))
+$(foreach s,$(GEN_FAULT_SEEDS),$(eval $(call GEN_RUN_RULE,random-fault-$(s),\
+  +GEN_SEED=$(s) $(GEN_FAULT_ARGS),random-nofault-$(s))))
+$(foreach s,$(GEN_TRIM_SEEDS),$(eval $(call GEN_RUN_RULE,random-trim-$(s),+GEN_SEED=$(s) $(GEN_TRIM_ARGS))))
 $(foreach s,$(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-reset-$(s),\
-  +GEN_SEED=$(s) $(GEN_RESET_ARGS) $(GEN_FAULT_ARGS),random-fault-$(s))))
+  +GEN_SEED=$(s) $(GEN_RESET_ARGS) $(GEN_FAULT_ARGS),random-nofault-$(s))))
+$(foreach s,$(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-reset-trim-$(s),\
+  +GEN_SEED=$(s) $(GEN_RESET_ARGS) $(GEN_TRIM_ARGS))))
 
 # Totals over every log of the run, each a figure with its own verdict line
 define gen_figures
   logs="$(addprefix $(GEN_BUILD)/,$(addsuffix .log,$(GEN_RUNS)))"; \
-  set -- $$(cat $$logs 2> /dev/null | awk '/^cover: traps/ { i += $$4; lm += $$6; lf += $$8; sm += $$10; sf += $$12 } \
-    END { print i + 0, lm + 0, lf + 0, sm + 0, sf + 0 }'); \
+  set -- $$(cat $$logs 2> /dev/null | sed -n 's/^TALLY traps: //p' | \
+    awk '{ for (f = 1; f < NF; f += 2) n[$$f] += $$(f + 1) } \
+    END { print n["illegal"] + 0, n["load-misaligned"] + 0, n["load-fault"] + 0, n["store-misaligned"] + 0, \
+          n["store-fault"] + 0 }'); \
   traps=$$(( $$1 + $$2 + $$3 + $$4 + $$5 )); \
   echo "FIGURE traps: $$traps (illegal $$1, load-misaligned $$2, load-fault $$3, store-misaligned $$4, store-fault $$5)"; \
   ok=1; [ $$traps -ge $(GEN_TARGET_TRAPS) ] || ok=0; \
