@@ -176,7 +176,7 @@ class chv_tb_env;
     choices.push_back(TARGET_STORE);
     if (cfg.stop_percent > 0) choices.push_back(TARGET_STOP);
     if (cfg.half_mode == 2) choices.push_back(TARGET_WIDTH);
-    if (cfg.deny_enable[0] || cfg.deny_enable[1]) choices.push_back(TARGET_TRIM);
+    if (cfg.deny_enable[0] || cfg.deny_enable[1] || cfg.trim_percent > 0) choices.push_back(TARGET_TRIM);
     reset_target = choices[$urandom_range(choices.size() - 1)];
     reset_armed  = cycle + $urandom_range(cfg.reset_gap, 20);
   endfunction
