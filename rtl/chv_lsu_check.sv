@@ -132,7 +132,8 @@ module chv_lsu_check
   // ===========================================================================
 
   // One element a cycle, active or not, while the checked queue has room for
-  // it behind the two elements whose answers are on the way
+  // it behind the two elements whose answers are on the way. Issue stops at an
+  // active element that is misaligned or denied, because the walker traps there.
   typedef struct packed {
     logic        valid;
     elem_check_t elem;
@@ -143,6 +144,7 @@ module chv_lsu_check
   flight_t                  sent_r;
   flight_t                  answer_r;
   logic [CHECK_COUNT_W-1:0] check_count;
+  logic                     stop_r;
 
   logic                     known;
   logic                     active;
@@ -181,7 +183,7 @@ module chv_lsu_check
 
     room      = 32'(check_count) + 32'(sent_r.valid) + 32'(answer_r.valid)
                 < CHECK_DEPTH + 32'(i_pop);
-    issue     = i_run && (elem_r < i_vl) && known && index_ready && room;
+    issue     = i_run && !stop_r && (elem_r < i_vl) && known && index_ready && room;
     o_pmp_req = issue && active && !misaligned && i_check_each;
     index_pop = issue && i_indexed && index_last;
   end
@@ -206,9 +208,14 @@ module chv_lsu_check
     if (!i_rst_n || i_clear) begin
       sent_r.valid   <= 1'b0;
       answer_r.valid <= 1'b0;
+      stop_r         <= 1'b0;
     end else begin
       sent_r.valid   <= issue;
       answer_r.valid <= sent_r.valid;
+      if ((issue && active && misaligned)
+          || (answer_r.valid && answer_r.elem.active && !checked.allowed)) begin
+        stop_r <= 1'b1;
+      end
     end
   end
 
