@@ -298,8 +298,9 @@ presented in every cycle.
 A unit-stride or strided access is checked once over the bytes from its first to its last body element (masked-off
 elements included), from the lower of the two addresses. When that check fails, or the range crosses the top of the
 address space, and for every indexed access, the block checks the active elements in element order with a length of
-EEW, at most one per cycle, and the first one that fails traps with an access fault. Elements after a failing one may
-be checked as well, and their answers are ignored. Masked-off elements are never checked and never fault.
+EEW, at most one per cycle, and the first one that fails traps with an access fault. Up to two active elements
+that follow a failing one may be checked as well, and their answers are ignored. Masked-off elements are never
+checked and never fault.
 
 9. Width sideband
 =================
