@@ -8,90 +8,90 @@ module chv_lsu_addr
   localparam int unsigned BYTE_W = 10,
   localparam int unsigned ELEM_W = VL_W
 ) (
-  input  logic                                              i_clk,
-  input  logic                                              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Dispatch
-  input  logic                                              i_disp_valid,
-  input  logic [WIN_IDX_W-1:0]                              i_disp_entry,
+  input  logic                 i_disp_valid,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
   // Only the memory fields of the shared uop are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  input  uop_t                                              i_disp_uop,
+  input  uop_t                 i_disp_uop,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                                              o_disp_ready,
+  output logic                 o_disp_ready,
 
   // Sequencer state
-  input  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-  input  logic [WIN_DEPTH-1:0]                              i_flush_mask,
-  input  logic                                              i_halt,
-  input  logic [WIN_IDX_W-1:0]                              i_halt_entry,
-  input  logic [VLEN-1:0]                                   i_v0,
+  input logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0]                              i_flush_mask,
+  input logic                                              i_halt,
+  input logic [WIN_IDX_W-1:0]                              i_halt_entry,
+  input logic [     VLEN-1:0]                              i_v0,
 
   // PMP
-  output logic                                              o_pmp_valid,
-  output logic [ADDR_W-1:0]                                 o_pmp_addr,
-  output logic [ADDR_W-1:0]                                 o_pmp_len,
-  output logic                                              o_pmp_write,
-  input  logic                                              i_pmp_allow,
+  output logic              o_pmp_valid,
+  output logic [ADDR_W-1:0] o_pmp_addr,
+  output logic [ADDR_W-1:0] o_pmp_len,
+  output logic              o_pmp_write,
+  input  logic              i_pmp_allow,
 
   // Element checks of the element walker
-  input  logic                                              i_elem_pmp_req,
-  input  logic [ADDR_W-1:0]                                 i_elem_pmp_addr,
-  output logic                                              o_pmp_allow,
+  input  logic              i_elem_pmp_req,
+  input  logic [ADDR_W-1:0] i_elem_pmp_addr,
+  output logic              o_pmp_allow,
 
   // Streaming access
-  input  logic                                              i_release,
-  output logic                                              o_stream_valid,
-  output logic [WIN_IDX_W-1:0]                              o_stream_entry,
-  output logic                                              o_stream_store,
-  output logic [4:0]                                        o_stream_vd,
-  output logic                                              o_stream_masked,
-  output logic [1:0]                                        o_stream_eew,
-  output logic [1:0]                                        o_stream_rot,
-  output logic [ADDR_W-3:0]                                 o_stream_word_base,
-  output logic [BYTE_W-1:0]                                 o_stream_start_byte,
-  output logic [BYTE_W-1:0]                                 o_stream_end_byte,
-  output logic                                              o_stream_elem,
-  output logic                                              o_stream_indexed,
-  output logic [1:0]                                        o_stream_index_eew,
-  output logic [4:0]                                        o_stream_vs2,
-  output logic [XLEN-1:0]                                   o_stream_base,
-  output logic [XLEN-1:0]                                   o_stream_stride,
-  output logic [ADDR_W-1:0]                                 o_stream_first_addr,
-  output logic [VSTART_W-1:0]                               o_stream_vstart,
-  output logic [VL_W-1:0]                                   o_stream_vl,
-  output logic                                              o_stream_check_each,
-  output logic                                              o_stream_trap_free_due,
+  input  logic                 i_release,
+  output logic                 o_stream_valid,
+  output logic [WIN_IDX_W-1:0] o_stream_entry,
+  output logic                 o_stream_store,
+  output logic [          4:0] o_stream_vd,
+  output logic                 o_stream_masked,
+  output logic [          1:0] o_stream_eew,
+  output logic [          1:0] o_stream_rot,
+  output logic [   ADDR_W-3:0] o_stream_word_base,
+  output logic [   BYTE_W-1:0] o_stream_start_byte,
+  output logic [   BYTE_W-1:0] o_stream_end_byte,
+  output logic                 o_stream_elem,
+  output logic                 o_stream_indexed,
+  output logic [          1:0] o_stream_index_eew,
+  output logic [          4:0] o_stream_vs2,
+  output logic [     XLEN-1:0] o_stream_base,
+  output logic [     XLEN-1:0] o_stream_stride,
+  output logic [   ADDR_W-1:0] o_stream_first_addr,
+  output logic [ VSTART_W-1:0] o_stream_vstart,
+  output logic [     VL_W-1:0] o_stream_vl,
+  output logic                 o_stream_check_each,
+  output logic                 o_stream_trap_free_due,
 
   // Check progress of the streaming access
-  output logic [BYTE_W-1:0]                                 o_check_byte,
-  output logic                                              o_check_final,
-  output logic                                              o_check_fault,
-  output cause_e                                            o_fault_cause,
-  output logic [XLEN-1:0]                                   o_fault_tval,
-  output logic [VSTART_W-1:0]                               o_fault_vstart,
+  output logic   [  BYTE_W-1:0] o_check_byte,
+  output logic                  o_check_final,
+  output logic                  o_check_fault,
+  output cause_e                o_fault_cause,
+  output logic   [    XLEN-1:0] o_fault_tval,
+  output logic   [VSTART_W-1:0] o_fault_vstart,
 
   // Events and status
-  output logic                                              o_trap_free,
-  output logic [WIN_IDX_W-1:0]                              o_trap_free_entry,
-  output logic                                              o_ff_vl,
-  output logic [WIN_IDX_W-1:0]                              o_ff_vl_entry,
-  output logic [VL_W-1:0]                                   o_ff_vl_value,
-  output logic                                              o_check_trap_free,
-  output logic                                              o_check_ff_vl,
-  output logic [VL_W-1:0]                                   o_check_ff_vl_value,
-  output logic                                              o_halted,
-  output logic [WIN_IDX_W-1:0]                              o_halted_entry,
-  output logic [VSTART_W-1:0]                               o_halted_vstart,
-  output logic                                              o_busy
+  output logic                 o_trap_free,
+  output logic [WIN_IDX_W-1:0] o_trap_free_entry,
+  output logic                 o_ff_vl,
+  output logic [WIN_IDX_W-1:0] o_ff_vl_entry,
+  output logic [     VL_W-1:0] o_ff_vl_value,
+  output logic                 o_check_trap_free,
+  output logic                 o_check_ff_vl,
+  output logic [     VL_W-1:0] o_check_ff_vl_value,
+  output logic                 o_halted,
+  output logic [WIN_IDX_W-1:0] o_halted_entry,
+  output logic [ VSTART_W-1:0] o_halted_vstart,
+  output logic                 o_busy
 );
 
   // ===========================================================================
   // Types
   // ===========================================================================
 
-  localparam int unsigned SPAN_W    = ADDR_W + 9;
-  localparam int unsigned DIGIT_W   = 4;
+  localparam int unsigned SPAN_W = ADDR_W + 9;
+  localparam int unsigned DIGIT_W = 4;
   localparam int unsigned PARTIAL_W = XLEN + DIGIT_W + 1;
 
   typedef enum logic [3:0] {
@@ -116,80 +116,80 @@ module chv_lsu_addr
   // Shared state
   // ===========================================================================
 
-  logic                   pmp_valid_r;
-  logic [ADDR_W-1:0]      pmp_addr_r;
-  logic [ADDR_W-1:0]      pmp_len_r;
-  logic                   pmp_write_r;
-  logic                   allow_r;
+  logic                        pmp_valid_r;
+  logic        [   ADDR_W-1:0] pmp_addr_r;
+  logic        [   ADDR_W-1:0] pmp_len_r;
+  logic                        pmp_write_r;
+  logic                        allow_r;
 
-  logic                   s_valid_r;
-  logic [WIN_IDX_W-1:0]   s_entry_r;
-  logic                   s_store_r;
-  logic                   s_elem_r;
-  logic [1:0]             s_eew_r;
-  logic [ELEM_W-1:0]      c_elem_r;
-  logic [ADDR_W-1:0]      c_addr_r;
-  logic [ADDR_W-1:0]      c_issue_addr_r;
+  logic                        s_valid_r;
+  logic        [WIN_IDX_W-1:0] s_entry_r;
+  logic                        s_store_r;
+  logic                        s_elem_r;
+  logic        [          1:0] s_eew_r;
+  logic        [   ELEM_W-1:0] c_elem_r;
+  logic        [   ADDR_W-1:0] c_addr_r;
+  logic        [   ADDR_W-1:0] c_issue_addr_r;
 
-  logic                   c_pmp_issue;
+  logic                        c_pmp_issue;
 
   // ===========================================================================
   // Next-access slot
   // ===========================================================================
 
-  addr_state_e            a_state_r;
-  logic [WIN_IDX_W-1:0]   a_entry_r;
-  lsu_op_e                a_op_r;
-  logic                   a_store_r;
-  logic [4:0]             a_vd_r;
-  logic [4:0]             a_vs2_r;
-  logic                   a_vm_r;
-  logic [1:0]             a_eew_r;
-  logic [1:0]             a_index_eew_r;
-  logic [XLEN-1:0]        a_base_r;
-  logic [XLEN-1:0]        a_stride_r;
-  logic [VSTART_W-1:0]    a_vstart_r;
-  logic [VL_W-1:0]        a_vl_r;
-  logic [3:0]             a_nregs_r;
-  check_mode_e            a_mode_r;
-  logic                   a_masked_r;
-  logic                   a_check_each_r;
-  logic                   a_trap_free_due_r;
-  logic [BYTE_W-1:0]      a_start_byte_r;
-  logic [BYTE_W-1:0]      a_end_byte_r;
-  logic [ADDR_W-1:0]      a_range_addr_r;
-  logic [ADDR_W-1:0]      a_range_len_r;
+  addr_state_e                 a_state_r;
+  logic        [WIN_IDX_W-1:0] a_entry_r;
+  lsu_op_e                     a_op_r;
+  logic                        a_store_r;
+  logic        [          4:0] a_vd_r;
+  logic        [          4:0] a_vs2_r;
+  logic                        a_vm_r;
+  logic        [          1:0] a_eew_r;
+  logic        [          1:0] a_index_eew_r;
+  logic        [     XLEN-1:0] a_base_r;
+  logic        [     XLEN-1:0] a_stride_r;
+  logic        [ VSTART_W-1:0] a_vstart_r;
+  logic        [     VL_W-1:0] a_vl_r;
+  logic        [          3:0] a_nregs_r;
+  check_mode_e                 a_mode_r;
+  logic                        a_masked_r;
+  logic                        a_check_each_r;
+  logic                        a_trap_free_due_r;
+  logic        [   BYTE_W-1:0] a_start_byte_r;
+  logic        [   BYTE_W-1:0] a_end_byte_r;
+  logic        [   ADDR_W-1:0] a_range_addr_r;
+  logic        [   ADDR_W-1:0] a_range_len_r;
 
-  logic                   a_elem;
-  logic                   a_flush;
-  logic                   a_halt;
-  logic                   a_take;
-  logic                   a_hand_over;
-  logic                   a_pmp_issue;
-  logic                   a_trap_free;
-  logic                   a_ff_vl;
-  addr_state_e            a_state_nxt;
-  logic                   s_valid_nxt;
-  logic                   disp_ready_r;
+  logic                        a_elem;
+  logic                        a_flush;
+  logic                        a_halt;
+  logic                        a_take;
+  logic                        a_hand_over;
+  logic                        a_pmp_issue;
+  logic                        a_trap_free;
+  logic                        a_ff_vl;
+  addr_state_e                 a_state_nxt;
+  logic                        s_valid_nxt;
+  logic                        disp_ready_r;
 
   assign a_elem       = (a_op_r == LSU_STRIDED) || (a_op_r == LSU_INDEXED_UNORD)
                         || (a_op_r == LSU_INDEXED_ORD);
-  assign a_flush      = (a_state_r != A_EMPTY) && i_flush_mask[a_entry_r];
-  assign a_halt       = (a_state_r != A_EMPTY) && !a_flush && i_halt && (i_halt_entry == a_entry_r);
-  assign a_hand_over  = (a_state_r == A_READY) && !a_flush && !a_halt && (!s_valid_r || i_release);
+  assign a_flush = (a_state_r != A_EMPTY) && i_flush_mask[a_entry_r];
+  assign a_halt = (a_state_r != A_EMPTY) && !a_flush && i_halt && (i_halt_entry == a_entry_r);
+  assign a_hand_over = (a_state_r == A_READY) && !a_flush && !a_halt && (!s_valid_r || i_release);
   assign o_disp_ready = disp_ready_r;
-  assign a_take       = i_disp_valid && disp_ready_r && !i_flush_mask[i_disp_entry];
+  assign a_take = i_disp_valid && disp_ready_r && !i_flush_mask[i_disp_entry];
 
   // Geometry
-  logic [1:0]             g_eew;
-  logic [VL_W-1:0]        g_evl;
-  logic [BYTE_W-1:0]      g_start_byte;
-  logic [BYTE_W-1:0]      g_end_byte;
-  logic                   g_empty;
-  logic                   g_misaligned;
-  logic [ADDR_W:0]        g_first_addr;
-  logic [ADDR_W:0]        g_last_addr;
-  logic                   g_wrap;
+  logic [       1:0] g_eew;
+  logic [  VL_W-1:0] g_evl;
+  logic [BYTE_W-1:0] g_start_byte;
+  logic [BYTE_W-1:0] g_end_byte;
+  logic              g_empty;
+  logic              g_misaligned;
+  logic [  ADDR_W:0] g_first_addr;
+  logic [  ADDR_W:0] g_last_addr;
+  logic              g_wrap;
 
   always_comb begin
     g_eew = (a_op_r == LSU_MASK) ? 2'd0 : a_eew_r;
@@ -225,20 +225,20 @@ module chv_lsu_addr
 
   // Offsets of the first and last body elements, as two partial products of
   // the stride by the low and high digits of the element index
-  logic [VSTART_W-1:0]           last_elem_r;
-  logic signed [PARTIAL_W-1:0]   first_low_r;
-  logic signed [PARTIAL_W-1:0]   first_high_r;
-  logic signed [PARTIAL_W-1:0]   last_low_r;
-  logic signed [PARTIAL_W-1:0]   last_high_r;
-  logic [SPAN_W-1:0]             span_first_r;
-  logic [SPAN_W-1:0]             span_last_r;
-  logic [SPAN_W-1:0]             span_lo_r;
-  logic [SPAN_W-1:0]             span_hi_r;
-  logic [SPAN_W-1:0]             span_len;
-  logic                          span_wrap;
-  logic [ADDR_W-1:0]             span_len_r;
-  logic                          span_wrap_r;
-  logic [SPAN_W-1:0]             eew_bytes;
+  logic        [ VSTART_W-1:0] last_elem_r;
+  logic signed [PARTIAL_W-1:0] first_low_r;
+  logic signed [PARTIAL_W-1:0] first_high_r;
+  logic signed [PARTIAL_W-1:0] last_low_r;
+  logic signed [PARTIAL_W-1:0] last_high_r;
+  logic        [   SPAN_W-1:0] span_first_r;
+  logic        [   SPAN_W-1:0] span_last_r;
+  logic        [   SPAN_W-1:0] span_lo_r;
+  logic        [   SPAN_W-1:0] span_hi_r;
+  logic        [   SPAN_W-1:0] span_len;
+  logic                        span_wrap;
+  logic        [   ADDR_W-1:0] span_len_r;
+  logic                        span_wrap_r;
+  logic        [   SPAN_W-1:0] eew_bytes;
 
   function automatic logic signed [PARTIAL_W-1:0] partial(logic [XLEN-1:0] stride,
                                                           logic [DIGIT_W-1:0] digit);
@@ -251,8 +251,8 @@ module chv_lsu_addr
   endfunction
 
   always_comb begin
-    eew_bytes    = SPAN_W'(32'd1) << a_eew_r;
-    span_len     = span_hi_r - span_lo_r;
+    eew_bytes = SPAN_W'(32'd1) << a_eew_r;
+    span_len = span_hi_r - span_lo_r;
     span_wrap    = span_lo_r[SPAN_W-1] || (span_lo_r[SPAN_W-1:ADDR_W] != '0)
                    || (span_hi_r[SPAN_W-1:ADDR_W] > (SPAN_W - ADDR_W)'(32'd1))
                    || ((span_hi_r[SPAN_W-1:ADDR_W] == (SPAN_W - ADDR_W)'(32'd1))
@@ -311,9 +311,9 @@ module chv_lsu_addr
             a_state_nxt = A_RANGE;
           end
         end
-        A_SPAN:  a_state_nxt = A_LIMIT;
-        A_LIMIT: a_state_nxt = A_WIDTH;
-        A_WIDTH: a_state_nxt = A_RANGE;
+        A_SPAN:           a_state_nxt = A_LIMIT;
+        A_LIMIT:          a_state_nxt = A_WIDTH;
+        A_WIDTH:          a_state_nxt = A_RANGE;
         A_RANGE: begin
           if ((a_op_r == LSU_STRIDED) && span_wrap_r) begin
             a_state_nxt = A_READY;
@@ -408,11 +408,11 @@ module chv_lsu_addr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pmp_valid_r  <= 1'b0;
-      allow_r      <= 1'b0;
+      pmp_valid_r <= 1'b0;
+      allow_r     <= 1'b0;
     end else begin
-      pmp_valid_r  <= c_pmp_issue || i_elem_pmp_req || a_pmp_issue;
-      allow_r      <= pmp_valid_r && i_pmp_allow;
+      pmp_valid_r <= c_pmp_issue || i_elem_pmp_req || a_pmp_issue;
+      allow_r     <= pmp_valid_r && i_pmp_allow;
     end
   end
 
@@ -442,22 +442,22 @@ module chv_lsu_addr
   // Streaming slot
   // ===========================================================================
 
-  logic [4:0]             s_vd_r;
-  logic [4:0]             s_vs2_r;
-  logic                   s_masked_r;
-  logic                   s_ff_r;
-  logic                   s_indexed_r;
-  logic [1:0]             s_index_eew_r;
-  logic [XLEN-1:0]        s_base_r;
-  logic [XLEN-1:0]        s_stride_r;
-  logic [ADDR_W-1:0]      s_first_addr_r;
-  logic [VSTART_W-1:0]    s_vstart_r;
-  logic [VL_W-1:0]        s_vl_r;
-  logic                   s_check_each_r;
-  logic                   s_trap_free_due_r;
-  logic [BYTE_W-1:0]      s_start_byte_r;
-  logic [BYTE_W-1:0]      s_end_byte_r;
-  logic                   s_flush;
+  logic [         4:0] s_vd_r;
+  logic [         4:0] s_vs2_r;
+  logic                s_masked_r;
+  logic                s_ff_r;
+  logic                s_indexed_r;
+  logic [         1:0] s_index_eew_r;
+  logic [    XLEN-1:0] s_base_r;
+  logic [    XLEN-1:0] s_stride_r;
+  logic [  ADDR_W-1:0] s_first_addr_r;
+  logic [VSTART_W-1:0] s_vstart_r;
+  logic [    VL_W-1:0] s_vl_r;
+  logic                s_check_each_r;
+  logic                s_trap_free_due_r;
+  logic [  BYTE_W-1:0] s_start_byte_r;
+  logic [  BYTE_W-1:0] s_end_byte_r;
+  logic                s_flush;
 
   assign s_flush = s_valid_r && i_flush_mask[s_entry_r];
 
@@ -534,49 +534,49 @@ module chv_lsu_addr
   // elements pass without a check because they are never accessed. One element
   // is issued a cycle and its answer is registered two cycles later, so the
   // issue position runs up to two elements ahead of the checked bound.
-  check_mode_e            c_mode_r;
-  logic                   c_fault_r;
-  logic                   c_trim_r;
-  logic                   c_fault_misalign_r;
-  logic                   c_trap_free_sent_r;
-  logic                   c_ff_vl_sent_r;
-  logic [BYTE_W-1:0]      c_byte_r;
-  logic [ELEM_W-1:0]      c_issue_elem_r;
-  logic [BYTE_W-1:0]      c_issue_byte_r;
-  logic [1:0]             c_flight_r;
-  logic [1:0]             c_flight_active_r;
+  check_mode_e                  c_mode_r;
+  logic                         c_fault_r;
+  logic                         c_trim_r;
+  logic                         c_fault_misalign_r;
+  logic                         c_trap_free_sent_r;
+  logic                         c_ff_vl_sent_r;
+  logic        [    BYTE_W-1:0] c_byte_r;
+  logic        [    ELEM_W-1:0] c_issue_elem_r;
+  logic        [    BYTE_W-1:0] c_issue_byte_r;
+  logic        [           1:0] c_flight_r;
+  logic        [           1:0] c_flight_active_r;
 
-  logic                   c_live;
-  logic                   c_walking;
-  logic                   c_finished;
-  logic                   c_issue_finished;
-  logic                   c_mask_known;
-  logic                   c_active;
-  logic                   c_issue;
-  logic                   c_advance;
-  logic                   c_fault;
-  logic                   c_trap_free;
-  logic                   c_ff_vl;
-  logic [EG_LIMIT_W-1:0]  c_mask_word;
+  logic                         c_live;
+  logic                         c_walking;
+  logic                         c_finished;
+  logic                         c_issue_finished;
+  logic                         c_mask_known;
+  logic                         c_active;
+  logic                         c_issue;
+  logic                         c_advance;
+  logic                         c_fault;
+  logic                         c_trap_free;
+  logic                         c_ff_vl;
+  logic        [EG_LIMIT_W-1:0] c_mask_word;
 
   // Fault-only-first: a fault on element 0 traps, a fault on a later element
   // trims vl to that element
   always_comb begin
-    c_live           = s_valid_r && !s_flush && !s_elem_r && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
-    c_walking        = c_live && !c_trim_r;
-    c_finished       = (c_byte_r >= s_end_byte_r);
+    c_live = s_valid_r && !s_flush && !s_elem_r && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
+    c_walking = c_live && !c_trim_r;
+    c_finished = (c_byte_r >= s_end_byte_r);
     c_issue_finished = (c_issue_byte_r >= s_end_byte_r);
-    c_mask_word      = c_issue_elem_r >> 5;
-    c_mask_known     = !s_masked_r || (i_rd_limit[s_entry_r][OPND_VM] > c_mask_word);
-    c_active         = !s_masked_r || i_v0[c_issue_elem_r[ELEM_IDX_W-1:0]];
+    c_mask_word = c_issue_elem_r >> 5;
+    c_mask_known = !s_masked_r || (i_rd_limit[s_entry_r][OPND_VM] > c_mask_word);
+    c_active = !s_masked_r || i_v0[c_issue_elem_r[ELEM_IDX_W-1:0]];
 
     // Issue
-    c_issue     = c_walking && !c_issue_finished && c_mask_known;
+    c_issue = c_walking && !c_issue_finished && c_mask_known;
     c_pmp_issue = c_issue && c_active && (c_mode_r == CHECK_ELEMENT);
 
     // Answer
     c_advance = 1'b0;
-    c_fault   = 1'b0;
+    c_fault = 1'b0;
     if (c_walking && c_flight_r[1]) begin
       if (!c_flight_active_r[1] || ((c_mode_r == CHECK_ELEMENT) && allow_r)) begin
         c_advance = 1'b1;
@@ -587,7 +587,7 @@ module chv_lsu_addr
 
     c_trap_free = c_live && !c_trap_free_sent_r
                   && (c_finished || c_trim_r || (s_ff_r && (c_elem_r != '0)));
-    c_ff_vl     = c_live && s_ff_r && !c_ff_vl_sent_r && (c_finished || c_trim_r);
+    c_ff_vl = c_live && s_ff_r && !c_ff_vl_sent_r && (c_finished || c_trim_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -680,10 +680,10 @@ module chv_lsu_addr
   assign o_check_trap_free   = c_trap_free;
   assign o_check_ff_vl       = c_ff_vl;
   assign o_check_ff_vl_value = c_trim_r ? c_elem_r : s_vl_r;
-  assign o_halted          = a_halt;
-  assign o_halted_entry    = a_entry_r;
-  assign o_halted_vstart   = a_vstart_r;
-  assign o_busy            = (a_state_r != A_EMPTY) || s_valid_r;
+  assign o_halted            = a_halt;
+  assign o_halted_entry      = a_entry_r;
+  assign o_halted_vstart     = a_vstart_r;
+  assign o_busy              = (a_state_r != A_EMPTY) || s_valid_r;
 
   // ===========================================================================
   // Assertions
@@ -692,25 +692,31 @@ module chv_lsu_addr
   // Assertions are not design logic
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_lsu_pmp_one_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({c_pmp_issue, i_elem_pmp_req, a_pmp_issue}));
+  chv_lsu_pmp_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {c_pmp_issue, i_elem_pmp_req, a_pmp_issue}
+  ));
 
-  chv_lsu_pmp_len_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pmp_valid |-> (o_pmp_len != '0));
+  chv_lsu_pmp_len_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pmp_valid |-> (o_pmp_len != '0));
 
-  chv_lsu_check_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_check_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (s_valid_r && !s_elem_r) |-> (c_byte_r <= c_issue_byte_r) && (c_issue_byte_r <= s_end_byte_r));
 
-  chv_lsu_check_in_flight : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_check_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_walking |-> (c_issue_elem_r == c_elem_r + ELEM_W'(c_flight_r[0]) + ELEM_W'(c_flight_r[1])));
 
-  chv_lsu_element_walkers : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(c_pmp_issue && i_elem_pmp_req));
+  chv_lsu_element_walkers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_pmp_issue && i_elem_pmp_req));
 
-  chv_lsu_ready_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_ready_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_disp_ready |-> (a_state_r == A_EMPTY) || ((a_state_r == A_READY) && !s_valid_r));
 
-  chv_lsu_dispatch_accepted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_dispatch_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_disp_valid && o_disp_ready) |-> (i_disp_uop.unit == UNIT_LSU));
 `endif
   // verilator coverage_on

@@ -8,101 +8,101 @@ module chv_lsu_data
 #(
   localparam int unsigned BYTE_W = 10
 ) (
-  input  logic                                              i_clk,
-  input  logic                                              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Streaming access
-  input  logic                                              i_stream_valid,
-  input  logic [WIN_IDX_W-1:0]                              i_stream_entry,
-  input  logic                                              i_stream_store,
-  input  logic [4:0]                                        i_stream_vd,
-  input  logic                                              i_stream_masked,
-  input  logic [1:0]                                        i_stream_eew,
-  input  logic [1:0]                                        i_stream_rot,
-  input  logic [ADDR_W-3:0]                                 i_stream_word_base,
-  input  logic [BYTE_W-1:0]                                 i_stream_start_byte,
-  input  logic [BYTE_W-1:0]                                 i_stream_end_byte,
-  input  logic                                              i_stream_elem,
-  input  logic                                              i_stream_indexed,
-  input  logic [1:0]                                        i_stream_index_eew,
-  input  logic [4:0]                                        i_stream_vs2,
-  input  logic [XLEN-1:0]                                   i_stream_base,
-  input  logic [XLEN-1:0]                                   i_stream_stride,
-  input  logic [ADDR_W-1:0]                                 i_stream_first_addr,
-  input  logic [VSTART_W-1:0]                               i_stream_vstart,
-  input  logic [VL_W-1:0]                                   i_stream_vl,
-  input  logic                                              i_stream_check_each,
-  input  logic                                              i_stream_trap_free_due,
-  input  logic [BYTE_W-1:0]                                 i_check_byte,
-  input  logic                                              i_check_final,
-  input  logic                                              i_check_fault,
-  input  cause_e                                            i_fault_cause,
-  input  logic [XLEN-1:0]                                   i_fault_tval,
-  input  logic [VSTART_W-1:0]                               i_fault_vstart,
-  output logic                                              o_release,
+  input  logic                   i_stream_valid,
+  input  logic   [WIN_IDX_W-1:0] i_stream_entry,
+  input  logic                   i_stream_store,
+  input  logic   [          4:0] i_stream_vd,
+  input  logic                   i_stream_masked,
+  input  logic   [          1:0] i_stream_eew,
+  input  logic   [          1:0] i_stream_rot,
+  input  logic   [   ADDR_W-3:0] i_stream_word_base,
+  input  logic   [   BYTE_W-1:0] i_stream_start_byte,
+  input  logic   [   BYTE_W-1:0] i_stream_end_byte,
+  input  logic                   i_stream_elem,
+  input  logic                   i_stream_indexed,
+  input  logic   [          1:0] i_stream_index_eew,
+  input  logic   [          4:0] i_stream_vs2,
+  input  logic   [     XLEN-1:0] i_stream_base,
+  input  logic   [     XLEN-1:0] i_stream_stride,
+  input  logic   [   ADDR_W-1:0] i_stream_first_addr,
+  input  logic   [ VSTART_W-1:0] i_stream_vstart,
+  input  logic   [     VL_W-1:0] i_stream_vl,
+  input  logic                   i_stream_check_each,
+  input  logic                   i_stream_trap_free_due,
+  input  logic   [   BYTE_W-1:0] i_check_byte,
+  input  logic                   i_check_final,
+  input  logic                   i_check_fault,
+  input  cause_e                 i_fault_cause,
+  input  logic   [     XLEN-1:0] i_fault_tval,
+  input  logic   [ VSTART_W-1:0] i_fault_vstart,
+  output logic                   o_release,
 
   // Sequencer state
-  input  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-  input  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              i_wr_limit,
-  input  logic [WIN_DEPTH-1:0]                              i_may_write,
-  input  logic [WIN_DEPTH-1:0]                              i_flush_mask,
-  input  logic                                              i_halt,
-  input  logic [WIN_IDX_W-1:0]                              i_halt_entry,
-  input  logic [VLEN-1:0]                                   i_v0,
+  input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+  input logic                                                 i_halt,
+  input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+  input logic [     VLEN-1:0]                                 i_v0,
 
   // Element PMP checks
-  output logic                                              o_elem_pmp_req,
-  output logic [ADDR_W-1:0]                                 o_elem_pmp_addr,
-  input  logic                                              i_pmp_allow,
+  output logic              o_elem_pmp_req,
+  output logic [ADDR_W-1:0] o_elem_pmp_addr,
+  input  logic              i_pmp_allow,
 
   // Register file
-  output vrf_rd_req_t                                       o_rd_req,
-  input  logic                                              i_rd_gnt,
+  output vrf_rd_req_t                          o_rd_req,
+  input  logic                                 i_rd_gnt,
   // Slot 0 is never requested
   /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [RD_SLOTS-1:0][EG_W-1:0]                     i_rd_data,
+  input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
   /* verilator lint_on UNUSEDSIGNAL */
-  output vrf_wr_req_t                                       o_wr_req,
-  input  logic                                              i_wr_gnt,
+  output vrf_wr_req_t                          o_wr_req,
+  input  logic                                 i_wr_gnt,
 
   // Memory
-  output logic                                              o_mem_req,
-  input  logic                                              i_mem_gnt,
-  output logic [ADDR_W-1:0]                                 o_mem_addr,
-  output logic                                              o_mem_we,
-  output logic [3:0]                                        o_mem_be,
-  output logic [31:0]                                       o_mem_wdata,
-  input  logic                                              i_mem_rvalid,
-  input  logic [31:0]                                       i_mem_rdata,
-  input  logic                                              i_mem_err,
+  output logic              o_mem_req,
+  input  logic              i_mem_gnt,
+  output logic [ADDR_W-1:0] o_mem_addr,
+  output logic              o_mem_we,
+  output logic [       3:0] o_mem_be,
+  output logic [      31:0] o_mem_wdata,
+  input  logic              i_mem_rvalid,
+  input  logic [      31:0] i_mem_rdata,
+  input  logic              i_mem_err,
 
   // Events and status
-  output logic                                              o_done,
-  output logic [WIN_IDX_W-1:0]                              o_done_entry,
-  output logic                                              o_trap,
-  output logic [WIN_IDX_W-1:0]                              o_trap_entry,
-  output cause_e                                            o_trap_cause,
-  output logic [XLEN-1:0]                                   o_trap_tval,
-  output logic [VSTART_W-1:0]                               o_trap_vstart,
-  output logic                                              o_halted,
-  output logic [WIN_IDX_W-1:0]                              o_halted_entry,
-  output logic                                              o_halted_wrote,
-  output logic [VSTART_W-1:0]                               o_halted_vstart,
-  output logic                                              o_trap_free,
-  output logic                                              o_bus_err,
-  output logic [ADDR_W-1:0]                                 o_bus_err_addr,
-  output logic                                              o_busy
+  output logic                   o_done,
+  output logic   [WIN_IDX_W-1:0] o_done_entry,
+  output logic                   o_trap,
+  output logic   [WIN_IDX_W-1:0] o_trap_entry,
+  output cause_e                 o_trap_cause,
+  output logic   [     XLEN-1:0] o_trap_tval,
+  output logic   [ VSTART_W-1:0] o_trap_vstart,
+  output logic                   o_halted,
+  output logic   [WIN_IDX_W-1:0] o_halted_entry,
+  output logic                   o_halted_wrote,
+  output logic   [ VSTART_W-1:0] o_halted_vstart,
+  output logic                   o_trap_free,
+  output logic                   o_bus_err,
+  output logic   [   ADDR_W-1:0] o_bus_err_addr,
+  output logic                   o_busy
 );
 
   // ===========================================================================
   // Parameters and types
   // ===========================================================================
 
-  localparam int unsigned STEP_W     = 6;
-  localparam int unsigned REQ_DEPTH  = MEM_RESP_DEPTH;
+  localparam int unsigned STEP_W = 6;
+  localparam int unsigned REQ_DEPTH = MEM_RESP_DEPTH;
   localparam int unsigned STEP_DEPTH = 8;
-  localparam int unsigned WORD_W     = LSU_WORD_W;
-  localparam int unsigned OUTST_W    = $clog2(MEM_OUTSTANDING + 1);
+  localparam int unsigned WORD_W = LSU_WORD_W;
+  localparam int unsigned OUTST_W = $clog2(MEM_OUTSTANDING + 1);
 
   typedef struct packed {
     logic [WIN_IDX_W-1:0] entry;
@@ -112,7 +112,7 @@ module chv_lsu_data
     logic [31:0]          wdata;
   } mem_req_t;
 
-  localparam int unsigned REQ_COUNT_W  = $clog2(REQ_DEPTH + 1);
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
   localparam int unsigned STEP_COUNT_W = $clog2(STEP_DEPTH + 1);
   localparam int unsigned RESP_COUNT_W = $clog2(MEM_RESP_DEPTH + 1);
 
@@ -120,82 +120,81 @@ module chv_lsu_data
   // Word walker
   // ===========================================================================
 
-  logic [STEP_W-1:0]        step_count_r;
-  logic                     close_wait_r;
-  logic                     halt_r;
-  logic [BYTE_W-1:0]        halt_byte_r;
-  logic                     word_wrote_r;
+  logic        [      STEP_W-1:0]                step_count_r;
+  logic                                          close_wait_r;
+  logic                                          halt_r;
+  logic        [      BYTE_W-1:0]                halt_byte_r;
+  logic                                          word_wrote_r;
 
-  logic                     p_valid_r;
-  step_token_t              p_token_r;
-  logic                     p_read_r;
+  logic                                          p_valid_r;
+  step_token_t                                   p_token_r;
+  logic                                          p_read_r;
 
-  logic [REQ_COUNT_W-1:0]   req_count;
-  logic [STEP_COUNT_W-1:0]  step_fifo_count;
+  logic        [ REQ_COUNT_W-1:0]                req_count;
+  logic        [STEP_COUNT_W-1:0]                step_fifo_count;
 
-  logic                     word_run;
-  logic                     halt_now;
-  logic [BYTE_W-1:0]        bound_byte;
-  logic                     bound_final;
-  logic                     bound_fault;
-  logic                     rot_nonzero;
-  logic [STEP_W-1:0]        step;
-  logic [BYTE_W-1:0]        step_byte;
-  logic [BYTE_W-1:0]        step_top;
-  logic [BYTE_W-1:0]        last_step;
-  logic                     tail;
-  logic                     covered;
-  logic                     is_last;
-  logic [3:0]               lane_en;
-  logic [BYTE_W-1:0]        high_byte;
-  logic [BYTE_W-1:0]        high_elem;
-  logic                     mask_ready;
-  logic                     needs_read;
-  logic                     credit;
-  logic                     go;
-  logic                     word_ready;
-  logic                     word_advance;
-  logic                     word_release;
-  logic                     advance;
-  logic [BYTE_W:0]          cover_byte;
-  logic [BYTE_W-1:0]        halt_byte;
-  logic                     word_read_r;
-  logic [EG_ADDR_W-1:0]     word_read_addr_r;
-  logic                     read_take;
-  logic                     word_read_nxt;
-  logic [EG_ADDR_W-1:0]     word_read_addr_nxt;
-  logic [1:0]               ahead_ready;
-  logic [1:0][EG_ADDR_W-1:0] ahead_addr;
-  logic                     credit_token_req;
-  logic                     credit_token_noreq;
-  logic                     credit_idle;
+  logic                                          word_run;
+  logic                                          halt_now;
+  logic        [      BYTE_W-1:0]                bound_byte;
+  logic                                          bound_final;
+  logic                                          bound_fault;
+  logic                                          rot_nonzero;
+  logic        [      STEP_W-1:0]                step;
+  logic        [      BYTE_W-1:0]                step_byte;
+  logic        [      BYTE_W-1:0]                step_top;
+  logic        [      BYTE_W-1:0]                last_step;
+  logic                                          tail;
+  logic                                          covered;
+  logic                                          is_last;
+  logic        [             3:0]                lane_en;
+  logic        [      BYTE_W-1:0]                high_byte;
+  logic        [      BYTE_W-1:0]                high_elem;
+  logic                                          mask_ready;
+  logic                                          needs_read;
+  logic                                          credit;
+  logic                                          go;
+  logic                                          word_ready;
+  logic                                          word_advance;
+  logic                                          word_release;
+  logic                                          advance;
+  logic        [        BYTE_W:0]                cover_byte;
+  logic        [      BYTE_W-1:0]                halt_byte;
+  logic                                          word_read_r;
+  logic        [   EG_ADDR_W-1:0]                word_read_addr_r;
+  logic                                          read_take;
+  logic                                          word_read_nxt;
+  logic        [   EG_ADDR_W-1:0]                word_read_addr_nxt;
+  logic        [             1:0]                ahead_ready;
+  logic        [             1:0][EG_ADDR_W-1:0] ahead_addr;
+  logic                                          credit_token_req;
+  logic                                          credit_token_noreq;
+  logic                                          credit_idle;
 
   always_comb begin
-    word_run    = i_stream_valid && !i_stream_elem && !i_flush_mask[i_stream_entry];
+    word_run = i_stream_valid && !i_stream_elem && !i_flush_mask[i_stream_entry];
     rot_nonzero = (i_stream_rot != 2'd0);
-    step        = STEP_W'(i_stream_start_byte >> 2) + step_count_r;
-    step_byte   = BYTE_W'(step) << 2;
-    step_top    = step_byte + BYTE_W'(32'd4) - BYTE_W'(i_stream_rot);
+    step = STEP_W'(i_stream_start_byte >> 2) + step_count_r;
+    step_byte = BYTE_W'(step) << 2;
+    step_top = step_byte + BYTE_W'(32'd4) - BYTE_W'(i_stream_rot);
 
     // A halt lowers the checked bound to the bytes already stepped over
-    bound_byte  = (halt_r && (halt_byte_r < i_check_byte)) ? halt_byte_r : i_check_byte;
+    bound_byte = (halt_r && (halt_byte_r < i_check_byte)) ? halt_byte_r : i_check_byte;
     bound_final = halt_r || i_check_final;
     bound_fault = i_check_fault && !halt_r;
-    last_step   = ((bound_byte - BYTE_W'(32'd1)) >> 2) + BYTE_W'(rot_nonzero);
+    last_step = ((bound_byte - BYTE_W'(32'd1)) >> 2) + BYTE_W'(rot_nonzero);
 
     // Word steps run until the bound; a final bound adds a closing token
-    tail    = bound_final
-              && ((bound_byte <= i_stream_start_byte) || (BYTE_W'(step) > last_step));
+    tail = bound_final && ((bound_byte <= i_stream_start_byte) || (BYTE_W'(step) > last_step));
     covered = bound_final
               || (bound_byte >= ((step_top < i_stream_end_byte) ? step_top : i_stream_end_byte));
     is_last = bound_final && !bound_fault && !halt_r && (BYTE_W'(step) == last_step);
 
     // Byte enables: inside [start, bound) and mask bit set
     for (int lane = 0; lane < 4; lane++) begin
-      logic [BYTE_W:0] lane_byte;
+      logic [      BYTE_W:0] lane_byte;
       logic [ELEM_IDX_W-1:0] lane_elem;
-      lane_byte     = {1'b0, step_byte} + (BYTE_W + 1)'(unsigned'(lane)) - (BYTE_W + 1)'(i_stream_rot);
-      lane_elem     = ELEM_IDX_W'(lane_byte >> i_stream_eew);
+      lane_byte = {1'b0, step_byte} + (BYTE_W + 1)'(unsigned'(lane)) - (BYTE_W + 1)'(i_stream_rot);
+      lane_elem = ELEM_IDX_W'(lane_byte >> i_stream_eew);
       lane_en[lane] = !lane_byte[BYTE_W]
                       && (lane_byte[BYTE_W-1:0] >= i_stream_start_byte)
                       && (lane_byte[BYTE_W-1:0] < bound_byte)
@@ -203,11 +202,11 @@ module chv_lsu_data
     end
 
     // Mask word of the highest byte the step can enable
-    high_byte  = step_top - BYTE_W'(32'd1);
+    high_byte = step_top - BYTE_W'(32'd1);
     if (high_byte >= bound_byte) begin
       high_byte = bound_byte - BYTE_W'(32'd1);
     end
-    high_elem  = high_byte >> i_stream_eew;
+    high_elem = high_byte >> i_stream_eew;
     mask_ready = !i_stream_masked
                  || (i_rd_limit[i_stream_entry][OPND_VM] > EG_LIMIT_W'(high_elem >> 5));
 
@@ -221,8 +220,7 @@ module chv_lsu_data
     // A halted access that has requested nothing may close without may_write
     go         = word_run && !close_wait_r && credit
                  && (i_may_write[i_stream_entry] || (halt_r && !word_wrote_r));
-    word_ready = go && !tail && covered && mask_ready && !needs_read
-                 && i_may_write[i_stream_entry];
+    word_ready = go && !tail && covered && mask_ready && !needs_read && i_may_write[i_stream_entry];
   end
 
   // Steps that read store data advance on the grant of the registered request.
@@ -251,24 +249,24 @@ module chv_lsu_data
       logic              ahead_needs;
       logic              ahead_limit;
 
-      ahead_step    = step + STEP_W'(ahead);
-      ahead_byte    = BYTE_W'(ahead_step) << 2;
-      ahead_top     = ahead_byte + BYTE_W'(32'd4) - BYTE_W'(i_stream_rot);
+      ahead_step = step + STEP_W'(ahead);
+      ahead_byte = BYTE_W'(ahead_step) << 2;
+      ahead_top = ahead_byte + BYTE_W'(32'd4) - BYTE_W'(i_stream_rot);
       ahead_tail    = bound_final
                       && ((bound_byte <= i_stream_start_byte) || (BYTE_W'(ahead_step) > last_step));
       ahead_covered = bound_final
                       || (bound_byte
                           >= ((ahead_top < i_stream_end_byte) ? ahead_top : i_stream_end_byte));
-      ahead_high    = ahead_top - BYTE_W'(32'd1);
+      ahead_high = ahead_top - BYTE_W'(32'd1);
       if (ahead_high >= bound_byte) begin
         ahead_high = bound_byte - BYTE_W'(32'd1);
       end
       ahead_mask    = !i_stream_masked
                       || (i_rd_limit[i_stream_entry][OPND_VM]
                           > EG_LIMIT_W'((ahead_high >> i_stream_eew) >> 5));
-      ahead_needs   = i_stream_store && (ahead_byte < i_stream_end_byte);
+      ahead_needs = i_stream_store && (ahead_byte < i_stream_end_byte);
       ahead_addr[ahead] = {i_stream_vd, 2'b00} + EG_ADDR_W'(ahead_step);
-      ahead_limit   = (i_rd_limit[i_stream_entry][OPND_VS3] > {1'b0, ahead_addr[ahead]});
+      ahead_limit = (i_rd_limit[i_stream_entry][OPND_VS3] > {1'b0, ahead_addr[ahead]});
       ahead_ready[ahead] = !ahead_tail && ahead_covered && ahead_mask && ahead_needs && ahead_limit;
     end
 
@@ -345,78 +343,78 @@ module chv_lsu_data
   // Element walker
   // ===========================================================================
 
-  vrf_rd_req_t              elem_rd_req;
-  logic                     elem_advance;
-  logic                     elem_tail;
-  logic                     elem_tail_trap;
-  logic                     elem_tail_halt;
-  logic                     elem_requested;
-  logic [WORD_W-1:0]        elem_word_addr;
-  logic [3:0]               elem_be;
-  logic [EG_ADDR_W-1:0]     elem_eg_addr;
-  logic [1:0]               elem_eg_lane;
-  logic [1:0]               elem_mem_lane;
-  logic                     elem_read;
-  logic                     elem_release;
-  cause_e                   elem_cause;
-  logic [XLEN-1:0]          elem_tval;
-  logic [VSTART_W-1:0]      elem_vstart;
-  logic                     elem_wrote;
+  vrf_rd_req_t                 elem_rd_req;
+  logic                        elem_advance;
+  logic                        elem_tail;
+  logic                        elem_tail_trap;
+  logic                        elem_tail_halt;
+  logic                        elem_requested;
+  logic        [   WORD_W-1:0] elem_word_addr;
+  logic        [          3:0] elem_be;
+  logic        [EG_ADDR_W-1:0] elem_eg_addr;
+  logic        [          1:0] elem_eg_lane;
+  logic        [          1:0] elem_mem_lane;
+  logic                        elem_read;
+  logic                        elem_release;
+  cause_e                      elem_cause;
+  logic        [     XLEN-1:0] elem_tval;
+  logic        [ VSTART_W-1:0] elem_vstart;
+  logic                        elem_wrote;
 
   chv_lsu_elem u_elem (
-    .i_clk                  (i_clk),
-    .i_rst_n                (i_rst_n),
-    .i_stream_valid         (i_stream_valid),
-    .i_stream_elem          (i_stream_elem),
-    .i_stream_entry         (i_stream_entry),
-    .i_stream_store         (i_stream_store),
-    .i_stream_indexed       (i_stream_indexed),
-    .i_stream_masked        (i_stream_masked),
-    .i_stream_eew           (i_stream_eew),
-    .i_stream_index_eew     (i_stream_index_eew),
-    .i_stream_vd            (i_stream_vd),
-    .i_stream_vs2           (i_stream_vs2),
-    .i_stream_base          (i_stream_base),
-    .i_stream_stride        (i_stream_stride),
-    .i_stream_first_addr    (i_stream_first_addr),
-    .i_stream_vstart        (i_stream_vstart),
-    .i_stream_vl            (i_stream_vl),
-    .i_stream_check_each    (i_stream_check_each),
-    .i_stream_trap_free_due (i_stream_trap_free_due),
-    .i_rd_limit             (i_rd_limit),
-    .i_may_write            (i_may_write),
-    .i_flush_mask           (i_flush_mask),
-    .i_v0                   (i_v0),
-    .i_halt                 (i_halt),
-    .i_halt_entry           (i_halt_entry),
-    .i_credit               (credit),
-    .i_credit_token_req     (credit_token_req),
-    .i_credit_token_noreq   (credit_token_noreq),
-    .i_credit_idle          (credit_idle),
-    .i_close_wait           (close_wait_r),
-    .o_rd_req               (elem_rd_req),
-    .i_rd_gnt               (i_rd_gnt),
-    .i_index_data           (i_rd_data[1]),
-    .o_pmp_req              (o_elem_pmp_req),
-    .o_pmp_addr             (o_elem_pmp_addr),
-    .i_pmp_allow            (i_pmp_allow),
-    .o_advance              (elem_advance),
-    .o_tail                 (elem_tail),
-    .o_tail_trap            (elem_tail_trap),
-    .o_tail_halt            (elem_tail_halt),
-    .o_requested            (elem_requested),
-    .o_word_addr            (elem_word_addr),
-    .o_be                   (elem_be),
-    .o_eg_addr              (elem_eg_addr),
-    .o_eg_lane              (elem_eg_lane),
-    .o_mem_lane             (elem_mem_lane),
-    .o_read                 (elem_read),
-    .o_release              (elem_release),
-    .o_cause                (elem_cause),
-    .o_tval                 (elem_tval),
-    .o_vstart               (elem_vstart),
-    .o_wrote                (elem_wrote),
-    .o_trap_free            (o_trap_free)
+    .i_clk                 (i_clk),
+    .i_rst_n               (i_rst_n),
+    .i_stream_valid        (i_stream_valid),
+    .i_stream_elem         (i_stream_elem),
+    .i_stream_entry        (i_stream_entry),
+    .i_stream_store        (i_stream_store),
+    .i_stream_indexed      (i_stream_indexed),
+    .i_stream_masked       (i_stream_masked),
+    .i_stream_eew          (i_stream_eew),
+    .i_stream_index_eew    (i_stream_index_eew),
+    .i_stream_vd           (i_stream_vd),
+    .i_stream_vs2          (i_stream_vs2),
+    .i_stream_base         (i_stream_base),
+    .i_stream_stride       (i_stream_stride),
+    .i_stream_first_addr   (i_stream_first_addr),
+    .i_stream_vstart       (i_stream_vstart),
+    .i_stream_vl           (i_stream_vl),
+    .i_stream_check_each   (i_stream_check_each),
+    .i_stream_trap_free_due(i_stream_trap_free_due),
+    .i_rd_limit            (i_rd_limit),
+    .i_may_write           (i_may_write),
+    .i_flush_mask          (i_flush_mask),
+    .i_v0                  (i_v0),
+    .i_halt                (i_halt),
+    .i_halt_entry          (i_halt_entry),
+    .i_credit              (credit),
+    .i_credit_token_req    (credit_token_req),
+    .i_credit_token_noreq  (credit_token_noreq),
+    .i_credit_idle         (credit_idle),
+    .i_close_wait          (close_wait_r),
+    .o_rd_req              (elem_rd_req),
+    .i_rd_gnt              (i_rd_gnt),
+    .i_index_data          (i_rd_data[1]),
+    .o_pmp_req             (o_elem_pmp_req),
+    .o_pmp_addr            (o_elem_pmp_addr),
+    .i_pmp_allow           (i_pmp_allow),
+    .o_advance             (elem_advance),
+    .o_tail                (elem_tail),
+    .o_tail_trap           (elem_tail_trap),
+    .o_tail_halt           (elem_tail_halt),
+    .o_requested           (elem_requested),
+    .o_word_addr           (elem_word_addr),
+    .o_be                  (elem_be),
+    .o_eg_addr             (elem_eg_addr),
+    .o_eg_lane             (elem_eg_lane),
+    .o_mem_lane            (elem_mem_lane),
+    .o_read                (elem_read),
+    .o_release             (elem_release),
+    .o_cause               (elem_cause),
+    .o_tval                (elem_tval),
+    .o_vstart              (elem_vstart),
+    .o_wrote               (elem_wrote),
+    .o_trap_free           (o_trap_free)
   );
 
   assign advance   = word_advance || elem_advance;
@@ -438,13 +436,13 @@ module chv_lsu_data
   // Token stage
   // ===========================================================================
 
-  logic                     close_pop;
-  cause_e                   close_cause_r;
-  logic [XLEN-1:0]          close_tval_r;
-  logic [VSTART_W-1:0]      close_vstart_r;
-  logic                     close_wrote_r;
-  token_kind_e              word_kind;
-  token_kind_e              elem_kind;
+  logic                       close_pop;
+  cause_e                     close_cause_r;
+  logic        [    XLEN-1:0] close_tval_r;
+  logic        [VSTART_W-1:0] close_vstart_r;
+  logic                       close_wrote_r;
+  token_kind_e                word_kind;
+  token_kind_e                elem_kind;
 
   always_comb begin
     if (!tail) begin
@@ -524,8 +522,8 @@ module chv_lsu_data
       close_vstart_r <= elem_vstart;
       close_wrote_r  <= elem_wrote;
     end else if (word_advance && tail) begin
-      close_cause_r  <= i_fault_cause;
-      close_tval_r   <= i_fault_tval;
+      close_cause_r <= i_fault_cause;
+      close_tval_r  <= i_fault_tval;
       if (!halt_r) begin
         close_vstart_r <= i_fault_vstart;
       end else if (bound_byte <= i_stream_start_byte) begin
@@ -533,17 +531,17 @@ module chv_lsu_data
       end else begin
         close_vstart_r <= VSTART_W'(bound_byte >> i_stream_eew);
       end
-      close_wrote_r  <= word_wrote_r;
+      close_wrote_r <= word_wrote_r;
     end
   end
 
   // Store word: realigned EG pair for word steps, one placed element for element steps
-  logic [EG_W-1:0]          store_prev_r;
-  logic [EG_W-1:0]          store_eg;
-  logic [2*EG_W-1:0]        store_pair;
-  logic [EG_W-1:0]          elem_src;
-  logic [EG_W-1:0]          elem_bytes;
-  logic [31:0]              store_word;
+  logic [  EG_W-1:0] store_prev_r;
+  logic [  EG_W-1:0] store_eg;
+  logic [2*EG_W-1:0] store_pair;
+  logic [  EG_W-1:0] elem_src;
+  logic [  EG_W-1:0] elem_bytes;
+  logic [      31:0] store_word;
 
   always_comb begin
     store_eg   = p_read_r ? i_rd_data[2] : '0;
@@ -567,29 +565,29 @@ module chv_lsu_data
   // Request queue and memory port
   // ===========================================================================
 
-  mem_req_t                 req_push_data;
-  mem_req_t                 req_head;
-  logic                     req_push;
-  logic                     req_pop;
-  logic                     req_empty;
-  logic                     req_full;
-  logic [OUTST_W-1:0]       outstanding_r;
-  logic [RESP_COUNT_W-1:0]  resp_count;
+  mem_req_t                    req_push_data;
+  mem_req_t                    req_head;
+  logic                        req_push;
+  logic                        req_pop;
+  logic                        req_empty;
+  logic                        req_full;
+  logic     [     OUTST_W-1:0] outstanding_r;
+  logic     [RESP_COUNT_W-1:0] resp_count;
 
-  assign req_push                = p_valid_r && p_token_r.requested;
+  assign req_push = p_valid_r && p_token_r.requested;
 
   // Queue room in the next cycle, for a token stepped now or for none. The
   // step queue is taken as not popped, which is safe with its eight places.
-  logic [REQ_COUNT_W:0]     req_level;
-  logic [STEP_COUNT_W:0]    step_level;
+  logic [ REQ_COUNT_W:0] req_level;
+  logic [STEP_COUNT_W:0] step_level;
 
   always_comb begin
     req_level  = (REQ_COUNT_W + 1)'(req_count) + (REQ_COUNT_W + 1)'(req_push)
                  - (REQ_COUNT_W + 1)'(req_pop);
     step_level = (STEP_COUNT_W + 1)'(step_fifo_count) + (STEP_COUNT_W + 1)'(p_valid_r);
-    credit_token_req   = (32'(req_level) + 1 < REQ_DEPTH) && (32'(step_level) + 1 < STEP_DEPTH);
+    credit_token_req = (32'(req_level) + 1 < REQ_DEPTH) && (32'(step_level) + 1 < STEP_DEPTH);
     credit_token_noreq = (32'(req_level) < REQ_DEPTH) && (32'(step_level) + 1 < STEP_DEPTH);
-    credit_idle        = (32'(req_level) < REQ_DEPTH) && (32'(step_level) < STEP_DEPTH);
+    credit_idle = (32'(req_level) < REQ_DEPTH) && (32'(step_level) < STEP_DEPTH);
   end
   assign req_push_data.entry     = p_token_r.entry;
   assign req_push_data.word_addr = p_token_r.word_addr;
@@ -598,29 +596,29 @@ module chv_lsu_data
   assign req_push_data.wdata     = store_word;
 
   chv_fifo #(
-    .WIDTH ($bits(mem_req_t)),
-    .DEPTH (REQ_DEPTH)
+    .WIDTH($bits(mem_req_t)),
+    .DEPTH(REQ_DEPTH)
   ) u_req_fifo (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_push      (req_push),
-    .i_push_data (req_push_data),
-    .i_pop       (req_pop),
-    .o_pop_data  (req_head),
-    .o_empty     (req_empty),
-    .o_full      (req_full),
-    .o_count     (req_count)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_push     (req_push),
+    .i_push_data(req_push_data),
+    .i_pop      (req_pop),
+    .o_pop_data (req_head),
+    .o_empty    (req_empty),
+    .o_full     (req_full),
+    .o_count    (req_count)
   );
 
   // Every granted request has a response place reserved, so responses are never refused
   assign o_mem_req   = !req_empty && i_may_write[req_head.entry]
                        && (32'(outstanding_r) < MEM_OUTSTANDING)
                        && (32'(outstanding_r) + 32'(resp_count) < MEM_RESP_DEPTH);
-  assign o_mem_addr  = {req_head.word_addr, 2'b00};
-  assign o_mem_we    = req_head.we;
-  assign o_mem_be    = req_head.be;
+  assign o_mem_addr = {req_head.word_addr, 2'b00};
+  assign o_mem_we = req_head.we;
+  assign o_mem_be = req_head.be;
   assign o_mem_wdata = req_head.wdata;
-  assign req_pop     = o_mem_req && i_mem_gnt;
+  assign req_pop = o_mem_req && i_mem_gnt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -634,44 +632,44 @@ module chv_lsu_data
   // Response buffer and register writer
   // ===========================================================================
 
-  logic                     write_busy;
+  logic write_busy;
 
   chv_lsu_write u_write (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_token_valid   (p_valid_r),
-    .i_token         (p_token_r),
-    .o_step_count    (step_fifo_count),
-    .i_close_cause   (close_cause_r),
-    .i_close_tval    (close_tval_r),
-    .i_close_vstart  (close_vstart_r),
-    .i_close_wrote   (close_wrote_r),
-    .o_close_pop     (close_pop),
-    .i_wr_limit      (i_wr_limit),
-    .i_may_write     (i_may_write),
-    .i_flush_mask    (i_flush_mask),
-    .i_halt          (i_halt),
-    .i_halt_entry    (i_halt_entry),
-    .i_mem_rvalid    (i_mem_rvalid),
-    .i_mem_rdata     (i_mem_rdata),
-    .i_mem_err       (i_mem_err),
-    .o_resp_count    (resp_count),
-    .o_wr_req        (o_wr_req),
-    .i_wr_gnt        (i_wr_gnt),
-    .o_done          (o_done),
-    .o_done_entry    (o_done_entry),
-    .o_trap          (o_trap),
-    .o_trap_entry    (o_trap_entry),
-    .o_trap_cause    (o_trap_cause),
-    .o_trap_tval     (o_trap_tval),
-    .o_trap_vstart   (o_trap_vstart),
-    .o_halted        (o_halted),
-    .o_halted_entry  (o_halted_entry),
-    .o_halted_wrote  (o_halted_wrote),
-    .o_halted_vstart (o_halted_vstart),
-    .o_bus_err       (o_bus_err),
-    .o_bus_err_addr  (o_bus_err_addr),
-    .o_busy          (write_busy)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_token_valid  (p_valid_r),
+    .i_token        (p_token_r),
+    .o_step_count   (step_fifo_count),
+    .i_close_cause  (close_cause_r),
+    .i_close_tval   (close_tval_r),
+    .i_close_vstart (close_vstart_r),
+    .i_close_wrote  (close_wrote_r),
+    .o_close_pop    (close_pop),
+    .i_wr_limit     (i_wr_limit),
+    .i_may_write    (i_may_write),
+    .i_flush_mask   (i_flush_mask),
+    .i_halt         (i_halt),
+    .i_halt_entry   (i_halt_entry),
+    .i_mem_rvalid   (i_mem_rvalid),
+    .i_mem_rdata    (i_mem_rdata),
+    .i_mem_err      (i_mem_err),
+    .o_resp_count   (resp_count),
+    .o_wr_req       (o_wr_req),
+    .i_wr_gnt       (i_wr_gnt),
+    .o_done         (o_done),
+    .o_done_entry   (o_done_entry),
+    .o_trap         (o_trap),
+    .o_trap_entry   (o_trap_entry),
+    .o_trap_cause   (o_trap_cause),
+    .o_trap_tval    (o_trap_tval),
+    .o_trap_vstart  (o_trap_vstart),
+    .o_halted       (o_halted),
+    .o_halted_entry (o_halted_entry),
+    .o_halted_wrote (o_halted_wrote),
+    .o_halted_vstart(o_halted_vstart),
+    .o_bus_err      (o_bus_err),
+    .o_bus_err_addr (o_bus_err_addr),
+    .o_busy         (write_busy)
   );
 
   assign o_busy = p_valid_r || !req_empty || (outstanding_r != '0) || close_wait_r || write_busy;
@@ -683,35 +681,47 @@ module chv_lsu_data
   // Assertions are not design logic
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_lsu_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_mem_req && !i_mem_gnt) |=>
-      o_mem_req && $stable(o_mem_addr) && $stable(o_mem_we) && $stable(o_mem_be)
-      && $stable(o_mem_wdata));
+      o_mem_req && $stable(
+      o_mem_addr
+  ) && $stable(
+      o_mem_we
+  ) && $stable(
+      o_mem_be
+  ) && $stable(
+      o_mem_wdata
+  ));
 
-  chv_lsu_outstanding_max : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(outstanding_r) <= MEM_OUTSTANDING);
+  chv_lsu_outstanding_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= MEM_OUTSTANDING);
 
-  chv_lsu_req_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    req_push |-> !req_full);
+  chv_lsu_req_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push |-> !req_full);
 
-  chv_lsu_resp_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mem_rvalid |-> (outstanding_r != '0));
+  chv_lsu_resp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rvalid |-> (outstanding_r != '0));
 
-  chv_lsu_req_may_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_req_may_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mem_req |-> i_may_write[req_head.entry]);
 
-  chv_lsu_close_drained : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_close_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     close_pop |-> (outstanding_r == '0) && req_empty);
 
-  chv_lsu_no_flush_in_flight : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_no_flush_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !req_empty |-> !i_flush_mask[req_head.entry]);
 
-  chv_lsu_word_read_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_word_read_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (word_read_r && word_run && !tail) |->
       go && ahead_ready[0] && i_may_write[i_stream_entry] && (o_rd_req.addr[2] == ahead_addr[0]));
 
-  chv_lsu_one_walker : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(word_advance && elem_advance));
+  chv_lsu_one_walker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(word_advance && elem_advance));
 `endif
   // verilator coverage_on
 

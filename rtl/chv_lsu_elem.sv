@@ -6,73 +6,73 @@ module chv_lsu_elem
   import chv_pkg::*;
   import chv_lsu_pkg::*;
 (
-  input  logic                                              i_clk,
-  input  logic                                              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Streaming access
-  input  logic                                              i_stream_valid,
-  input  logic                                              i_stream_elem,
-  input  logic [WIN_IDX_W-1:0]                              i_stream_entry,
-  input  logic                                              i_stream_store,
-  input  logic                                              i_stream_indexed,
-  input  logic                                              i_stream_masked,
-  input  logic [1:0]                                        i_stream_eew,
-  input  logic [1:0]                                        i_stream_index_eew,
-  input  logic [4:0]                                        i_stream_vd,
-  input  logic [4:0]                                        i_stream_vs2,
-  input  logic [XLEN-1:0]                                   i_stream_base,
-  input  logic [XLEN-1:0]                                   i_stream_stride,
-  input  logic [ADDR_W-1:0]                                 i_stream_first_addr,
-  input  logic [VSTART_W-1:0]                               i_stream_vstart,
-  input  logic [VL_W-1:0]                                   i_stream_vl,
-  input  logic                                              i_stream_check_each,
-  input  logic                                              i_stream_trap_free_due,
+  input logic                 i_stream_valid,
+  input logic                 i_stream_elem,
+  input logic [WIN_IDX_W-1:0] i_stream_entry,
+  input logic                 i_stream_store,
+  input logic                 i_stream_indexed,
+  input logic                 i_stream_masked,
+  input logic [          1:0] i_stream_eew,
+  input logic [          1:0] i_stream_index_eew,
+  input logic [          4:0] i_stream_vd,
+  input logic [          4:0] i_stream_vs2,
+  input logic [     XLEN-1:0] i_stream_base,
+  input logic [     XLEN-1:0] i_stream_stride,
+  input logic [   ADDR_W-1:0] i_stream_first_addr,
+  input logic [ VSTART_W-1:0] i_stream_vstart,
+  input logic [     VL_W-1:0] i_stream_vl,
+  input logic                 i_stream_check_each,
+  input logic                 i_stream_trap_free_due,
 
   // Sequencer state
-  input  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-  input  logic [WIN_DEPTH-1:0]                              i_may_write,
-  input  logic [WIN_DEPTH-1:0]                              i_flush_mask,
-  input  logic [VLEN-1:0]                                   i_v0,
-  input  logic                                              i_halt,
-  input  logic [WIN_IDX_W-1:0]                              i_halt_entry,
+  input logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0]                              i_may_write,
+  input logic [WIN_DEPTH-1:0]                              i_flush_mask,
+  input logic [     VLEN-1:0]                              i_v0,
+  input logic                                              i_halt,
+  input logic [WIN_IDX_W-1:0]                              i_halt_entry,
 
   // Token queue state
-  input  logic                                              i_credit,
-  input  logic                                              i_credit_token_req,
-  input  logic                                              i_credit_token_noreq,
-  input  logic                                              i_credit_idle,
-  input  logic                                              i_close_wait,
+  input logic i_credit,
+  input logic i_credit_token_req,
+  input logic i_credit_token_noreq,
+  input logic i_credit_idle,
+  input logic i_close_wait,
 
   // Register file reads (slot 1 index, slot 2 store data)
-  output vrf_rd_req_t                                       o_rd_req,
-  input  logic                                              i_rd_gnt,
-  input  logic [EG_W-1:0]                                   i_index_data,
+  output vrf_rd_req_t            o_rd_req,
+  input  logic                   i_rd_gnt,
+  input  logic        [EG_W-1:0] i_index_data,
 
   // Element PMP checks
-  output logic                                              o_pmp_req,
-  output logic [ADDR_W-1:0]                                 o_pmp_addr,
-  input  logic                                              i_pmp_allow,
+  output logic              o_pmp_req,
+  output logic [ADDR_W-1:0] o_pmp_addr,
+  input  logic              i_pmp_allow,
 
   // Token out
-  output logic                                              o_advance,
-  output logic                                              o_tail,
-  output logic                                              o_tail_trap,
-  output logic                                              o_tail_halt,
-  output logic                                              o_requested,
-  output logic [ADDR_W-3:0]                                 o_word_addr,
-  output logic [3:0]                                        o_be,
-  output logic [EG_ADDR_W-1:0]                              o_eg_addr,
-  output logic [1:0]                                        o_eg_lane,
-  output logic [1:0]                                        o_mem_lane,
-  output logic                                              o_read,
-  output logic                                              o_release,
-  output cause_e                                            o_cause,
-  output logic [XLEN-1:0]                                   o_tval,
-  output logic [VSTART_W-1:0]                               o_vstart,
-  output logic                                              o_wrote,
+  output logic                   o_advance,
+  output logic                   o_tail,
+  output logic                   o_tail_trap,
+  output logic                   o_tail_halt,
+  output logic                   o_requested,
+  output logic   [   ADDR_W-3:0] o_word_addr,
+  output logic   [          3:0] o_be,
+  output logic   [EG_ADDR_W-1:0] o_eg_addr,
+  output logic   [          1:0] o_eg_lane,
+  output logic   [          1:0] o_mem_lane,
+  output logic                   o_read,
+  output logic                   o_release,
+  output cause_e                 o_cause,
+  output logic   [     XLEN-1:0] o_tval,
+  output logic   [ VSTART_W-1:0] o_vstart,
+  output logic                   o_wrote,
 
   // Events
-  output logic                                              o_trap_free
+  output logic o_trap_free
 );
 
   localparam int unsigned ELEM_BYTE_W = VL_W + 2;
@@ -81,43 +81,43 @@ module chv_lsu_elem
   // Walker state
   // ===========================================================================
 
-  logic                     init_r;
-  logic [VL_W-1:0]          elem_r;
-  logic                     store_valid_r;
-  logic [EG_ADDR_W-1:0]     store_eg_r;
-  logic                     wrote_r;
-  logic                     store_req_r;
-  logic [EG_ADDR_W-1:0]     store_addr_r;
+  logic                            init_r;
+  logic        [         VL_W-1:0] elem_r;
+  logic                            store_valid_r;
+  logic        [    EG_ADDR_W-1:0] store_eg_r;
+  logic                            wrote_r;
+  logic                            store_req_r;
+  logic        [    EG_ADDR_W-1:0] store_addr_r;
 
-  logic                     run;
-  logic                     clear;
-  logic                     halting;
-  logic                     go;
-  logic                     at_end;
-  elem_check_t              head;
+  logic                            run;
+  logic                            clear;
+  logic                            halting;
+  logic                            go;
+  logic                            at_end;
+  elem_check_t                     head;
   // Only the flags of the next element are looked at
   /* verilator lint_off UNUSEDSIGNAL */
-  elem_check_t              next;
+  elem_check_t                     next;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CHECK_COUNT_W-1:0] check_count;
-  logic                     head_valid;
-  logic                     head_bad;
-  logic                     next_bad;
-  logic                     pop;
-  logic [ELEM_BYTE_W-1:0]   data_byte;
-  logic [EG_ADDR_W-1:0]     data_eg;
-  logic                     needs_read;
-  logic                     read_ready;
-  logic                     store_read;
-  logic [3:0]               elem_mask;
+  logic        [CHECK_COUNT_W-1:0] check_count;
+  logic                            head_valid;
+  logic                            head_bad;
+  logic                            next_bad;
+  logic                            pop;
+  logic        [  ELEM_BYTE_W-1:0] data_byte;
+  logic        [    EG_ADDR_W-1:0] data_eg;
+  logic                            needs_read;
+  logic                            read_ready;
+  logic                            store_read;
+  logic        [              3:0] elem_mask;
 
   always_comb begin
-    run     = i_stream_valid && i_stream_elem && !i_flush_mask[i_stream_entry];
-    go      = run && init_r && !i_close_wait && i_credit && i_may_write[i_stream_entry];
-    at_end  = (elem_r >= i_stream_vl);
+    run        = i_stream_valid && i_stream_elem && !i_flush_mask[i_stream_entry];
+    go         = run && init_r && !i_close_wait && i_credit && i_may_write[i_stream_entry];
+    at_end     = (elem_r >= i_stream_vl);
 
     // Once every element is stepped the access completes instead of halting
-    halting = run && init_r && !at_end && i_halt && (i_halt_entry == i_stream_entry);
+    halting    = run && init_r && !at_end && i_halt && (i_halt_entry == i_stream_entry);
 
     head_valid = (check_count != '0);
     head_bad   = head.misaligned || !head.allowed;
@@ -135,43 +135,43 @@ module chv_lsu_elem
   // Address and check pipeline
   // ===========================================================================
 
-  logic                     index_req;
-  logic [EG_ADDR_W-1:0]     index_addr;
+  logic                 index_req;
+  logic [EG_ADDR_W-1:0] index_addr;
 
   assign clear = !run || o_release;
   assign pop   = o_advance && !o_tail;
 
   chv_lsu_check u_check (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_clear      (clear),
-    .i_start      (run && !init_r),
-    .i_run        (run && init_r),
-    .i_entry      (i_stream_entry),
-    .i_indexed    (i_stream_indexed),
-    .i_masked     (i_stream_masked),
-    .i_eew        (i_stream_eew),
-    .i_index_eew  (i_stream_index_eew),
-    .i_vs2        (i_stream_vs2),
-    .i_base       (i_stream_base),
-    .i_stride     (i_stream_stride),
-    .i_first_addr (i_stream_first_addr),
-    .i_vstart     (i_stream_vstart),
-    .i_vl         (i_stream_vl),
-    .i_check_each (i_stream_check_each),
-    .i_rd_limit   (i_rd_limit),
-    .i_v0         (i_v0),
-    .o_index_req  (index_req),
-    .o_index_addr (index_addr),
-    .i_rd_gnt     (i_rd_gnt),
-    .i_index_data (i_index_data),
-    .o_pmp_req    (o_pmp_req),
-    .o_pmp_addr   (o_pmp_addr),
-    .i_pmp_allow  (i_pmp_allow),
-    .i_pop        (pop),
-    .o_head       (head),
-    .o_next       (next),
-    .o_count      (check_count)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_clear     (clear),
+    .i_start     (run && !init_r),
+    .i_run       (run && init_r),
+    .i_entry     (i_stream_entry),
+    .i_indexed   (i_stream_indexed),
+    .i_masked    (i_stream_masked),
+    .i_eew       (i_stream_eew),
+    .i_index_eew (i_stream_index_eew),
+    .i_vs2       (i_stream_vs2),
+    .i_base      (i_stream_base),
+    .i_stride    (i_stream_stride),
+    .i_first_addr(i_stream_first_addr),
+    .i_vstart    (i_stream_vstart),
+    .i_vl        (i_stream_vl),
+    .i_check_each(i_stream_check_each),
+    .i_rd_limit  (i_rd_limit),
+    .i_v0        (i_v0),
+    .o_index_req (index_req),
+    .o_index_addr(index_addr),
+    .i_rd_gnt    (i_rd_gnt),
+    .i_index_data(i_index_data),
+    .o_pmp_req   (o_pmp_req),
+    .o_pmp_addr  (o_pmp_addr),
+    .i_pmp_allow (i_pmp_allow),
+    .i_pop       (pop),
+    .o_head      (head),
+    .o_next      (next),
+    .o_count     (check_count)
   );
 
   // ===========================================================================
@@ -228,21 +228,21 @@ module chv_lsu_elem
   // Requests leave flip-flops. Each cycle the request of the present element
   // and that of the next one are worked out, and the grant and step choose.
   // Both elements come from the checked queue, so they are known to pass.
-  logic [1:0]                      ahead_base;
-  logic [1:0]                      ahead_limit;
-  logic [1:0][EG_ADDR_W-1:0]       ahead_data_eg;
-  logic                            now_needs;
-  logic                            next_needs_after_read;
-  logic                            next_needs_after_step;
-  logic                            store_now;
-  logic                            store_after_read;
-  logic                            store_after_step;
-  logic                            request_stop;
-  logic                            store_nxt;
+  logic [1:0]                ahead_base;
+  logic [1:0]                ahead_limit;
+  logic [1:0][EG_ADDR_W-1:0] ahead_data_eg;
+  logic                      now_needs;
+  logic                      next_needs_after_read;
+  logic                      next_needs_after_step;
+  logic                      store_now;
+  logic                      store_after_read;
+  logic                      store_after_step;
+  logic                      request_stop;
+  logic                      store_nxt;
 
   always_comb begin
     for (int unsigned ahead = 0; ahead < 2; ahead++) begin
-      logic [VL_W-1:0]        ahead_elem;
+      logic [       VL_W-1:0] ahead_elem;
       logic [ELEM_BYTE_W-1:0] ahead_data_byte;
 
       ahead_elem           = elem_r + VL_W'(ahead);
@@ -253,12 +253,11 @@ module chv_lsu_elem
     ahead_base[0] = head_valid && head.active && !head_bad;
     ahead_base[1] = (32'(check_count) > 1) && next.active && !next_bad;
 
-    now_needs  = i_stream_store && !(store_valid_r && (store_eg_r == ahead_data_eg[0]));
+    now_needs = i_stream_store && !(store_valid_r && (store_eg_r == ahead_data_eg[0]));
     next_needs_after_read = i_stream_store && (data_eg != ahead_data_eg[1]);
-    next_needs_after_step = i_stream_store
-                            && !(store_valid_r && (store_eg_r == ahead_data_eg[1]));
+    next_needs_after_step = i_stream_store && !(store_valid_r && (store_eg_r == ahead_data_eg[1]));
 
-    store_now        = ahead_base[0] && now_needs && ahead_limit[0] && i_credit_idle;
+    store_now = ahead_base[0] && now_needs && ahead_limit[0] && i_credit_idle;
     store_after_read = ahead_base[1] && next_needs_after_read && ahead_limit[1]
                        && i_credit_token_req;
     store_after_step = ahead_base[1] && next_needs_after_step && ahead_limit[1]
@@ -357,19 +356,23 @@ module chv_lsu_elem
   // Assertions are not design logic
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_lsu_elem_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_elem_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (run && init_r) |-> (elem_r <= i_stream_vl) || (elem_r == VL_W'(i_stream_vstart)));
 
-  chv_lsu_elem_step_checked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pop |-> head_valid);
+  chv_lsu_elem_step_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid);
 
-  chv_lsu_elem_request_aligned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_elem_request_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_advance && o_requested) |-> head.active && !head.misaligned && (o_be != 4'b0000));
 
-  chv_lsu_elem_request_checked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_elem_request_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_advance && o_requested) |-> head.allowed);
 
-  chv_lsu_elem_read_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_elem_read_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (store_req_r && run && !halting) |->
       init_r && !at_end && head_valid && head.active && !head_bad && needs_read && read_ready
       && !i_close_wait && i_credit && i_may_write[i_stream_entry]

@@ -5,8 +5,8 @@
 package chv_lsu_pkg;
   import chv_pkg::*;
 
-  localparam int unsigned LSU_WORD_W    = ADDR_W - 2;
-  localparam int unsigned CHECK_DEPTH   = 4;
+  localparam int unsigned LSU_WORD_W = ADDR_W - 2;
+  localparam int unsigned CHECK_DEPTH = 4;
   localparam int unsigned CHECK_COUNT_W = $clog2(CHECK_DEPTH + 1);
 
   typedef enum logic [1:0] {

@@ -11,17 +11,17 @@ module chv_lsu_queue #(
   input  logic               i_rst_n,
   input  logic               i_clear,
   input  logic               i_push,
-  input  logic [WIDTH-1:0]   i_push_data,
+  input  logic [  WIDTH-1:0] i_push_data,
   input  logic               i_pop,
-  output logic [WIDTH-1:0]   o_head,
-  output logic [WIDTH-1:0]   o_next,
+  output logic [  WIDTH-1:0] o_head,
+  output logic [  WIDTH-1:0] o_next,
   output logic [COUNT_W-1:0] o_count
 );
 
-  logic [DEPTH-1:0][WIDTH-1:0] slot_r;
-  logic [DEPTH-1:0][WIDTH-1:0] shifted;
-  logic [COUNT_W-1:0]          count_r;
-  logic [COUNT_W-1:0]          fill;
+  logic [  DEPTH-1:0][WIDTH-1:0] slot_r;
+  logic [  DEPTH-1:0][WIDTH-1:0] shifted;
+  logic [COUNT_W-1:0]            count_r;
+  logic [COUNT_W-1:0]            fill;
 
   // Entries move down on a pop, and a push lands above the last kept entry
   always_comb begin
@@ -58,11 +58,12 @@ module chv_lsu_queue #(
   // Assertions are not design logic
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_lsu_queue_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  chv_lsu_queue_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_push |-> (32'(fill) < DEPTH));
 
-  chv_lsu_queue_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_pop |-> (count_r != '0));
+  chv_lsu_queue_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_pop |-> (count_r != '0));
 `endif
   // verilator coverage_on
 

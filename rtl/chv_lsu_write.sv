@@ -10,53 +10,53 @@ module chv_lsu_write
   localparam int unsigned STEP_COUNT_W = $clog2(STEP_DEPTH + 1),
   localparam int unsigned RESP_COUNT_W = $clog2(MEM_RESP_DEPTH + 1)
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Tokens in walk order
-  input  logic                                 i_token_valid,
-  input  step_token_t                          i_token,
-  output logic [STEP_COUNT_W-1:0]              o_step_count,
+  input  logic                           i_token_valid,
+  input  step_token_t                    i_token,
+  output logic        [STEP_COUNT_W-1:0] o_step_count,
 
   // Closing token details
-  input  cause_e                               i_close_cause,
-  input  logic [XLEN-1:0]                      i_close_tval,
-  input  logic [VSTART_W-1:0]                  i_close_vstart,
-  input  logic                                 i_close_wrote,
-  output logic                                 o_close_pop,
+  input  cause_e                i_close_cause,
+  input  logic   [    XLEN-1:0] i_close_tval,
+  input  logic   [VSTART_W-1:0] i_close_vstart,
+  input  logic                  i_close_wrote,
+  output logic                  o_close_pop,
 
   // Sequencer state
-  input  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
-  input  logic [WIN_DEPTH-1:0]                 i_may_write,
-  input  logic [WIN_DEPTH-1:0]                 i_flush_mask,
-  input  logic                                 i_halt,
-  input  logic [WIN_IDX_W-1:0]                 i_halt_entry,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                 i_flush_mask,
+  input logic                                 i_halt,
+  input logic [WIN_IDX_W-1:0]                 i_halt_entry,
 
   // Memory responses
-  input  logic                                 i_mem_rvalid,
-  input  logic [31:0]                          i_mem_rdata,
-  input  logic                                 i_mem_err,
-  output logic [RESP_COUNT_W-1:0]              o_resp_count,
+  input  logic                    i_mem_rvalid,
+  input  logic [            31:0] i_mem_rdata,
+  input  logic                    i_mem_err,
+  output logic [RESP_COUNT_W-1:0] o_resp_count,
 
   // Register file
-  output vrf_wr_req_t                          o_wr_req,
-  input  logic                                 i_wr_gnt,
+  output vrf_wr_req_t o_wr_req,
+  input  logic        i_wr_gnt,
 
   // Events and status
-  output logic                                 o_done,
-  output logic [WIN_IDX_W-1:0]                 o_done_entry,
-  output logic                                 o_trap,
-  output logic [WIN_IDX_W-1:0]                 o_trap_entry,
-  output cause_e                               o_trap_cause,
-  output logic [XLEN-1:0]                      o_trap_tval,
-  output logic [VSTART_W-1:0]                  o_trap_vstart,
-  output logic                                 o_halted,
-  output logic [WIN_IDX_W-1:0]                 o_halted_entry,
-  output logic                                 o_halted_wrote,
-  output logic [VSTART_W-1:0]                  o_halted_vstart,
-  output logic                                 o_bus_err,
-  output logic [ADDR_W-1:0]                    o_bus_err_addr,
-  output logic                                 o_busy
+  output logic                   o_done,
+  output logic   [WIN_IDX_W-1:0] o_done_entry,
+  output logic                   o_trap,
+  output logic   [WIN_IDX_W-1:0] o_trap_entry,
+  output cause_e                 o_trap_cause,
+  output logic   [     XLEN-1:0] o_trap_tval,
+  output logic   [ VSTART_W-1:0] o_trap_vstart,
+  output logic                   o_halted,
+  output logic   [WIN_IDX_W-1:0] o_halted_entry,
+  output logic                   o_halted_wrote,
+  output logic   [ VSTART_W-1:0] o_halted_vstart,
+  output logic                   o_bus_err,
+  output logic   [   ADDR_W-1:0] o_bus_err_addr,
+  output logic                   o_busy
 );
 
   typedef struct packed {
@@ -68,95 +68,95 @@ module chv_lsu_write
   // Response buffer and step queue
   // ===========================================================================
 
-  logic                     close_pop;
-  mem_resp_t                resp_push_data;
-  mem_resp_t                resp_head;
-  logic                     resp_pop;
-  logic                     resp_empty;
-  logic                     resp_full;
+  logic      close_pop;
+  mem_resp_t resp_push_data;
+  mem_resp_t resp_head;
+  logic      resp_pop;
+  logic      resp_empty;
+  logic      resp_full;
 
   assign resp_push_data.err   = i_mem_err;
   assign resp_push_data.rdata = i_mem_rdata;
 
   chv_fifo #(
-    .WIDTH ($bits(mem_resp_t)),
-    .DEPTH (MEM_RESP_DEPTH)
+    .WIDTH($bits(mem_resp_t)),
+    .DEPTH(MEM_RESP_DEPTH)
   ) u_resp_fifo (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_push      (i_mem_rvalid),
-    .i_push_data (resp_push_data),
-    .i_pop       (resp_pop),
-    .o_pop_data  (resp_head),
-    .o_empty     (resp_empty),
-    .o_full      (resp_full),
-    .o_count     (o_resp_count)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_push     (i_mem_rvalid),
+    .i_push_data(resp_push_data),
+    .i_pop      (resp_pop),
+    .o_pop_data (resp_head),
+    .o_empty    (resp_empty),
+    .o_full     (resp_full),
+    .o_count    (o_resp_count)
   );
 
-  step_token_t              token;
-  logic                     step_pop;
-  logic                     step_empty;
-  logic                     step_full;
+  step_token_t token;
+  logic        step_pop;
+  logic        step_empty;
+  logic        step_full;
 
   chv_fifo #(
-    .WIDTH ($bits(step_token_t)),
-    .DEPTH (STEP_DEPTH)
+    .WIDTH($bits(step_token_t)),
+    .DEPTH(STEP_DEPTH)
   ) u_step_fifo (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_push      (i_token_valid),
-    .i_push_data (i_token),
-    .i_pop       (step_pop),
-    .o_pop_data  (token),
-    .o_empty     (step_empty),
-    .o_full      (step_full),
-    .o_count     (o_step_count)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_push     (i_token_valid),
+    .i_push_data(i_token),
+    .i_pop      (step_pop),
+    .o_pop_data (token),
+    .o_empty    (step_empty),
+    .o_full     (step_full),
+    .o_count    (o_step_count)
   );
 
   // ===========================================================================
   // Register writer
   // ===========================================================================
 
-  logic                     wr_valid_r;
-  logic                     wr_req_r;
-  logic [WIN_IDX_W-1:0]     wr_entry_r;
-  logic [EG_ADDR_W-1:0]     wr_addr_r;
-  logic [EG_W-1:0]          wr_data_r;
-  logic [EG_W-1:0]          wr_bit_en_r;
-  logic                     wr_last_r;
+  logic                 wr_valid_r;
+  logic                 wr_req_r;
+  logic [WIN_IDX_W-1:0] wr_entry_r;
+  logic [EG_ADDR_W-1:0] wr_addr_r;
+  logic [     EG_W-1:0] wr_data_r;
+  logic [     EG_W-1:0] wr_bit_en_r;
+  logic                 wr_last_r;
 
-  logic [31:0]              window_data_r;
-  logic [3:0]               window_en_r;
+  logic [         31:0] window_data_r;
+  logic [          3:0] window_en_r;
 
   // Element loads gather the elements of one EG before its single write
-  logic                     asm_valid_r;
-  logic [WIN_IDX_W-1:0]     asm_entry_r;
-  logic [EG_ADDR_W-1:0]     asm_eg_r;
-  logic [EG_W-1:0]          asm_data_r;
-  logic [3:0]               asm_en_r;
+  logic                 asm_valid_r;
+  logic [WIN_IDX_W-1:0] asm_entry_r;
+  logic [EG_ADDR_W-1:0] asm_eg_r;
+  logic [     EG_W-1:0] asm_data_r;
+  logic [          3:0] asm_en_r;
 
-  logic                     wr_leaving;
-  logic                     wr_free;
-  logic                     resp_ok;
-  logic                     closing;
-  logic                     makes_write;
-  logic                     elem_load;
-  logic                     asm_same;
-  logic                     asm_spill;
-  logic [31:0]              cur_data;
-  logic [3:0]               cur_en;
-  logic [2:0]               shift;
-  logic [63:0]              pair_data;
-  logic [7:0]               pair_en;
-  logic [31:0]              eg_data;
-  logic [3:0]               eg_en;
-  logic [31:0]              elem_data;
-  logic [3:0]               elem_en;
-  logic [3:0]               elem_mask;
-  logic                     token_allowed;
-  logic                     asm_allowed;
-  logic                     held_allowed;
-  logic                     wr_req_nxt;
+  logic                 wr_leaving;
+  logic                 wr_free;
+  logic                 resp_ok;
+  logic                 closing;
+  logic                 makes_write;
+  logic                 elem_load;
+  logic                 asm_same;
+  logic                 asm_spill;
+  logic [         31:0] cur_data;
+  logic [          3:0] cur_en;
+  logic [          2:0] shift;
+  logic [         63:0] pair_data;
+  logic [          7:0] pair_en;
+  logic [         31:0] eg_data;
+  logic [          3:0] eg_en;
+  logic [         31:0] elem_data;
+  logic [          3:0] elem_en;
+  logic [          3:0] elem_mask;
+  logic                 token_allowed;
+  logic                 asm_allowed;
+  logic                 held_allowed;
+  logic                 wr_req_nxt;
 
   always_comb begin
     o_wr_req        = '0;
@@ -168,14 +168,14 @@ module chv_lsu_write
   end
 
   always_comb begin
-    wr_leaving  = wr_req_r && i_wr_gnt;
-    wr_free     = !wr_valid_r || wr_leaving;
-    resp_ok     = !token.requested || !resp_empty;
-    closing     = (token.kind != TOKEN_WORD);
+    wr_leaving = wr_req_r && i_wr_gnt;
+    wr_free = !wr_valid_r || wr_leaving;
+    resp_ok = !token.requested || !resp_empty;
+    closing = (token.kind != TOKEN_WORD);
     makes_write = (token.kind == TOKEN_WORD) && !token.store && !token.elem
                   && !(token.first && (token.rot != 2'd0));
-    elem_load   = (token.kind == TOKEN_WORD) && !token.store && token.elem;
-    asm_same    = asm_valid_r && (asm_eg_r == token.eg_addr);
+    elem_load = (token.kind == TOKEN_WORD) && !token.store && token.elem;
+    asm_same = asm_valid_r && (asm_eg_r == token.eg_addr);
 
     step_pop = 1'b0;
     if (!step_empty) begin
@@ -189,26 +189,26 @@ module chv_lsu_write
         step_pop = resp_ok && (!makes_write || wr_free);
       end
     end
-    resp_pop  = step_pop && token.requested;
+    resp_pop = step_pop && token.requested;
     close_pop = step_pop && closing && (token.kind != TOKEN_END);
     asm_spill = asm_valid_r && wr_free && !step_empty
                 && ((step_pop && elem_load && !asm_same) || closing);
 
     // Error responses leave the load bytes of the word unwritten
     cur_data = resp_head.rdata;
-    cur_en   = (token.requested && !resp_head.err) ? token.be : 4'b0000;
+    cur_en = (token.requested && !resp_head.err) ? token.be : 4'b0000;
 
     // Realign: EG bytes start at byte rot of the older word, or at the newer word when aligned
-    shift     = (token.rot == 2'd0) ? 3'd4 : {1'b0, token.rot};
+    shift = (token.rot == 2'd0) ? 3'd4 : {1'b0, token.rot};
     pair_data = {cur_data, window_data_r};
-    pair_en   = {cur_en, window_en_r};
-    eg_data   = 32'(pair_data >> (8 * int'(shift)));
-    eg_en     = 4'(pair_en >> shift);
+    pair_en = {cur_en, window_en_r};
+    eg_data = 32'(pair_data >> (8 * int'(shift)));
+    eg_en = 4'(pair_en >> shift);
 
     // Element: from its memory lane to its lane in the EG
     elem_mask = 4'((5'd1 << (5'd1 << token.eew)) - 5'd1);
     elem_data = (cur_data >> (8 * int'(token.mem_lane))) << (8 * int'(token.eg_lane));
-    elem_en   = (token.requested && !resp_head.err) ? (elem_mask << token.eg_lane) : 4'b0000;
+    elem_en = (token.requested && !resp_head.err) ? (elem_mask << token.eg_lane) : 4'b0000;
   end
 
   // Write request for the next cycle
@@ -292,7 +292,7 @@ module chv_lsu_write
   // Events
   // ===========================================================================
 
-  logic                     halt_claims;
+  logic halt_claims;
 
   always_comb begin
     o_done       = 1'b0;
@@ -306,7 +306,7 @@ module chv_lsu_write
   end
 
   // A trap reached while its entry is being halted is reported as the halt
-  assign halt_claims = i_halt && (i_halt_entry == token.entry);
+  assign halt_claims     = i_halt && (i_halt_entry == token.entry);
 
   assign o_trap          = close_pop && (token.kind == TOKEN_TRAP) && !halt_claims;
   assign o_trap_entry    = token.entry;
@@ -322,8 +322,8 @@ module chv_lsu_write
   assign o_bus_err       = resp_pop && resp_head.err;
   assign o_bus_err_addr  = {token.word_addr, 2'b00};
 
-  assign o_close_pop = close_pop;
-  assign o_busy      = !step_empty || !resp_empty || wr_valid_r || asm_valid_r;
+  assign o_close_pop     = close_pop;
+  assign o_busy          = !step_empty || !resp_empty || wr_valid_r || asm_valid_r;
 
   // ===========================================================================
   // Assertions
@@ -332,26 +332,32 @@ module chv_lsu_write
   // Assertions are not design logic
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_lsu_resp_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mem_rvalid |-> !resp_full);
+  chv_lsu_resp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rvalid |-> !resp_full);
 
-  chv_lsu_write_may_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_write_may_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
 
-  chv_lsu_write_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_req_r |-> wr_valid_r);
+  chv_lsu_write_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_req_r |-> wr_valid_r);
 
-  chv_lsu_write_req_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_write_req_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_wr_req.valid && !i_wr_gnt && !i_flush_mask[o_wr_req.entry]) |=>
-      o_wr_req.valid && $stable(o_wr_req));
+      o_wr_req.valid && $stable(
+      o_wr_req
+  ));
 
-  chv_lsu_token_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_token_valid |-> !step_full);
+  chv_lsu_token_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_token_valid |-> !step_full);
 
-  chv_lsu_close_written : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_close_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     close_pop |-> !wr_valid_r && !asm_valid_r);
 
-  chv_lsu_asm_one_entry : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_asm_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (step_pop && elem_load && asm_valid_r) |-> (asm_entry_r == token.entry));
 
   // One write per EG and instruction
@@ -373,7 +379,8 @@ module chv_lsu_write
     end
   end
 
-  chv_lsu_one_write_per_eg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_one_write_per_eg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_leaving |-> !written_r[wr_entry_r][wr_addr_r]);
 `endif
   // verilator coverage_on
