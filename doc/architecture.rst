@@ -279,24 +279,24 @@ Each product is formed as two partial products of the stride, by the low four an
 index, which are registered and then added to the base in the next cycle. The answer of the range check is
 registered, so a passing access is trap-free two cycles after its request.
 
-If the check fails, or the range crosses the top of the address space, each active element is checked on its own,
-in order. One check is issued per cycle and its answer is registered two cycles later, so two more elements can be in
+If the check fails, or the range crosses the top of the address space, each active element is checked on its own, in
+order. One check is issued per cycle and its answer is registered two cycles later, so two more elements can be in
 flight behind the one being answered. Words are requested only for bytes that have passed, and the two elements in
-flight behind a failing one are discarded. A misaligned base traps at the first active element. A trap is raised only once
-every active element below the faulting one has been written (loads) or sent (stores). An error response is reported
-on the bus-error strobe at the earliest two cycles after the response, and the load bytes of that word are not
-written.
+flight behind a failing one are discarded. A misaligned base traps at the first active element. A trap is raised
+only once every active element below the faulting one has been written (loads) or sent (stores). An error response
+is reported on the bus-error strobe at the earliest two cycles after the response, and the load bytes of that word
+are not written.
 
 Strided and indexed accesses move one element per request through the element walker (``chv_lsu_elem``). Their
-elements are prepared in order by a check pipeline (``chv_lsu_check``) of three stages. The address stage forms the
+elements are prepared in order by a check pipeline (``chv_lsu_check``) of three stages. The first stage forms the
 address of one element per cycle, from the running strided address or from the base plus the index, and issues its
-PMP check when the access is checked element by element. The check stage holds the element while the PMP answers, and
-the answer stage joins the registered answer to it and places it in a four-entry queue. For an indexed access the
-index EGs are read in order into a three-entry buffer, so the next EG is on hand when the last index of the present
-one is used. The walker takes one element per cycle from the queue, and a store reads its data EG for the next
-element in the cycle before it is needed. Masked-off elements pass through the pipeline without a check. The address
-stage stops at an active element that is misaligned or whose check fails, so at most the two elements behind it have
-been checked when the walker traps.
+PMP check when the access is checked element by element. The second stage holds the element while the PMP answers,
+and the third joins the registered answer to it and places it in a four-entry queue. For an indexed access the index
+EGs are read in order into a three-entry buffer, so the next EG is on hand when the last index of the present one is
+used. The walker takes one element per cycle from the queue, and a store reads its data EG for the next element in
+the cycle before it is needed. Masked-off elements pass through the pipeline without a check. The first stage stops
+at an active element that is misaligned or whose check fails, so at most the two elements behind it have been
+checked when the walker traps.
 
 The timing of the checks is listed in the table below, with every grant in the request cycle and one-cycle memory.
 

@@ -59,13 +59,13 @@ module chv_lsu_check
   // ===========================================================================
 
   // Reads the index EGs in order from the one of the first element, up to
-  // three ahead of the address stage
+  // three ahead of the element address stage
   logic [  ELEM_BYTE_W-1:0] read_byte_r;
   logic                     index_req_r;
   logic                     index_pend_r;
   logic [    EG_ADDR_W-1:0] index_addr_r;
   logic [         EG_W-1:0] index_head;
-  // The address stage takes its indices from the head EG alone
+  // The element address stage takes its indices from the head EG alone
   /* verilator lint_off UNUSEDSIGNAL */
   logic [         EG_W-1:0] index_next;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -128,7 +128,7 @@ module chv_lsu_check
   assign o_index_addr = index_addr_r;
 
   // ===========================================================================
-  // Address stage
+  // Element address stage
   // ===========================================================================
 
   // One element a cycle, active or not, while the checked queue has room for
