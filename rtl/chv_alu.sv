@@ -6,37 +6,37 @@ module chv_alu
   import chv_pkg::*;
   import chv_alu_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_half,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_half,
 
-    // Dispatch
-    input  logic                 i_disp_valid,
-    input  logic [WIN_IDX_W-1:0] i_disp_entry,
-    // The uop carries fields of other units, and slot 2 is not used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  uop_t                 i_disp_uop,
-    output logic                 o_disp_ready,
+  // Dispatch
+  input  logic                 i_disp_valid,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
+  // The uop carries fields of other units, and slot 2 is not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  uop_t                 i_disp_uop,
+  output logic                 o_disp_ready,
 
-    // Sequencer state
-    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
-    input logic [WIN_DEPTH-1:0]                                 i_may_write,
-    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
-    input logic                                                 i_halt,
-    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+  // Sequencer state
+  input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+  input logic                                                 i_halt,
+  input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
 
-    // Register file
-    output vrf_rd_req_t                          o_rd_req,
-    input  logic                                 i_rd_gnt,
-    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output vrf_wr_req_t                          o_wr_req,
-    input  logic                                 i_wr_gnt,
-    input  logic        [    VLEN-1:0]           i_v0,
+  // Register file
+  output vrf_rd_req_t                          o_rd_req,
+  input  logic                                 i_rd_gnt,
+  input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output vrf_wr_req_t                          o_wr_req,
+  input  logic                                 i_wr_gnt,
+  input  logic        [    VLEN-1:0]           i_v0,
 
-    // Events
-    output unit_evt_t o_evt
+  // Events
+  output unit_evt_t o_evt
 );
 
   // ===========================================================================
@@ -105,7 +105,7 @@ module chv_alu
         ) >> 1))) != '0) begin
       scalar = scalar | ~lane_mask(sew_lg);
     end
-    disp_instr.sword = replicate(scalar, ow);
+    disp_instr.sword     = replicate(scalar, ow);
 
     // Address rates
     disp_instr.vs2_shift = disp_instr.a_half ? 2'd1 : disp_instr.ext;
@@ -234,9 +234,9 @@ module chv_alu
   // A step halted in the request register is handed back to the sequencer
   // state, which then halts as if the step had never been loaded.
   assign req_of_cur = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
-  assign req_stop   = req_of_cur && !req_step_r.done && i_halt && (i_halt_entry == cur_r.entry);
+  assign req_stop = req_of_cur && !req_step_r.done && i_halt && (i_halt_entry == cur_r.entry);
 
-  assign issue    = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
+  assign issue = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
   assign req_free = !req_valid_r || issue;
 
   // A step split at half width holds stage 1 for a second beat, so the next
@@ -319,9 +319,9 @@ module chv_alu
       step.grp_last  = step_r[0] || last_step;
     end else if (cur_r.kind == KIND_MASK) begin
       step.grp_first = ((step_r & group_mask_wide(cur_r.dst_shift)) == '0) ||
-                       (step_r == cur_r.first);
-      step.grp_last  = ((step_r & group_mask_wide(cur_r.dst_shift)) ==
-                        group_mask_wide(cur_r.dst_shift)) || last_step;
+          (step_r == cur_r.first);
+      step.grp_last = ((step_r & group_mask_wide(cur_r.dst_shift)) ==
+                       group_mask_wide(cur_r.dst_shift)) || last_step;
     end else if (cur_r.kind == KIND_RED) begin
       step.grp_first = (phase_r == 2'd0) && (step_r == cur_r.first);
       step.grp_last  = phase_r == 2'd3;
@@ -415,19 +415,19 @@ module chv_alu
   alu_out_t result;
 
   chv_alu_exec u_exec (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_half      (i_half),
-      .i_issue     (issue || close_go),
-      .i_step      (close_go ? step : req_step_r),
-      .i_flush_mask(i_flush_mask),
-      .i_rd_data   (i_rd_data[1:0]),
-      .o_beat_block(exec_busy),
-      .o_p1_valid  (p1_valid),
-      .o_p1_entry  (p1_entry),
-      .o_p2_valid  (p2_valid),
-      .o_p2_entry  (p2_entry),
-      .o_result    (result)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_half      (i_half),
+    .i_issue     (issue || close_go),
+    .i_step      (close_go ? step : req_step_r),
+    .i_flush_mask(i_flush_mask),
+    .i_rd_data   (i_rd_data[1:0]),
+    .o_beat_block(exec_busy),
+    .o_p1_valid  (p1_valid),
+    .o_p1_entry  (p1_entry),
+    .o_p2_valid  (p2_valid),
+    .o_p2_entry  (p2_entry),
+    .o_result    (result)
   );
 
   // ===========================================================================
@@ -436,41 +436,41 @@ module chv_alu
 
   localparam int unsigned PAYLOAD_W = 2 * EG_W + 1;
 
-  logic                     pop;
-  logic                     done_r;
-  logic     [WIN_IDX_W-1:0] done_entry_r;
-  logic                     wr_valid;
-  logic                     head_done;
-  logic     [WIN_IDX_W-1:0] head_entry;
-  logic     [EG_ADDR_W-1:0] head_addr;
-  logic     [PAYLOAD_W-1:0] head_payload;
-  logic     [WIN_DEPTH-1:0] queue_holds;
+  logic                 pop;
+  logic                 done_r;
+  logic [WIN_IDX_W-1:0] done_entry_r;
+  logic                 wr_valid;
+  logic                 head_done;
+  logic [WIN_IDX_W-1:0] head_entry;
+  logic [EG_ADDR_W-1:0] head_addr;
+  logic [PAYLOAD_W-1:0] head_payload;
+  logic [WIN_DEPTH-1:0] queue_holds;
 
   chv_write_queue #(
-      .DEPTH    (OUT_DEPTH),
-      .PAYLOAD_W(PAYLOAD_W),
-      .COUNT_W  (OUT_CNT_W + 1)
+    .DEPTH    (OUT_DEPTH),
+    .PAYLOAD_W(PAYLOAD_W),
+    .COUNT_W  (OUT_CNT_W + 1)
   ) u_queue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_drop_mask   (i_flush_mask),
-      .i_push_valid  (result.valid),
-      .i_push_wr     (result.wr),
-      .i_push_done   (result.done),
-      .i_push_entry  (result.entry),
-      .i_push_addr   (result.addr),
-      .i_push_payload({result.data, result.bit_en, result.vxsat}),
-      .i_wr_limit    (i_wr_limit),
-      .i_may_write   (i_may_write),
-      .o_wr_valid    (wr_valid),
-      .i_wr_gnt      (i_wr_gnt),
-      .o_pop         (pop),
-      .o_head_done   (head_done),
-      .o_head_entry  (head_entry),
-      .o_head_addr   (head_addr),
-      .o_head_payload(head_payload),
-      .o_count       (queued),
-      .o_holds       (queue_holds)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_drop_mask   (i_flush_mask),
+    .i_push_valid  (result.valid),
+    .i_push_wr     (result.wr),
+    .i_push_done   (result.done),
+    .i_push_entry  (result.entry),
+    .i_push_addr   (result.addr),
+    .i_push_payload({result.data, result.bit_en, result.vxsat}),
+    .i_wr_limit    (i_wr_limit),
+    .i_may_write   (i_may_write),
+    .o_wr_valid    (wr_valid),
+    .i_wr_gnt      (i_wr_gnt),
+    .o_pop         (pop),
+    .o_head_done   (head_done),
+    .o_head_entry  (head_entry),
+    .o_head_addr   (head_addr),
+    .o_head_payload(head_payload),
+    .o_count       (queued),
+    .o_holds       (queue_holds)
   );
 
   always_comb begin
@@ -575,33 +575,33 @@ module chv_alu
   // ===========================================================================
 
   chv_unit_events #(
-      .CHECK_VSTART(1'b1),
-      .FLUSH_EXEMPT(1'b1),
-      .READS_SLOT2 (1'b0)
+    .CHECK_VSTART(1'b1),
+    .FLUSH_EXEMPT(1'b1),
+    .READS_SLOT2 (1'b0)
   ) u_events (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_done         (done_r),
-      .i_done_entry   (done_entry_r),
-      .i_done_result  ('0),
-      .i_halted       (halted_r),
-      .i_halted_entry (halted_entry_r),
-      .i_halted_wrote (halted_wrote_r),
-      .i_halted_vstart(halted_vstart_r),
-      .o_evt          (o_evt),
-      .i_disp_valid   (i_disp_valid),
-      .i_disp_ready   (o_disp_ready),
-      .i_disp_entry   (i_disp_entry),
-      .i_disp_uop     (i_disp_uop),
-      .i_rd_limit     (i_rd_limit),
-      .i_wr_limit     (i_wr_limit),
-      .i_may_write    (i_may_write),
-      .i_flush_mask   (i_flush_mask),
-      .i_drop_mask    (i_flush_mask),
-      .i_rd_req       (o_rd_req),
-      .i_rd_gnt       (i_rd_gnt),
-      .i_wr_req       (o_wr_req),
-      .i_wr_gnt       (i_wr_gnt)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_done         (done_r),
+    .i_done_entry   (done_entry_r),
+    .i_done_result  ('0),
+    .i_halted       (halted_r),
+    .i_halted_entry (halted_entry_r),
+    .i_halted_wrote (halted_wrote_r),
+    .i_halted_vstart(halted_vstart_r),
+    .o_evt          (o_evt),
+    .i_disp_valid   (i_disp_valid),
+    .i_disp_ready   (o_disp_ready),
+    .i_disp_entry   (i_disp_entry),
+    .i_disp_uop     (i_disp_uop),
+    .i_rd_limit     (i_rd_limit),
+    .i_wr_limit     (i_wr_limit),
+    .i_may_write    (i_may_write),
+    .i_flush_mask   (i_flush_mask),
+    .i_drop_mask    (i_flush_mask),
+    .i_rd_req       (o_rd_req),
+    .i_rd_gnt       (i_rd_gnt),
+    .i_wr_req       (o_wr_req),
+    .i_wr_gnt       (i_wr_gnt)
   );
 
   // ===========================================================================

@@ -6,19 +6,19 @@ module chv_alu_exec
   import chv_pkg::*;
   import chv_alu_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_half,
-    input  logic                                i_issue,
-    input  alu_step_t                           i_step,
-    input  logic      [WIN_DEPTH-1:0]           i_flush_mask,
-    input  logic      [          1:0][EG_W-1:0] i_rd_data,
-    output logic                                o_beat_block,
-    output logic                                o_p1_valid,
-    output logic      [WIN_IDX_W-1:0]           o_p1_entry,
-    output logic                                o_p2_valid,
-    output logic      [WIN_IDX_W-1:0]           o_p2_entry,
-    output alu_out_t                            o_result
+  input  logic                                i_clk,
+  input  logic                                i_rst_n,
+  input  logic                                i_half,
+  input  logic                                i_issue,
+  input  alu_step_t                           i_step,
+  input  logic      [WIN_DEPTH-1:0]           i_flush_mask,
+  input  logic      [          1:0][EG_W-1:0] i_rd_data,
+  output logic                                o_beat_block,
+  output logic                                o_p1_valid,
+  output logic      [WIN_IDX_W-1:0]           o_p1_entry,
+  output logic                                o_p2_valid,
+  output logic      [WIN_IDX_W-1:0]           o_p2_entry,
+  output alu_out_t                            o_result
 );
 
   // ===========================================================================
@@ -189,20 +189,20 @@ module chv_alu_exec
     end
 
     chv_alu_slice u_slice (
-        .i_start    (sl_start[s]),
-        .i_cin_start(sl_cin_start[s]),
-        .i_cin      (sl_cin[s]),
-        .i_eq       (sl_eq_in[s]),
-        .i_x        (sl_x[s]),
-        .i_y        (sl_y[s]),
-        .i_inv_y    (sl_inv_y[s]),
-        .i_fn_and   (sl_fn_and[s]),
-        .i_fn_or    (sl_fn_or[s]),
-        .i_fn_xor   (sl_fn_xor[s]),
-        .i_inv_out  (sl_inv_out[s]),
-        .o_res      (sl_res[s]),
-        .o_cout     (sl_cout[s]),
-        .o_eq       (sl_eq[s])
+      .i_start    (sl_start[s]),
+      .i_cin_start(sl_cin_start[s]),
+      .i_cin      (sl_cin[s]),
+      .i_eq       (sl_eq_in[s]),
+      .i_x        (sl_x[s]),
+      .i_y        (sl_y[s]),
+      .i_inv_y    (sl_inv_y[s]),
+      .i_fn_and   (sl_fn_and[s]),
+      .i_fn_or    (sl_fn_or[s]),
+      .i_fn_xor   (sl_fn_xor[s]),
+      .i_inv_out  (sl_inv_out[s]),
+      .o_res      (sl_res[s]),
+      .o_cout     (sl_cout[s]),
+      .o_eq       (sl_eq[s])
     );
   end
 
@@ -235,42 +235,42 @@ module chv_alu_exec
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_sh8
     chv_alu_shift #(
-        .WIDTH(8)
+      .WIDTH(8)
     ) u_shift (
-        .i_value (opnd_a[lane*8+:8]),
-        .i_amount(opnd_b[lane*8+:3]),
-        .i_left  (ctl1.left),
-        .i_arith (ctl1.arith),
-        .i_vxrm  (p1_r.vxrm),
-        .o_result(sh8_res[lane*8+:8]),
-        .o_round (sh8_rnd[lane])
+      .i_value (opnd_a[lane*8+:8]),
+      .i_amount(opnd_b[lane*8+:3]),
+      .i_left  (ctl1.left),
+      .i_arith (ctl1.arith),
+      .i_vxrm  (p1_r.vxrm),
+      .o_result(sh8_res[lane*8+:8]),
+      .o_round (sh8_rnd[lane])
     );
   end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_sh16
     chv_alu_shift #(
-        .WIDTH(16)
+      .WIDTH(16)
     ) u_shift (
-        .i_value (opnd_a[lane*16+:16]),
-        .i_amount(opnd_b[lane*16+:4]),
-        .i_left  (ctl1.left),
-        .i_arith (ctl1.arith),
-        .i_vxrm  (p1_r.vxrm),
-        .o_result(sh16_res[lane*16+:16]),
-        .o_round (sh16_rnd[lane])
+      .i_value (opnd_a[lane*16+:16]),
+      .i_amount(opnd_b[lane*16+:4]),
+      .i_left  (ctl1.left),
+      .i_arith (ctl1.arith),
+      .i_vxrm  (p1_r.vxrm),
+      .o_result(sh16_res[lane*16+:16]),
+      .o_round (sh16_rnd[lane])
     );
   end
 
   chv_alu_shift #(
-      .WIDTH(32)
+    .WIDTH(32)
   ) u_sh32 (
-      .i_value (opnd_a),
-      .i_amount(opnd_b[4:0]),
-      .i_left  (ctl1.left),
-      .i_arith (ctl1.arith),
-      .i_vxrm  (p1_r.vxrm),
-      .o_result(sh32_res),
-      .o_round (sh32_rnd)
+    .i_value (opnd_a),
+    .i_amount(opnd_b[4:0]),
+    .i_left  (ctl1.left),
+    .i_arith (ctl1.arith),
+    .i_vxrm  (p1_r.vxrm),
+    .o_result(sh32_res),
+    .o_round (sh32_rnd)
   );
 
   always_comb begin
@@ -374,11 +374,11 @@ module chv_alu_exec
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [1:0] top;
       logic [1:0] low;
-      logic x_msb;
-      logic y_msb;
-      logic s_msb;
-      top   = lane_top_byte(2'(lane), p2_r.ow);
-      low   = lane_low_byte(2'(lane), p2_r.ow);
+      logic       x_msb;
+      logic       y_msb;
+      logic       s_msb;
+      top = lane_top_byte(2'(lane), p2_r.ow);
+      low = lane_low_byte(2'(lane), p2_r.ow);
       x_msb = p2_x_r[{top, 3'd7}];
       y_msb = p2_y_r[{top, 3'd7}] ^ inv_y2;
       s_msb = p2_res_r[{top, 3'd7}];
@@ -394,8 +394,8 @@ module chv_alu_exec
       avg_top[lane] = (is_signed_op & x_msb) ^ (is_signed_op ? y_msb : inv_y2) ^ p2_cout_r[top];
       // The sum is one bit right of the average, so its bit 0 is the first
       // bit shifted out
-      avg_rnd[lane] = round_increment(p2_r.vxrm, p2_res_r[{low, 3'd1}], p2_res_r[{low, 3'd0}],
-                                      1'b0);
+      avg_rnd[lane] =
+          round_increment(p2_r.vxrm, p2_res_r[{low, 3'd1}], p2_res_r[{low, 3'd0}], 1'b0);
 
       // Mask results
       if (p2_r.op == ALU_MSEQ) begin
@@ -448,7 +448,7 @@ module chv_alu_exec
   always_comb begin
     for (int unsigned p = 0; p < EG_BYTES; p++) begin
       logic next_bit;
-      next_bit = byte_top[p] ? avg_top[p>>p2_r.ow] : p2_res_r[((p+1)%EG_BYTES)*8];
+      next_bit         = byte_top[p] ? avg_top[p>>p2_r.ow] : p2_res_r[((p+1)%EG_BYTES)*8];
       avg_word[p*8+:8] = {next_bit, p2_res_r[p*8+1+:7]};
     end
   end
@@ -468,7 +468,7 @@ module chv_alu_exec
     carry = 1'b0;
     for (int unsigned p = 0; p < EG_BYTES; p++) begin
       logic cin;
-      cin = byte_start[p] ? inc_rnd[p>>p2_r.ow] : carry;
+      cin                       = byte_start[p] ? inc_rnd[p>>p2_r.ow] : carry;
       {carry, inc_word[p*8+:8]} = {1'b0, inc_in[p*8+:8]} + {8'd0, cin};
     end
   end
@@ -526,7 +526,7 @@ module chv_alu_exec
           narrow_sat[lane] = (clip_in[15:7] != '0) && (clip_in[15:7] != '1);
           narrow_word[lane*8+:8] = narrow_sat[lane] ? {clip_in[15], {7{!clip_in[15]}}} : clip_in[7:0];
         end else begin
-          narrow_sat[lane] = clip && (clip_in[15:8] != '0);
+          narrow_sat[lane]       = clip && (clip_in[15:8] != '0);
           narrow_word[lane*8+:8] = narrow_sat[lane] ? 8'hFF : clip_in[7:0];
         end
       end
@@ -545,17 +545,17 @@ module chv_alu_exec
   logic [EG_W-1:0] red_word;
 
   chv_alu_red u_red (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (p2_valid_r && p2_r.kind == KIND_RED),
-      .i_first (p2_r.grp_first),
-      .i_phase (p2_r.red_phase),
-      .i_op    (p2_r.op),
-      .i_ow    (p2_r.ow),
-      .i_active(p2_r.active[LANES-1:0]),
-      .i_elem  (p2_x_r),
-      .i_scalar(p2_y_r),
-      .o_result(red_word)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (p2_valid_r && p2_r.kind == KIND_RED),
+    .i_first (p2_r.grp_first),
+    .i_phase (p2_r.red_phase),
+    .i_op    (p2_r.op),
+    .i_ow    (p2_r.ow),
+    .i_active(p2_r.active[LANES-1:0]),
+    .i_elem  (p2_x_r),
+    .i_scalar(p2_y_r),
+    .o_result(red_word)
   );
 
   // ===========================================================================
@@ -582,10 +582,10 @@ module chv_alu_exec
     place_en   = '0;
     place_sat  = 1'b0;
     if (p2_r.kind == KIND_NARROW) begin
-      half_en = (p2_r.ow == 2'd1) ? {{8{lanes_on[1]}}, {8{lanes_on[0]}}} : {16{lanes_on[0]}};
-      place_en = p2_r.part[0] ? {half_en, 16'h0000} : {16'h0000, half_en};
+      half_en    = (p2_r.ow == 2'd1) ? {{8{lanes_on[1]}}, {8{lanes_on[0]}}} : {16{lanes_on[0]}};
+      place_en   = p2_r.part[0] ? {half_en, 16'h0000} : {16'h0000, half_en};
       place_data = (p2_r.part[0] ? {narrow_word, 16'h0000} : {16'h0000, narrow_word}) & place_en;
-      place_sat = |(narrow_sat & lanes_on);
+      place_sat  = |(narrow_sat & lanes_on);
     end else if (p2_r.kind == KIND_MASK) begin
       place_en   = EG_W'(lanes_on) << p2_r.bitpos;
       place_data = EG_W'(lane_flag & lanes_on) << p2_r.bitpos;
@@ -650,14 +650,23 @@ module chv_alu_exec
 
   // Slices 2 and 3 do not switch once half width has reached stage 1
   chv_alu_half_upper_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    half_settled && $past(half_settled) |->
-      $stable({sl_x[EG_BYTES-1:UPPER_SLICE], sl_y[EG_BYTES-1:UPPER_SLICE],
-               sl_start[EG_BYTES-1:UPPER_SLICE], sl_cin_start[EG_BYTES-1:UPPER_SLICE],
-               sl_cin[EG_BYTES-1:UPPER_SLICE], sl_eq_in[EG_BYTES-1:UPPER_SLICE],
-               sl_inv_y[EG_BYTES-1:UPPER_SLICE], sl_fn_and[EG_BYTES-1:UPPER_SLICE],
-               sl_fn_or[EG_BYTES-1:UPPER_SLICE], sl_fn_xor[EG_BYTES-1:UPPER_SLICE],
-               sl_inv_out[EG_BYTES-1:UPPER_SLICE]}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) half_settled && $past(
+      half_settled
+  ) |-> $stable(
+      {
+        sl_x[EG_BYTES-1:UPPER_SLICE],
+        sl_y[EG_BYTES-1:UPPER_SLICE],
+        sl_start[EG_BYTES-1:UPPER_SLICE],
+        sl_cin_start[EG_BYTES-1:UPPER_SLICE],
+        sl_cin[EG_BYTES-1:UPPER_SLICE],
+        sl_eq_in[EG_BYTES-1:UPPER_SLICE],
+        sl_inv_y[EG_BYTES-1:UPPER_SLICE],
+        sl_fn_and[EG_BYTES-1:UPPER_SLICE],
+        sl_fn_or[EG_BYTES-1:UPPER_SLICE],
+        sl_fn_xor[EG_BYTES-1:UPPER_SLICE],
+        sl_inv_out[EG_BYTES-1:UPPER_SLICE]
+      }
+  ));
 `endif
   // verilator coverage_on
 

@@ -6,17 +6,17 @@ module chv_alu_red
   import chv_pkg::*;
   import chv_alu_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_valid,
-    input  logic                i_first,
-    input  logic    [      1:0] i_phase,
-    input  alu_op_e             i_op,
-    input  logic    [      1:0] i_ow,
-    input  logic    [LANES-1:0] i_active,
-    input  logic    [ EG_W-1:0] i_elem,
-    input  logic    [ EG_W-1:0] i_scalar,
-    output logic    [ EG_W-1:0] o_result
+  input  logic                i_clk,
+  input  logic                i_rst_n,
+  input  logic                i_valid,
+  input  logic                i_first,
+  input  logic    [      1:0] i_phase,
+  input  alu_op_e             i_op,
+  input  logic    [      1:0] i_ow,
+  input  logic    [LANES-1:0] i_active,
+  input  logic    [ EG_W-1:0] i_elem,
+  input  logic    [ EG_W-1:0] i_scalar,
+  output logic    [ EG_W-1:0] o_result
 );
 
   // ===========================================================================
@@ -97,20 +97,20 @@ module chv_alu_red
     assign start[s] = (s & ((1 << i_ow) - 1)) == 0;
 
     chv_alu_slice u_slice (
-        .i_start    (start[s]),
-        .i_cin_start(is_cmp),
-        .i_cin      (s == 0 ? 1'b0 : cout[(s+EG_BYTES-1)%EG_BYTES]),
-        .i_eq       (s == 0 ? 1'b1 : eq[(s+EG_BYTES-1)%EG_BYTES]),
-        .i_x        (opnd_x[s*SLICE_W+:SLICE_W]),
-        .i_y        (opnd_y[s*SLICE_W+:SLICE_W]),
-        .i_inv_y    (is_cmp),
-        .i_fn_and   (is_and),
-        .i_fn_or    (is_or),
-        .i_fn_xor   (is_xor),
-        .i_inv_out  (1'b0),
-        .o_res      (res[s]),
-        .o_cout     (cout[s]),
-        .o_eq       (eq[s])
+      .i_start    (start[s]),
+      .i_cin_start(is_cmp),
+      .i_cin      (s == 0 ? 1'b0 : cout[(s+EG_BYTES-1)%EG_BYTES]),
+      .i_eq       (s == 0 ? 1'b1 : eq[(s+EG_BYTES-1)%EG_BYTES]),
+      .i_x        (opnd_x[s*SLICE_W+:SLICE_W]),
+      .i_y        (opnd_y[s*SLICE_W+:SLICE_W]),
+      .i_inv_y    (is_cmp),
+      .i_fn_and   (is_and),
+      .i_fn_or    (is_or),
+      .i_fn_xor   (is_xor),
+      .i_inv_out  (1'b0),
+      .o_res      (res[s]),
+      .o_cout     (cout[s]),
+      .o_eq       (eq[s])
     );
   end
 
@@ -126,14 +126,14 @@ module chv_alu_red
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       logic [1:0] top;
-      logic x_msb;
-      logic y_msb;
-      logic s_msb;
-      top   = lane_top_byte(2'(lane), i_ow);
-      x_msb = opnd_x[{top, 3'd7}];
-      y_msb = opnd_y[{top, 3'd7}];
-      s_msb = res[top][SLICE_W-1];
-      less[lane] = is_signed ? (s_msb ^ ((x_msb ^ y_msb) & (x_msb ^ s_msb))) : !cout[top];
+      logic       x_msb;
+      logic       y_msb;
+      logic       s_msb;
+      top          = lane_top_byte(2'(lane), i_ow);
+      x_msb        = opnd_x[{top, 3'd7}];
+      y_msb        = opnd_y[{top, 3'd7}];
+      s_msb        = res[top][SLICE_W-1];
+      less[lane]   = is_signed ? (s_msb ^ ((x_msb ^ y_msb) & (x_msb ^ s_msb))) : !cout[top];
       take_y[lane] = is_cmp & (take_max ? less[lane] : !less[lane]);
     end
   end

@@ -6,16 +6,16 @@ module chv_alu_shift
   import chv_pkg::*;
   import chv_alu_pkg::*;
 #(
-    parameter int unsigned WIDTH   = 8,
-    parameter int unsigned SHAMT_W = $clog2(WIDTH)
+  parameter int unsigned WIDTH   = 8,
+  parameter int unsigned SHAMT_W = $clog2(WIDTH)
 ) (
-    input  logic  [  WIDTH-1:0] i_value,
-    input  logic  [SHAMT_W-1:0] i_amount,
-    input  logic                i_left,
-    input  logic                i_arith,
-    input  vxrm_e               i_vxrm,
-    output logic  [  WIDTH-1:0] o_result,
-    output logic                o_round
+  input  logic  [  WIDTH-1:0] i_value,
+  input  logic  [SHAMT_W-1:0] i_amount,
+  input  logic                i_left,
+  input  logic                i_arith,
+  input  vxrm_e               i_vxrm,
+  output logic  [  WIDTH-1:0] o_result,
+  output logic                o_round
 );
 
   logic [  WIDTH-1:0] right;
@@ -29,12 +29,12 @@ module chv_alu_shift
   assign o_result = i_left ? (i_value << i_amount) : right;
 
   // Bits shifted out, top aligned
-  assign spill  = {i_value, {WIDTH{1'b0}}} >> i_amount;
-  assign lsb    = right[0];
-  assign half   = spill[WIDTH-1];
-  assign sticky = |spill[WIDTH-2:0];
+  assign spill    = {i_value, {WIDTH{1'b0}}} >> i_amount;
+  assign lsb      = right[0];
+  assign half     = spill[WIDTH-1];
+  assign sticky   = |spill[WIDTH-2:0];
 
   // Rounding increment
-  assign o_round = round_increment(i_vxrm, lsb, half, sticky);
+  assign o_round  = round_increment(i_vxrm, lsb, half, sticky);
 
 endmodule

@@ -5,28 +5,28 @@
 module chv_div
   import chv_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Element group
-    input logic            i_start,
-    input logic [     1:0] i_sew_lg,
-    input logic            i_signed,
-    input logic            i_rem,
-    input logic [     3:0] i_active,
-    input logic [EG_W-1:0] i_dividend,
-    input logic [EG_W-1:0] i_divisor,
+  // Element group
+  input logic            i_start,
+  input logic [     1:0] i_sew_lg,
+  input logic            i_signed,
+  input logic            i_rem,
+  input logic [     3:0] i_active,
+  input logic [EG_W-1:0] i_dividend,
+  input logic [EG_W-1:0] i_divisor,
 
-    // Control
-    input logic i_abort,
-    input logic i_stop,
-    input logic i_ack,
+  // Control
+  input logic i_abort,
+  input logic i_stop,
+  input logic i_ack,
 
-    // Result
-    output logic            o_busy,
-    output logic            o_done,
-    output logic [EG_W-1:0] o_result,
-    output logic [     3:0] o_finished
+  // Result
+  output logic            o_busy,
+  output logic            o_done,
+  output logic [EG_W-1:0] o_result,
+  output logic [     3:0] o_finished
 );
 
   typedef enum logic [2:0] {
@@ -75,10 +75,14 @@ module chv_div
     case (sew_lg_r)
       2'd0: begin
         elem_a = {{24{signed_r & dividend_r[{elem_r, 3'd7}]}}, dividend_r[{elem_r, 3'd0}+:8]};
-        elem_b = {{24{signed_r & divisor_word_r[{elem_r, 3'd7}]}}, divisor_word_r[{elem_r, 3'd0}+:8]};
+        elem_b = {
+          {24{signed_r & divisor_word_r[{elem_r, 3'd7}]}}, divisor_word_r[{elem_r, 3'd0}+:8]
+        };
       end
       2'd1: begin
-        elem_a = {{16{signed_r & dividend_r[{elem_r[0], 4'd15}]}}, dividend_r[{elem_r[0], 4'd0}+:16]};
+        elem_a = {
+          {16{signed_r & dividend_r[{elem_r[0], 4'd15}]}}, dividend_r[{elem_r[0], 4'd0}+:16]
+        };
         elem_b = {
           {16{signed_r & divisor_word_r[{elem_r[0], 4'd15}]}}, divisor_word_r[{elem_r[0], 4'd0}+:16]
         };

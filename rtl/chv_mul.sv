@@ -6,42 +6,42 @@ module chv_mul
   import chv_pkg::*;
   import chv_mul_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_half,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_half,
 
-    // Dispatch
-    input  logic                 i_disp_valid,
-    input  logic [WIN_IDX_W-1:0] i_disp_entry,
-    // The uop carries fields of other units.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  uop_t                 i_disp_uop,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                 o_disp_ready,
+  // Dispatch
+  input  logic                 i_disp_valid,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
+  // The uop carries fields of other units.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  uop_t                 i_disp_uop,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                 o_disp_ready,
 
-    // Sequencer state
-    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
-    input logic [WIN_DEPTH-1:0]                                 i_may_write,
-    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
-    input logic                                                 i_halt,
-    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+  // Sequencer state
+  input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+  input logic                                                 i_halt,
+  input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
 
-    // Register file
-    output vrf_rd_req_t                          o_rd_req,
-    input  logic                                 i_rd_gnt,
-    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
-    output vrf_wr_req_t                          o_wr_req,
-    input  logic                                 i_wr_gnt,
-    input  logic        [    VLEN-1:0]           i_v0,
+  // Register file
+  output vrf_rd_req_t                          o_rd_req,
+  input  logic                                 i_rd_gnt,
+  input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+  output vrf_wr_req_t                          o_wr_req,
+  input  logic                                 i_wr_gnt,
+  input  logic        [    VLEN-1:0]           i_v0,
 
-    // Events
-    output unit_evt_t o_evt
+  // Events
+  output unit_evt_t o_evt
 );
 
   // Shared between sections
-  logic halt_release;
-  logic div_busy;
+  logic       halt_release;
+  logic       div_busy;
 
   // ===========================================================================
   // Dispatch decode
@@ -185,8 +185,7 @@ module chv_mul
     if (slots[2] && ({1'b0, slot_addr[2]} >= i_rd_limit[cur_r.entry][OPND_VS3])) begin
       limits_ok = 1'b0;
     end
-    if (step_start && use_v0 &&
-        ((elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
+    if (step_start && use_v0 && ((elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
       limits_ok = 1'b0;
     end
   end
@@ -386,22 +385,22 @@ module chv_mul
   logic      [NUM_SLICES-1:0][PROD_W-1:0] product;
 
   chv_mul_beat u_beat (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_half       (i_half),
-      .i_flush_mask (i_flush_mask),
-      .i_arrival    (arr_r),
-      .i_rd_data    (i_rd_data),
-      .i_vdq_clear  (vdq_clear),
-      .o_divisor    (word_b),
-      .i_next_start (req_start && !req_arr_r.div),
-      .i_next_sew   (req_arr_r.step.sew_lg),
-      .o_block_next (beat_block_next),
-      .o_busy       (pbusy_r),
-      .o_step       (pstep_r),
-      .o_select_beat(sbeat_r),
-      .o_beat       (pbeat_r),
-      .o_product    (product)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_half       (i_half),
+    .i_flush_mask (i_flush_mask),
+    .i_arrival    (arr_r),
+    .i_rd_data    (i_rd_data),
+    .i_vdq_clear  (vdq_clear),
+    .o_divisor    (word_b),
+    .i_next_start (req_start && !req_arr_r.div),
+    .i_next_sew   (req_arr_r.step.sew_lg),
+    .o_block_next (beat_block_next),
+    .o_busy       (pbusy_r),
+    .o_step       (pstep_r),
+    .o_select_beat(sbeat_r),
+    .o_beat       (pbeat_r),
+    .o_product    (product)
   );
 
   // ===========================================================================
@@ -418,22 +417,22 @@ module chv_mul
   mul_out_t              r_hi;
 
   chv_mul_acc u_acc (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush_mask  (i_flush_mask),
-      .i_beat        (pbeat_r),
-      .i_product     (product),
-      .o_combine_beat(cbeat_r),
-      .o_beat        (abeat_r),
-      .o_acc         (acc_r)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_flush_mask  (i_flush_mask),
+    .i_beat        (pbeat_r),
+    .i_product     (product),
+    .o_combine_beat(cbeat_r),
+    .o_beat        (abeat_r),
+    .o_acc         (acc_r)
   );
 
   chv_mul_round u_round (
-      .i_flush_mask(i_flush_mask),
-      .i_beat      (abeat_r),
-      .i_acc       (acc_r),
-      .o_lo        (r_lo),
-      .o_hi        (r_hi)
+    .i_flush_mask(i_flush_mask),
+    .i_beat      (abeat_r),
+    .i_acc       (acc_r),
+    .o_lo        (r_lo),
+    .o_hi        (r_hi)
   );
 
 
@@ -459,22 +458,22 @@ module chv_mul
   assign div_free  = !div_busy && !(arr_r.valid && arr_r.div);
 
   chv_div u_div (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (arr_div),
-      .i_sew_lg  (arr_r.step.sew_lg),
-      .i_signed  (arr_r.div_signed),
-      .i_rem     (arr_r.rem),
-      .i_active  (arr_r.step.active),
-      .i_dividend(i_rd_data[1]),
-      .i_divisor (word_b),
-      .i_abort   (div_abort),
-      .i_stop    (div_stop),
-      .i_ack     (div_push),
-      .o_busy    (div_busy),
-      .o_done    (div_done),
-      .o_result  (div_result),
-      .o_finished(div_finished)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_start   (arr_div),
+    .i_sew_lg  (arr_r.step.sew_lg),
+    .i_signed  (arr_r.div_signed),
+    .i_rem     (arr_r.rem),
+    .i_active  (arr_r.step.active),
+    .i_dividend(i_rd_data[1]),
+    .i_divisor (word_b),
+    .i_abort   (div_abort),
+    .i_stop    (div_stop),
+    .i_ack     (div_push),
+    .o_busy    (div_busy),
+    .o_done    (div_done),
+    .o_result  (div_result),
+    .o_finished(div_finished)
   );
 
   always_ff @(posedge i_clk) begin
@@ -538,20 +537,20 @@ module chv_mul
   logic     [  OUT_CNT_W:0] in_flight;
 
   chv_mul_queue u_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush_mask(i_flush_mask),
-      .i_div       (div_push ? r_div : mul_out_t'('0)),
-      .i_lo        (r_lo),
-      .i_hi        (r_hi),
-      .i_wr_limit  (i_wr_limit),
-      .i_may_write (i_may_write),
-      .o_wr_req    (o_wr_req),
-      .i_wr_gnt    (i_wr_gnt),
-      .o_head      (head),
-      .o_retire    (retire),
-      .o_used      (queued),
-      .o_holds     (queue_holds)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_flush_mask(i_flush_mask),
+    .i_div       (div_push ? r_div : mul_out_t'('0)),
+    .i_lo        (r_lo),
+    .i_hi        (r_hi),
+    .i_wr_limit  (i_wr_limit),
+    .i_may_write (i_may_write),
+    .o_wr_req    (o_wr_req),
+    .i_wr_gnt    (i_wr_gnt),
+    .o_head      (head),
+    .o_retire    (retire),
+    .o_used      (queued),
+    .o_holds     (queue_holds)
   );
 
   function automatic logic [OUT_CNT_W:0] cost(logic present, logic wide);
@@ -631,33 +630,33 @@ module chv_mul
   end
 
   chv_unit_events #(
-      .CHECK_VSTART(1'b0),
-      .FLUSH_EXEMPT(1'b0),
-      .READS_SLOT2 (1'b1)
+    .CHECK_VSTART(1'b0),
+    .FLUSH_EXEMPT(1'b0),
+    .READS_SLOT2 (1'b1)
   ) u_events (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_done         (done_r),
-      .i_done_entry   (done_entry_r),
-      .i_done_result  ('0),
-      .i_halted       (halted_r),
-      .i_halted_entry (halted_entry_r),
-      .i_halted_wrote (halted_wrote_r),
-      .i_halted_vstart(halted_vstart_r),
-      .o_evt          (o_evt),
-      .i_disp_valid   (i_disp_valid),
-      .i_disp_ready   (o_disp_ready),
-      .i_disp_entry   (i_disp_entry),
-      .i_disp_uop     (i_disp_uop),
-      .i_rd_limit     (i_rd_limit),
-      .i_wr_limit     (i_wr_limit),
-      .i_may_write    (i_may_write),
-      .i_flush_mask   (i_flush_mask),
-      .i_drop_mask    (i_flush_mask),
-      .i_rd_req       (o_rd_req),
-      .i_rd_gnt       (i_rd_gnt),
-      .i_wr_req       (o_wr_req),
-      .i_wr_gnt       (i_wr_gnt)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_done         (done_r),
+    .i_done_entry   (done_entry_r),
+    .i_done_result  ('0),
+    .i_halted       (halted_r),
+    .i_halted_entry (halted_entry_r),
+    .i_halted_wrote (halted_wrote_r),
+    .i_halted_vstart(halted_vstart_r),
+    .o_evt          (o_evt),
+    .i_disp_valid   (i_disp_valid),
+    .i_disp_ready   (o_disp_ready),
+    .i_disp_entry   (i_disp_entry),
+    .i_disp_uop     (i_disp_uop),
+    .i_rd_limit     (i_rd_limit),
+    .i_wr_limit     (i_wr_limit),
+    .i_may_write    (i_may_write),
+    .i_flush_mask   (i_flush_mask),
+    .i_drop_mask    (i_flush_mask),
+    .i_rd_req       (o_rd_req),
+    .i_rd_gnt       (i_rd_gnt),
+    .i_wr_req       (o_wr_req),
+    .i_wr_gnt       (i_wr_gnt)
   );
 
   // ===========================================================================

@@ -6,21 +6,21 @@ module chv_mul_acc
   import chv_pkg::*;
   import chv_mul_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic [WIN_DEPTH-1:0] i_flush_mask,
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic [WIN_DEPTH-1:0] i_flush_mask,
 
-    // Slice products of a beat
-    input mul_beat_t                              i_beat,
-    input logic      [NUM_SLICES-1:0][PROD_W-1:0] i_product,
+  // Slice products of a beat
+  input mul_beat_t                              i_beat,
+  input logic      [NUM_SLICES-1:0][PROD_W-1:0] i_product,
 
-    // Stages
-    output mul_beat_t             o_combine_beat,
-    // The round stage uses only part of the beat record
-    /* verilator lint_off UNUSEDSIGNAL */
-    output mul_beat_t             o_beat,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic      [ACC_W-1:0] o_acc
+  // Stages
+  output mul_beat_t             o_combine_beat,
+  // The round stage uses only part of the beat record
+  /* verilator lint_off UNUSEDSIGNAL */
+  output mul_beat_t             o_beat,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic      [ACC_W-1:0] o_acc
 );
 
   // ===========================================================================

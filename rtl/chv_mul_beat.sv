@@ -6,30 +6,30 @@ module chv_mul_beat
   import chv_pkg::*;
   import chv_mul_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_half,
-    input logic [WIN_DEPTH-1:0] i_flush_mask,
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic                 i_half,
+  input logic [WIN_DEPTH-1:0] i_flush_mask,
 
-    // Read bundle of the previous cycle, whose divide fields are not used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mul_arrival_t                          i_arrival,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
-    input  logic                                  i_vdq_clear,
-    output logic         [    EG_W-1:0]           o_divisor,
+  // Read bundle of the previous cycle, whose divide fields are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  mul_arrival_t                          i_arrival,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic         [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+  input  logic                                  i_vdq_clear,
+  output logic         [    EG_W-1:0]           o_divisor,
 
-    // Beat state
-    input  logic            i_next_start,
-    input  logic      [1:0] i_next_sew,
-    output logic            o_block_next,
-    output logic            o_busy,
-    output mul_step_t       o_step,
-    output mul_beat_t       o_select_beat,
+  // Beat state
+  input  logic            i_next_start,
+  input  logic      [1:0] i_next_sew,
+  output logic            o_block_next,
+  output logic            o_busy,
+  output mul_step_t       o_step,
+  output mul_beat_t       o_select_beat,
 
-    // Products of a beat
-    output mul_beat_t                              o_beat,
-    output logic      [NUM_SLICES-1:0][PROD_W-1:0] o_product
+  // Products of a beat
+  output mul_beat_t                              o_beat,
+  output logic      [NUM_SLICES-1:0][PROD_W-1:0] o_product
 );
 
   logic arr_ok;
@@ -249,14 +249,14 @@ module chv_mul_beat
   // read data of the register file never feeds a multiplier directly.
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
     chv_mul_slice u_slice (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_enable  (slice_en[k]),
-        .i_a       (slice_a[k]),
-        .i_a_signed(slice_a_signed[k]),
-        .i_b       (slice_b[k]),
-        .i_b_signed(slice_b_signed[k]),
-        .o_product (o_product[k])
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (slice_en[k]),
+      .i_a       (slice_a[k]),
+      .i_a_signed(slice_a_signed[k]),
+      .i_b       (slice_b[k]),
+      .i_b_signed(slice_b_signed[k]),
+      .o_product (o_product[k])
     );
   end
 
@@ -307,12 +307,16 @@ module chv_mul_beat
   // Slices 2 and 3 are not enabled from the first beat after a switch to
   // half width, and their operand and product registers hold
   chv_mul_half_upper_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_half) |-> (slice_en[NUM_SLICES-1:UPPER_SLICE] == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_half
+  ) |-> (slice_en[NUM_SLICES-1:UPPER_SLICE] == '0));
 
   chv_mul_half_upper_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_half, 3) |-> $stable(o_product[NUM_SLICES-1:UPPER_SLICE]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_half, 3
+  ) |-> $stable(
+      o_product[NUM_SLICES-1:UPPER_SLICE]
+  ));
 
   chv_mul_vdq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vdq_cnt_r != 2'd3);

@@ -6,26 +6,26 @@ module chv_mul_queue
   import chv_pkg::*;
   import chv_mul_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic [WIN_DEPTH-1:0] i_flush_mask,
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic [WIN_DEPTH-1:0] i_flush_mask,
 
-    // Results, oldest first
-    input mul_out_t i_div,
-    input mul_out_t i_lo,
-    input mul_out_t i_hi,
+  // Results, oldest first
+  input mul_out_t i_div,
+  input mul_out_t i_lo,
+  input mul_out_t i_hi,
 
-    // Register file write
-    input  logic        [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
-    input  logic        [WIN_DEPTH-1:0]                 i_may_write,
-    output vrf_wr_req_t                                 o_wr_req,
-    input  logic                                        i_wr_gnt,
+  // Register file write
+  input  logic        [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
+  input  logic        [WIN_DEPTH-1:0]                 i_may_write,
+  output vrf_wr_req_t                                 o_wr_req,
+  input  logic                                        i_wr_gnt,
 
-    // State
-    output mul_out_t                 o_head,
-    output logic                     o_retire,
-    output logic     [  OUT_CNT_W:0] o_used,
-    output logic     [WIN_DEPTH-1:0] o_holds
+  // State
+  output mul_out_t                 o_head,
+  output logic                     o_retire,
+  output logic     [  OUT_CNT_W:0] o_used,
+  output logic     [WIN_DEPTH-1:0] o_holds
 );
 
   mul_out_t [OUT_DEPTH-1:0] out_r;

@@ -7,14 +7,14 @@ module chv_mul_round
   import chv_mul_pkg::*;
   import chv_alu_pkg::round_increment;
 (
-    input  logic      [WIN_DEPTH-1:0] i_flush_mask,
-    // Only the step record of the beat is used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mul_beat_t                 i_beat,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [    ACC_W-1:0] i_acc,
-    output mul_out_t                  o_lo,
-    output mul_out_t                  o_hi
+  input  logic      [WIN_DEPTH-1:0] i_flush_mask,
+  // Only the step record of the beat is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  mul_beat_t                 i_beat,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic      [    ACC_W-1:0] i_acc,
+  output mul_out_t                  o_lo,
+  output mul_out_t                  o_hi
 );
 
   // Round and place

@@ -6,14 +6,14 @@ module chv_mul_slice
   import chv_pkg::*;
   import chv_mul_pkg::*;
 (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_enable,
-    input  logic [SLICE_W-1:0] i_a,
-    input  logic               i_a_signed,
-    input  logic [SLICE_W-1:0] i_b,
-    input  logic               i_b_signed,
-    output logic [ PROD_W-1:0] o_product
+  input  logic               i_clk,
+  input  logic               i_rst_n,
+  input  logic               i_enable,
+  input  logic [SLICE_W-1:0] i_a,
+  input  logic               i_a_signed,
+  input  logic [SLICE_W-1:0] i_b,
+  input  logic               i_b_signed,
+  output logic [ PROD_W-1:0] o_product
 );
 
   logic                     enable_r;

@@ -6,112 +6,112 @@ module chv_permute
   import chv_pkg::*;
   import chv_permute_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Dispatch
-    input  logic                 i_disp_valid,
-    input  logic [WIN_IDX_W-1:0] i_disp_entry,
-    // The uop carries fields of other units, and slot 2 is not used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  uop_t                 i_disp_uop,
-    output logic                 o_disp_ready,
+  // Dispatch
+  input  logic                 i_disp_valid,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
+  // The uop carries fields of other units, and slot 2 is not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  uop_t                 i_disp_uop,
+  output logic                 o_disp_ready,
 
-    // Sequencer state
-    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
-    input logic [WIN_DEPTH-1:0]                                 i_may_write,
-    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
-    input logic                                                 i_halt,
-    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+  // Sequencer state
+  input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+  input logic                                                 i_halt,
+  input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
 
-    // Register file
-    output vrf_rd_req_t                          o_rd_req,
-    input  logic                                 i_rd_gnt,
-    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output vrf_wr_req_t                          o_wr_req,
-    input  logic                                 i_wr_gnt,
-    input  logic        [    VLEN-1:0]           i_v0,
+  // Register file
+  output vrf_rd_req_t                          o_rd_req,
+  input  logic                                 i_rd_gnt,
+  input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output vrf_wr_req_t                          o_wr_req,
+  input  logic                                 i_wr_gnt,
+  input  logic        [    VLEN-1:0]           i_v0,
 
-    // Events
-    output unit_evt_t o_evt
+  // Events
+  output unit_evt_t o_evt
 );
 
   // ===========================================================================
   // Dispatch decode
   // ===========================================================================
 
-  perm_instr_t       disp_instr;
-  perm_phase_e       disp_first_phase;
-  logic [STEP_W-1:0] disp_first;
+  perm_instr_t              disp_instr;
+  perm_phase_e              disp_first_phase;
+  logic        [STEP_W-1:0] disp_first;
 
   chv_permute_decode u_decode (
-      .i_entry      (i_disp_entry),
-      .i_uop        (i_disp_uop),
-      .o_instr      (disp_instr),
-      .o_first      (disp_first),
-      .o_first_phase(disp_first_phase)
+    .i_entry      (i_disp_entry),
+    .i_uop        (i_disp_uop),
+    .o_instr      (disp_instr),
+    .o_first      (disp_first),
+    .o_first_phase(disp_first_phase)
   );
 
   // ===========================================================================
   // Read sequencer
   // ===========================================================================
 
-  perm_instr_t                      cur_r;
-  logic                             cur_valid_r;
-  logic                             first_r;
-  logic        [      STEP_W-1:0]   step_r;
-  perm_phase_e                      phase_r;
-  logic        [             1:0]   lane_r;
-  logic        [            63:0]   index_r;
+  perm_instr_t                 cur_r;
+  logic                        cur_valid_r;
+  logic                        first_r;
+  logic        [   STEP_W-1:0] step_r;
+  perm_phase_e                 phase_r;
+  logic        [          1:0] lane_r;
+  logic        [         63:0] index_r;
 
-  logic        [             2:0]   sh;
-  logic        [      ELEM_W-1:0]   elem_base;
-  logic        [             1:0]   lane_count;
-  logic                             rd0;
-  logic                             rd1;
-  logic        [   EG_ADDR_W-1:0]   addr0;
-  logic        [   EG_ADDR_W-1:0]   addr1;
-  logic                             use_v0;
-  logic        [             1:0]   v0_word;
-  logic                             limits_ok;
-  logic                             boundary;
-  logic                             final_step;
-  logic                             pass;
-  logic                             credit_ok;
-  logic                             exec_block;
-  logic                             block_next;
-  logic                             halting;
-  logic                             halt_stop;
-  logic                             halt_release;
-  logic                             load;
-  logic                             final_load;
-  logic                             issue;
-  logic        [   OUT_CNT_W:0]     occupancy;
-  logic        [   OUT_CNT_W:0]     reserved;
-  perm_step_t                       step;
-  logic        [   OUT_CNT_W:0]     queued;
-  logic                             p1_valid;
-  logic                             drain_busy;
-  logic        [   WIN_DEPTH-1:0]   drop_mask;
-  logic        [            63:0]   index_view;
+  logic        [          2:0] sh;
+  logic        [   ELEM_W-1:0] elem_base;
+  logic        [          1:0] lane_count;
+  logic                        rd0;
+  logic                        rd1;
+  logic        [EG_ADDR_W-1:0] addr0;
+  logic        [EG_ADDR_W-1:0] addr1;
+  logic                        use_v0;
+  logic        [          1:0] v0_word;
+  logic                        limits_ok;
+  logic                        boundary;
+  logic                        final_step;
+  logic                        pass;
+  logic                        credit_ok;
+  logic                        exec_block;
+  logic                        block_next;
+  logic                        halting;
+  logic                        halt_stop;
+  logic                        halt_release;
+  logic                        load;
+  logic                        final_load;
+  logic                        issue;
+  logic        [  OUT_CNT_W:0] occupancy;
+  logic        [  OUT_CNT_W:0] reserved;
+  perm_step_t                  step;
+  logic        [  OUT_CNT_W:0] queued;
+  logic                        p1_valid;
+  logic                        drain_busy;
+  logic        [WIN_DEPTH-1:0] drop_mask;
+  logic        [         63:0] index_view;
 
   // Request register
-  logic                             req_valid_r;
-  logic                             req_read_r;
-  perm_step_t                       req_step_r;
-  logic        [   EG_ADDR_W-1:0]   req_addr0_r;
-  logic        [   EG_ADDR_W-1:0]   req_addr1_r;
-  logic                             req_pass_r;
-  logic                             req_boundary_r;
-  logic        [      STEP_W-1:0]   req_index_r;
-  perm_phase_e                      req_phase_r;
-  logic        [             1:0]   req_lane_r;
-  logic                             req_first_r;
-  logic                             req_of_cur;
-  logic                             req_stop;
-  logic                             req_free;
+  logic                        req_valid_r;
+  logic                        req_read_r;
+  perm_step_t                  req_step_r;
+  logic        [EG_ADDR_W-1:0] req_addr0_r;
+  logic        [EG_ADDR_W-1:0] req_addr1_r;
+  logic                        req_pass_r;
+  logic                        req_boundary_r;
+  logic        [   STEP_W-1:0] req_index_r;
+  perm_phase_e                 req_phase_r;
+  logic        [          1:0] req_lane_r;
+  logic                        req_first_r;
+  logic                        req_of_cur;
+  logic                        req_stop;
+  logic                        req_free;
 
   assign sh         = elems_log2(cur_r.sew_lg);
   assign elem_base  = ELEM_W'(step_r) << sh;
@@ -125,42 +125,42 @@ module chv_permute
     logic signed [OFFSET_W-1:0] lo_eg;
     logic                       hi_ok;
     logic                       lo_ok;
-    logic        [LANES-1:0]    body;
-    logic        [LANES-1:0]    mask;
-    logic        [EG_W-1:0]     index;
-    logic        [ELEM_W-1:0]   elem;
-    logic        [ELEM_W-1:0]   bit_elem;
+    logic        [   LANES-1:0] body;
+    logic        [   LANES-1:0] mask;
+    logic        [    EG_W-1:0] index;
+    logic        [  ELEM_W-1:0] elem;
+    logic        [  ELEM_W-1:0] bit_elem;
     logic        [OFFSET_W-1:0] elem_wide;
     logic                       in_range;
 
-    bit_elem   = '0;
-    elem_wide  = '0;
-    in_range   = 1'b0;
-    rd0        = 1'b0;
-    rd1        = 1'b0;
-    addr0      = cur_r.vs1_lo + EG_ADDR_W'(step_r);
-    addr1      = cur_r.vs2_lo + EG_ADDR_W'(step_r);
-    boundary   = 1'b1;
-    final_step = step_r == cur_r.last;
-    pass       = 1'b1;
+    bit_elem       = '0;
+    elem_wide      = '0;
+    in_range       = 1'b0;
+    rd0            = 1'b0;
+    rd1            = 1'b0;
+    addr0          = cur_r.vs1_lo + EG_ADDR_W'(step_r);
+    addr1          = cur_r.vs2_lo + EG_ADDR_W'(step_r);
+    boundary       = 1'b1;
+    final_step     = step_r == cur_r.last;
+    pass           = 1'b1;
 
-    step             = '0;
-    step.entry       = cur_r.entry;
-    step.op          = cur_r.op;
-    step.kind        = cur_r.kind;
-    step.sew_lg      = cur_r.sew_lg;
-    step.first       = first_r;
-    step.fp_box      = cur_r.fp_box;
-    step.addr        = cur_r.dst_lo + EG_ADDR_W'(step_r);
-    step.shift       = cur_r.shift;
-    step.elem_base   = elem_base;
-    step.dst_last    = cur_r.last;
-    step.sword       = (cur_r.kind == PK_NONE) ? cur_r.none_result : cur_r.sword;
-    step.wr          = 1'b1;
+    step           = '0;
+    step.entry     = cur_r.entry;
+    step.op        = cur_r.op;
+    step.kind      = cur_r.kind;
+    step.sew_lg    = cur_r.sew_lg;
+    step.first     = first_r;
+    step.fp_box    = cur_r.fp_box;
+    step.addr      = cur_r.dst_lo + EG_ADDR_W'(step_r);
+    step.shift     = cur_r.shift;
+    step.elem_base = elem_base;
+    step.dst_last  = cur_r.last;
+    step.sword     = (cur_r.kind == PK_NONE) ? cur_r.none_result : cur_r.sword;
+    step.wr        = 1'b1;
 
     // Element lanes of the step
     for (int unsigned j = 0; j < LANES; j++) begin
-      elem    = elem_base + ELEM_W'(j);
+      elem = elem_base + ELEM_W'(j);
       body[j] = (j <= 32'(lane_count)) &&
                 ((elem >= ELEM_W'(cur_r.vstart)) || (cur_r.op == PERM_MV_S_X)) &&
                 (elem < cur_r.vl);
@@ -184,7 +184,7 @@ module chv_permute
 
     case (cur_r.kind)
       PK_NONE: begin
-        step.wr   = 1'b0;
+        step.wr    = 1'b0;
         final_step = 1'b1;
       end
 
@@ -215,8 +215,7 @@ module chv_permute
         step.elem_base = {1'b0, step_r[1:0], 5'd0};
         for (int unsigned b = 0; b < EG_W; b++) begin
           bit_elem       = {1'b0, step_r[1:0], 5'(b)};
-          step.bit_en[b] = (bit_elem < cur_r.vl) &&
-                           (cur_r.vm || i_v0[bit_elem[ELEM_IDX_W-1:0]]);
+          step.bit_en[b] = (bit_elem < cur_r.vl) && (cur_r.vm || i_v0[bit_elem[ELEM_IDX_W-1:0]]);
         end
         step.wr = cur_r.op inside {PERM_MSBF, PERM_MSIF, PERM_MSOF};
       end
@@ -231,7 +230,7 @@ module chv_permute
           rd1   = hi_ok;
           addr1 = cur_r.vs2_lo + hi_eg[EG_ADDR_W-1:0];
           for (int unsigned j = 0; j < LANES; j++) begin
-            elem_wide = OFFSET_W'(elem_base) + OFFSET_W'(j);
+            elem_wide     = OFFSET_W'(elem_base) + OFFSET_W'(j);
             step.lanes[j] = body[j] && mask[j];
             if (cur_r.op == PERM_SLIDEUP) begin
               step.lanes[j] = step.lanes[j] && (elem_wide >= cur_r.offset);
@@ -329,9 +328,9 @@ module chv_permute
   // Halting stops at a destination group boundary, or at once for the
   // instructions that restart from element zero. A step already in the
   // request register counts as not started.
-  assign req_of_cur   = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
-  assign halting      = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
-  assign halt_stop    = halting && (cur_r.restart || boundary);
+  assign req_of_cur = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
+  assign halting = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
+  assign halt_stop = halting && (cur_r.restart || boundary);
   assign halt_release = halt_stop && !req_of_cur;
   assign req_stop     = req_of_cur && !req_step_r.last && i_halt && (i_halt_entry == cur_r.entry) &&
                         (cur_r.restart || req_boundary_r);
@@ -342,10 +341,10 @@ module chv_permute
 
   // The step in the request register holds a queue entry, so a granted
   // request always finds room.
-  assign reserved  = occupancy + (OUT_CNT_W + 1)'(req_valid_r) + (OUT_CNT_W + 1)'(drain_busy);
+  assign reserved = occupancy + (OUT_CNT_W + 1)'(req_valid_r) + (OUT_CNT_W + 1)'(drain_busy);
   assign credit_ok = reserved < (OUT_CNT_W + 1)'(OUT_DEPTH);
 
-  assign issue    = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
+  assign issue = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
   assign req_free = !req_valid_r || issue;
 
   // A compress that ends with a drain blocks the result stage, so no step is
@@ -465,28 +464,28 @@ module chv_permute
   logic                      drain_room;
   logic                      index_valid;
   logic                      index_half;
-  logic       [   EG_W-1:0]  index_data;
-  logic       [WIN_IDX_W-1:0] p1_entry;
-  logic       [WIN_IDX_W-1:0] drain_entry;
+  logic      [     EG_W-1:0] index_data;
+  logic      [WIN_IDX_W-1:0] p1_entry;
+  logic      [WIN_IDX_W-1:0] drain_entry;
 
   chv_permute_exec u_exec (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_issue      (issue && req_pass_r),
-      .i_step       (req_step_r),
-      .i_drop_mask  (drop_mask),
-      .i_rd_data    (i_rd_data[1:0]),
-      .i_drain_room (drain_room),
-      .o_block      (exec_block),
-      .o_block_next (block_next),
-      .o_p1_valid   (p1_valid),
-      .o_p1_entry   (p1_entry),
-      .o_drain_busy (drain_busy),
-      .o_drain_entry(drain_entry),
-      .o_index_valid(index_valid),
-      .o_index_half (index_half),
-      .o_index_data (index_data),
-      .o_result     (result)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_issue      (issue && req_pass_r),
+    .i_step       (req_step_r),
+    .i_drop_mask  (drop_mask),
+    .i_rd_data    (i_rd_data[1:0]),
+    .i_drain_room (drain_room),
+    .o_block      (exec_block),
+    .o_block_next (block_next),
+    .o_p1_valid   (p1_valid),
+    .o_p1_entry   (p1_entry),
+    .o_drain_busy (drain_busy),
+    .o_drain_entry(drain_entry),
+    .o_index_valid(index_valid),
+    .o_index_half (index_half),
+    .o_index_data (index_data),
+    .o_result     (result)
   );
 
   always_ff @(posedge i_clk) begin
@@ -523,30 +522,30 @@ module chv_permute
   logic [WIN_DEPTH-1:0] queue_holds;
 
   chv_write_queue #(
-      .DEPTH    (OUT_DEPTH),
-      .PAYLOAD_W(PAYLOAD_W),
-      .COUNT_W  (OUT_CNT_W + 1)
+    .DEPTH    (OUT_DEPTH),
+    .PAYLOAD_W(PAYLOAD_W),
+    .COUNT_W  (OUT_CNT_W + 1)
   ) u_queue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_drop_mask   (drop_mask),
-      .i_push_valid  (result.valid),
-      .i_push_wr     (result.wr),
-      .i_push_done   (result.done),
-      .i_push_entry  (result.entry),
-      .i_push_addr   (result.addr),
-      .i_push_payload({result.data, result.bit_en}),
-      .i_wr_limit    (i_wr_limit),
-      .i_may_write   (i_may_write),
-      .o_wr_valid    (wr_valid),
-      .i_wr_gnt      (i_wr_gnt),
-      .o_pop         (pop),
-      .o_head_done   (head_done),
-      .o_head_entry  (head_entry),
-      .o_head_addr   (head_addr),
-      .o_head_payload(head_payload),
-      .o_count       (queued),
-      .o_holds       (queue_holds)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_drop_mask   (drop_mask),
+    .i_push_valid  (result.valid),
+    .i_push_wr     (result.wr),
+    .i_push_done   (result.done),
+    .i_push_entry  (result.entry),
+    .i_push_addr   (result.addr),
+    .i_push_payload({result.data, result.bit_en}),
+    .i_wr_limit    (i_wr_limit),
+    .i_may_write   (i_may_write),
+    .o_wr_valid    (wr_valid),
+    .i_wr_gnt      (i_wr_gnt),
+    .o_pop         (pop),
+    .o_head_done   (head_done),
+    .o_head_entry  (head_entry),
+    .o_head_addr   (head_addr),
+    .o_head_payload(head_payload),
+    .o_count       (queued),
+    .o_holds       (queue_holds)
   );
 
   assign drain_room = queued < (OUT_CNT_W + 1)'(OUT_DEPTH);
@@ -564,17 +563,17 @@ module chv_permute
   // Completion and halt
   // ===========================================================================
 
-  logic                       done_r;
-  logic       [WIN_IDX_W-1:0] done_entry_r;
-  logic       [     XLEN-1:0] done_result_r;
-  logic       [WIN_DEPTH-1:0] wrote_r;
-  logic                       halt_wait_r;
-  logic       [WIN_IDX_W-1:0] halt_entry_r;
-  logic                       halt_wrote_r;
-  logic       [ VSTART_W-1:0] halt_vstart_r;
-  logic                       halt_busy;
-  logic                       halted_r;
-  logic       [ VSTART_W-1:0] resume_vstart;
+  logic                 done_r;
+  logic [WIN_IDX_W-1:0] done_entry_r;
+  logic [     XLEN-1:0] done_result_r;
+  logic [WIN_DEPTH-1:0] wrote_r;
+  logic                 halt_wait_r;
+  logic [WIN_IDX_W-1:0] halt_entry_r;
+  logic                 halt_wrote_r;
+  logic [ VSTART_W-1:0] halt_vstart_r;
+  logic                 halt_busy;
+  logic                 halted_r;
+  logic [ VSTART_W-1:0] resume_vstart;
 
   // Elements of a restarted instruction are dropped with it
   always_comb begin
@@ -586,7 +585,7 @@ module chv_permute
 
   always_comb begin
     logic [ELEM_W-1:0] next_elem;
-    next_elem     = (cur_r.kind inside {PK_NONE, PK_SCALAR, PK_SCAN}) ? '0 : elem_base;
+    next_elem = (cur_r.kind inside {PK_NONE, PK_SCALAR, PK_SCAN}) ? '0 : elem_base;
     resume_vstart = cur_r.restart ? '0 :
                     ((next_elem > ELEM_W'(cur_r.vstart)) ? VSTART_W'(next_elem) : cur_r.vstart);
   end
@@ -622,8 +621,8 @@ module chv_permute
 
       halted_r <= 1'b0;
       if (halt_release) begin
-        halt_wait_r   <= 1'b1;
-        halt_entry_r  <= cur_r.entry;
+        halt_wait_r <= 1'b1;
+        halt_entry_r <= cur_r.entry;
         halt_wrote_r  <= !cur_r.restart && (wrote_r[cur_r.entry] ||
                                             (o_wr_req.valid && i_wr_gnt &&
                                              (o_wr_req.entry == cur_r.entry)));
@@ -645,33 +644,33 @@ module chv_permute
   assign o_disp_ready = (!cur_valid_r || final_load) && !halt_wait_r;
 
   chv_unit_events #(
-      .CHECK_VSTART(1'b0),
-      .FLUSH_EXEMPT(1'b1),
-      .READS_SLOT2 (1'b0)
+    .CHECK_VSTART(1'b0),
+    .FLUSH_EXEMPT(1'b1),
+    .READS_SLOT2 (1'b0)
   ) u_events (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_done         (done_r),
-      .i_done_entry   (done_entry_r),
-      .i_done_result  (done_result_r),
-      .i_halted       (halted_r),
-      .i_halted_entry (halt_entry_r),
-      .i_halted_wrote (halt_wrote_r),
-      .i_halted_vstart(halt_vstart_r),
-      .o_evt          (o_evt),
-      .i_disp_valid   (i_disp_valid),
-      .i_disp_ready   (o_disp_ready),
-      .i_disp_entry   (i_disp_entry),
-      .i_disp_uop     (i_disp_uop),
-      .i_rd_limit     (i_rd_limit),
-      .i_wr_limit     (i_wr_limit),
-      .i_may_write    (i_may_write),
-      .i_flush_mask   (i_flush_mask),
-      .i_drop_mask    (drop_mask),
-      .i_rd_req       (o_rd_req),
-      .i_rd_gnt       (i_rd_gnt),
-      .i_wr_req       (o_wr_req),
-      .i_wr_gnt       (i_wr_gnt)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_done         (done_r),
+    .i_done_entry   (done_entry_r),
+    .i_done_result  (done_result_r),
+    .i_halted       (halted_r),
+    .i_halted_entry (halt_entry_r),
+    .i_halted_wrote (halt_wrote_r),
+    .i_halted_vstart(halt_vstart_r),
+    .o_evt          (o_evt),
+    .i_disp_valid   (i_disp_valid),
+    .i_disp_ready   (o_disp_ready),
+    .i_disp_entry   (i_disp_entry),
+    .i_disp_uop     (i_disp_uop),
+    .i_rd_limit     (i_rd_limit),
+    .i_wr_limit     (i_wr_limit),
+    .i_may_write    (i_may_write),
+    .i_flush_mask   (i_flush_mask),
+    .i_drop_mask    (drop_mask),
+    .i_rd_req       (o_rd_req),
+    .i_rd_gnt       (i_rd_gnt),
+    .i_wr_req       (o_wr_req),
+    .i_wr_gnt       (i_wr_gnt)
   );
 
   // ===========================================================================
@@ -690,8 +689,7 @@ module chv_permute
     halt_release |-> !(o_rd_req.valid && (o_rd_req.entry == cur_r.entry)));
 
   chv_permute_req_unblocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    req_valid_r |-> !exec_block);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> !exec_block);
 
   chv_permute_halt_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,15 +6,15 @@ module chv_permute_decode
   import chv_pkg::*;
   import chv_permute_pkg::*;
 (
-    input logic [WIN_IDX_W-1:0] i_entry,
-    // The uop carries fields of other units
-    /* verilator lint_off UNUSEDSIGNAL */
-    input uop_t                 i_uop,
-    /* verilator lint_on UNUSEDSIGNAL */
+  input logic [WIN_IDX_W-1:0] i_entry,
+  // The uop carries fields of other units
+  /* verilator lint_off UNUSEDSIGNAL */
+  input uop_t                 i_uop,
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    output perm_instr_t              o_instr,
-    output logic        [STEP_W-1:0] o_first,
-    output perm_phase_e              o_first_phase
+  output perm_instr_t              o_instr,
+  output logic        [STEP_W-1:0] o_first,
+  output perm_phase_e              o_first_phase
 );
 
   always_comb begin
@@ -99,11 +99,11 @@ module chv_permute_decode
 
     // Mask scans step over mask words
     if (o_instr.kind == PK_SCAN) begin
-      o_first = '0;
+      o_first      = '0;
       o_instr.last = STEP_W'((vl - VL_W'(1'b1)) >> 5);
     end
     if (o_instr.kind inside {PK_NONE, PK_SCALAR}) begin
-      o_first = '0;
+      o_first      = '0;
       o_instr.last = '0;
     end
 
@@ -128,11 +128,12 @@ module chv_permute_decode
     end
 
     // First phase
-    lo_eg = $signed(OFFSET_W'(o_first)) + o_instr.base;
+    lo_eg         = $signed(OFFSET_W'(o_first)) + o_instr.base;
     o_first_phase = PH_MAIN;
     if (o_instr.kind == PK_SLIDE) begin
-      if (!o_instr.rem_zero && !o_instr.no_read && (lo_eg >= 0) &&
-          (lo_eg <= $signed(OFFSET_W'(o_instr.src_last)))) begin
+      if (!o_instr.rem_zero && !o_instr.no_read && (lo_eg >= 0) && (lo_eg <= $signed(
+              OFFSET_W'(o_instr.src_last)
+          ))) begin
         o_first_phase = PH_PRIME;
       end
     end else if (o_instr.kind == PK_GATHER_X) begin

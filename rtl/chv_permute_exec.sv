@@ -6,30 +6,30 @@ module chv_permute_exec
   import chv_pkg::*;
   import chv_permute_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Issued step and its read data
-    input logic                           i_issue,
-    input perm_step_t                     i_step,
-    input logic       [WIN_DEPTH-1:0]     i_drop_mask,
-    input logic       [        1:0][EG_W-1:0] i_rd_data,
-    input logic                           i_drain_room,
+  // Issued step and its read data
+  input logic                                 i_issue,
+  input perm_step_t                           i_step,
+  input logic       [WIN_DEPTH-1:0]           i_drop_mask,
+  input logic       [          1:0][EG_W-1:0] i_rd_data,
+  input logic                                 i_drain_room,
 
-    // Stage state
-    output logic                 o_block,
-    output logic                 o_block_next,
-    output logic                 o_p1_valid,
-    output logic [WIN_IDX_W-1:0] o_p1_entry,
-    output logic                 o_drain_busy,
-    output logic [WIN_IDX_W-1:0] o_drain_entry,
+  // Stage state
+  output logic                 o_block,
+  output logic                 o_block_next,
+  output logic                 o_p1_valid,
+  output logic [WIN_IDX_W-1:0] o_p1_entry,
+  output logic                 o_drain_busy,
+  output logic [WIN_IDX_W-1:0] o_drain_entry,
 
-    // Gather indices
-    output logic            o_index_valid,
-    output logic            o_index_half,
-    output logic [EG_W-1:0] o_index_data,
+  // Gather indices
+  output logic            o_index_valid,
+  output logic            o_index_half,
+  output logic [EG_W-1:0] o_index_data,
 
-    output perm_out_t o_result
+  output perm_out_t o_result
 );
 
   // ===========================================================================
@@ -58,23 +58,23 @@ module chv_permute_exec
   // Instruction state
   // ===========================================================================
 
-  logic [EG_W-1:0]    hold_r;
-  logic [EG_W-1:0]    acc_r;
-  logic [EG_W-1:0]    acc_en_r;
-  logic [COUNT_W-1:0] count_r;
-  logic               found_r;
-  logic [COUNT_W-1:0] first_idx_r;
-  logic [2*EG_W-1:0]  pack_r;
-  logic [2:0]         fill_r;
-  logic [STEP_W:0]    out_step_r;
+  logic [     EG_W-1:0] hold_r;
+  logic [     EG_W-1:0] acc_r;
+  logic [     EG_W-1:0] acc_en_r;
+  logic [  COUNT_W-1:0] count_r;
+  logic                 found_r;
+  logic [  COUNT_W-1:0] first_idx_r;
+  logic [   2*EG_W-1:0] pack_r;
+  logic [          2:0] fill_r;
+  logic [     STEP_W:0] out_step_r;
 
   // Compress drain
   logic                 drain_r;
   logic                 drain_lead_r;
   logic [WIN_IDX_W-1:0] drain_entry_r;
   logic [EG_ADDR_W-1:0] drain_addr_r;
-  logic [STEP_W-1:0]    drain_last_r;
-  logic [1:0]           drain_sew_r;
+  logic [   STEP_W-1:0] drain_last_r;
+  logic [          1:0] drain_sew_r;
 
   assign o_block       = drain_r || (p1_valid_r && (p1_r.kind == PK_COMPRESS) && p1_r.last);
   assign o_drain_busy  = drain_r;
@@ -88,53 +88,53 @@ module chv_permute_exec
   // Result
   // ===========================================================================
 
-  logic [EG_W-1:0]    hold_nxt;
-  logic [EG_W-1:0]    acc_nxt;
-  logic [EG_W-1:0]    acc_en_nxt;
+  logic [   EG_W-1:0] hold_nxt;
+  logic [   EG_W-1:0] acc_nxt;
+  logic [   EG_W-1:0] acc_en_nxt;
   logic [COUNT_W-1:0] count_nxt;
   logic               found_nxt;
   logic [COUNT_W-1:0] first_idx_nxt;
-  logic [2*EG_W-1:0]  pack_nxt;
-  logic [2:0]         fill_nxt;
-  logic [STEP_W:0]    out_step_nxt;
+  logic [ 2*EG_W-1:0] pack_nxt;
+  logic [        2:0] fill_nxt;
+  logic [   STEP_W:0] out_step_nxt;
   logic               drain_start;
 
   always_comb begin
-    logic [EG_W-1:0]     src_a;
-    logic [EG_W-1:0]     src_b;
-    logic [2*EG_W-1:0]   window;
-    logic [EG_W-1:0]     moved;
-    logic [EG_W-1:0]     element;
-    logic [EG_W-1:0]     word;
-    logic [EG_W-1:0]     set;
-    logic [EG_W-1:0]     lowest;
-    logic [LANES-1:0]    bits;
-    logic [COUNT_W-1:0]  running;
-    logic [2:0]          lanes_n;
-    logic [1:0]          sb_lg;
-    logic                state_clear;
+    logic [   EG_W-1:0] src_a;
+    logic [   EG_W-1:0] src_b;
+    logic [ 2*EG_W-1:0] window;
+    logic [   EG_W-1:0] moved;
+    logic [   EG_W-1:0] element;
+    logic [   EG_W-1:0] word;
+    logic [   EG_W-1:0] set;
+    logic [   EG_W-1:0] lowest;
+    logic [  LANES-1:0] bits;
+    logic [COUNT_W-1:0] running;
+    logic [        2:0] lanes_n;
+    logic [        1:0] sb_lg;
+    logic               state_clear;
 
-    element       = '0;
-    moved         = '0;
-    word          = '0;
-    bits          = '0;
-    running       = '0;
-    set           = '0;
-    lowest        = '0;
-    state_clear   = p1_r.first;
-    hold_nxt      = hold_r;
-    acc_nxt       = state_clear ? '0 : acc_r;
-    acc_en_nxt    = state_clear ? '0 : acc_en_r;
-    count_nxt     = state_clear ? '0 : count_r;
-    found_nxt     = state_clear ? 1'b0 : found_r;
-    first_idx_nxt = state_clear ? '0 : first_idx_r;
-    pack_nxt      = state_clear ? '0 : pack_r;
-    fill_nxt      = state_clear ? '0 : fill_r;
-    out_step_nxt  = state_clear ? '0 : out_step_r;
-    drain_start   = 1'b0;
+    element         = '0;
+    moved           = '0;
+    word            = '0;
+    bits            = '0;
+    running         = '0;
+    set             = '0;
+    lowest          = '0;
+    state_clear     = p1_r.first;
+    hold_nxt        = hold_r;
+    acc_nxt         = state_clear ? '0 : acc_r;
+    acc_en_nxt      = state_clear ? '0 : acc_en_r;
+    count_nxt       = state_clear ? '0 : count_r;
+    found_nxt       = state_clear ? 1'b0 : found_r;
+    first_idx_nxt   = state_clear ? '0 : first_idx_r;
+    pack_nxt        = state_clear ? '0 : pack_r;
+    fill_nxt        = state_clear ? '0 : fill_r;
+    out_step_nxt    = state_clear ? '0 : out_step_r;
+    drain_start     = 1'b0;
 
-    sb_lg   = p1_r.sew_lg;
-    lanes_n = 3'd1 << elems_log2(p1_r.sew_lg);
+    sb_lg           = p1_r.sew_lg;
+    lanes_n         = 3'd1 << elems_log2(p1_r.sew_lg);
 
     o_result        = '0;
     o_result.valid  = p1_valid_r && (p1_r.wr || p1_r.last);
@@ -145,9 +145,9 @@ module chv_permute_exec
     o_result.bit_en = p1_r.bit_en;
     o_result.data   = p1_r.sword;
 
-    src_a  = p1_r.rd0 ? i_rd_data[0] : p1_r.sword;
-    src_b  = i_rd_data[1];
-    window = {i_rd_data[1], hold_r} >> {p1_r.shift, 3'd0};
+    src_a           = p1_r.rd0 ? i_rd_data[0] : p1_r.sword;
+    src_b           = i_rd_data[1];
+    window          = {i_rd_data[1], hold_r} >> {p1_r.shift, 3'd0};
 
     case (p1_r.kind)
       PK_NONE: ;
@@ -168,7 +168,7 @@ module chv_permute_exec
         moved = '0;
         for (int unsigned b = 0; b < EG_W; b++) begin
           logic [1:0] lane;
-          lane = (sb_lg == 2'd0) ? 2'(b / 8) : ((sb_lg == 2'd1) ? 2'(b / 16) : 2'd0);
+          lane     = (sb_lg == 2'd0) ? 2'(b / 8) : ((sb_lg == 2'd1) ? 2'(b / 16) : 2'd0);
           moved[b] = p1_r.pick[lane] ? src_a[b] : src_b[b];
         end
         o_result.data = moved;
@@ -266,7 +266,7 @@ module chv_permute_exec
       end
 
       PK_COMPRESS: begin
-        logic [2:0] fill;
+        logic [      2:0] fill;
         logic [LANES-1:0] select;
         select = 4'(i_rd_data[0] >> p1_r.elem_base[4:0]) & p1_r.lanes;
         fill   = fill_nxt;
@@ -379,12 +379,10 @@ module chv_permute_exec
   // verilator coverage_off
 `ifndef SYNTHESIS
   chv_permute_exec_drain_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drain_r |-> !p1_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> !p1_valid_r);
 
   chv_permute_exec_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_r < 3'd4);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r < 3'd4);
 
   chv_permute_exec_drain_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,13 +10,13 @@ package chv_permute_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned LANES     = 4;
-  localparam int unsigned STEP_W    = 5;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned STEP_W = 5;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned ELEM_W    = ELEM_IDX_W + 1;
-  localparam int unsigned OFFSET_W  = 10;
-  localparam int unsigned COUNT_W   = 8;
+  localparam int unsigned ELEM_W = ELEM_IDX_W + 1;
+  localparam int unsigned OFFSET_W = 10;
+  localparam int unsigned COUNT_W = 8;
 
   // ===========================================================================
   // Instruction kinds and sequencer phases

@@ -5,42 +5,42 @@
 module chv_unit_events
   import chv_pkg::*;
 #(
-    // Check that writes start at the destination EG of vstart
-    parameter bit CHECK_VSTART = 1'b0,
-    // Writes of flushed entries are exempt from the may-write and limit checks
-    parameter bit FLUSH_EXEMPT = 1'b1,
-    // The unit reads a third operand in slot 2
-    parameter bit READS_SLOT2  = 1'b0
+  // Check that writes start at the destination EG of vstart
+  parameter bit CHECK_VSTART = 1'b0,
+  // Writes of flushed entries are exempt from the may-write and limit checks
+  parameter bit FLUSH_EXEMPT = 1'b1,
+  // The unit reads a third operand in slot 2
+  parameter bit READS_SLOT2  = 1'b0
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Completion and halt
-    input  logic                      i_done,
-    input  logic      [WIN_IDX_W-1:0] i_done_entry,
-    input  logic      [     XLEN-1:0] i_done_result,
-    input  logic                      i_halted,
-    input  logic      [WIN_IDX_W-1:0] i_halted_entry,
-    input  logic                      i_halted_wrote,
-    input  logic      [ VSTART_W-1:0] i_halted_vstart,
-    output unit_evt_t                 o_evt,
+  // Completion and halt
+  input  logic                      i_done,
+  input  logic      [WIN_IDX_W-1:0] i_done_entry,
+  input  logic      [     XLEN-1:0] i_done_result,
+  input  logic                      i_halted,
+  input  logic      [WIN_IDX_W-1:0] i_halted_entry,
+  input  logic                      i_halted_wrote,
+  input  logic      [ VSTART_W-1:0] i_halted_vstart,
+  output unit_evt_t                 o_evt,
 
-    // Observed traffic of the unit, for the checks only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                                        i_disp_valid,
-    input logic                                                        i_disp_ready,
-    input logic        [WIN_IDX_W-1:0]                                 i_disp_entry,
-    input uop_t                                                        i_disp_uop,
-    input logic        [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-    input logic        [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
-    input logic        [WIN_DEPTH-1:0]                                 i_may_write,
-    input logic        [WIN_DEPTH-1:0]                                 i_flush_mask,
-    input logic        [WIN_DEPTH-1:0]                                 i_drop_mask,
-    input vrf_rd_req_t                                                 i_rd_req,
-    input logic                                                        i_rd_gnt,
-    input vrf_wr_req_t                                                 i_wr_req,
-    input logic                                                        i_wr_gnt
-    /* verilator lint_on UNUSEDSIGNAL */
+  // Observed traffic of the unit, for the checks only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic                                                        i_disp_valid,
+  input logic                                                        i_disp_ready,
+  input logic        [WIN_IDX_W-1:0]                                 i_disp_entry,
+  input uop_t                                                        i_disp_uop,
+  input logic        [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic        [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+  input logic        [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic        [WIN_DEPTH-1:0]                                 i_flush_mask,
+  input logic        [WIN_DEPTH-1:0]                                 i_drop_mask,
+  input vrf_rd_req_t                                                 i_rd_req,
+  input logic                                                        i_rd_gnt,
+  input vrf_wr_req_t                                                 i_wr_req,
+  input logic                                                        i_wr_gnt
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   always_comb begin

@@ -5,36 +5,36 @@
 module chv_write_queue
   import chv_pkg::*;
 #(
-    parameter int unsigned DEPTH     = 4,
-    parameter int unsigned PAYLOAD_W = 2 * EG_W,
-    parameter int unsigned COUNT_W   = $clog2(DEPTH + 1)
+  parameter int unsigned DEPTH     = 4,
+  parameter int unsigned PAYLOAD_W = 2 * EG_W,
+  parameter int unsigned COUNT_W   = $clog2(DEPTH + 1)
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic [WIN_DEPTH-1:0] i_drop_mask,
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic [WIN_DEPTH-1:0] i_drop_mask,
 
-    // Result of the pipeline
-    input logic                 i_push_valid,
-    input logic                 i_push_wr,
-    input logic                 i_push_done,
-    input logic [WIN_IDX_W-1:0] i_push_entry,
-    input logic [EG_ADDR_W-1:0] i_push_addr,
-    input logic [PAYLOAD_W-1:0] i_push_payload,
+  // Result of the pipeline
+  input logic                 i_push_valid,
+  input logic                 i_push_wr,
+  input logic                 i_push_done,
+  input logic [WIN_IDX_W-1:0] i_push_entry,
+  input logic [EG_ADDR_W-1:0] i_push_addr,
+  input logic [PAYLOAD_W-1:0] i_push_payload,
 
-    // Register file write of the head
-    input  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
-    input  logic [WIN_DEPTH-1:0]                 i_may_write,
-    output logic                                 o_wr_valid,
-    input  logic                                 i_wr_gnt,
+  // Register file write of the head
+  input  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
+  input  logic [WIN_DEPTH-1:0]                 i_may_write,
+  output logic                                 o_wr_valid,
+  input  logic                                 i_wr_gnt,
 
-    // Head and fill
-    output logic                 o_pop,
-    output logic                 o_head_done,
-    output logic [WIN_IDX_W-1:0] o_head_entry,
-    output logic [EG_ADDR_W-1:0] o_head_addr,
-    output logic [PAYLOAD_W-1:0] o_head_payload,
-    output logic [  COUNT_W-1:0] o_count,
-    output logic [WIN_DEPTH-1:0] o_holds
+  // Head and fill
+  output logic                 o_pop,
+  output logic                 o_head_done,
+  output logic [WIN_IDX_W-1:0] o_head_entry,
+  output logic [EG_ADDR_W-1:0] o_head_addr,
+  output logic [PAYLOAD_W-1:0] o_head_payload,
+  output logic [  COUNT_W-1:0] o_count,
+  output logic [WIN_DEPTH-1:0] o_holds
 );
 
   typedef struct packed {
