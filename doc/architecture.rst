@@ -227,8 +227,12 @@ vs1 EG and one vs2 EG and is issued only when the whole read bundle is granted. 
 replication, widening and extension, the operand swap of ``vrsub``) and passes them through four 8-bit slices
 (``chv_alu_slice``) with carry and equality chained from slice to slice, and through the shifters. Stage 2 forms the
 element results (compare bits, min and max, saturation, averaging, rounding increments under the instruction's vxrm,
-narrowing clips) and places them in a 32-bit word with bit enables. Results wait in a four-entry write-back queue for
-their register-file write. The steps of each kind of instruction are listed in the table below.
+narrowing clips) and places them in a 32-bit word with bit enables. Results wait in a four-entry write-back queue
+(``chv_write_queue``, also used by the permutation unit) for their register-file write. The write request of the
+next head is registered. Each place that can become the head is checked against the write limits before the grant
+is known, and the grant only selects one of these answers. The event bundle to the sequencer and the checks of every
+register-file access (``chv_unit_events``) are shared by the integer, multiplier and permutation units. The steps of
+each kind of instruction are listed in the table below.
 
 ===============================================  ======================================  =========================
 Kind                                             One step reads                          Write
@@ -365,7 +369,10 @@ order are whole-group reads in the hazard scheme.
 The half-width request is synchronized in two cycles (``chv_sync``) and registered once more for distribution, and
 ``o_half_active`` shows the registered value. Each unit takes the width at its next beat boundary, within 4 cycles of
 the request reaching the input and without a drain. At half width the integer unit and the multiplier use their
-lower two slices and the FP16 unit one pipe, and the inputs of the idle slices are held. A multi-pass SEW 32 multiply
+lower two slices and the FP16 unit one pipe, and the inputs of the idle slices are held. In the integer unit every
+input of slices 2 and 3 is held, the carry and equality chained from slice 1 and the function controls included,
+from the first step issued at half width and whenever stage 1 is empty at half width. The multiplier enables no
+upper slice from the first beat after the switch. A multi-pass SEW 32 multiply
 keeps its partial sum across a change. When the FP16 unit switches to half width with full-width work still inside
 its pipes, the two pipes advance on alternate cycles until the second pipe is empty, so that both are never active
 together after the switch, and no new step starts before that. The load-store unit, the permutation unit and the

@@ -135,3 +135,13 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - A resolved configuration or CSR instruction has done all its work, so it counts as committed. The stop
        acknowledges such instructions at the head of the report queue before it picks the restart candidate.
      - ``random-stop-36``, ``random-stop-53`` (``test-random``)
+   * - DR-16
+     - The integer unit runs a ``vsub.vv`` and then a ``vand.vv`` at half width. Slices 2 and 3 see constant
+       operands, but their subtract and logic controls and the carry and equality chained from slice 1 change from
+       step to step, so their outputs switch. When stage 1 empties after a step issued at full width, the register
+       file's read data still reaches all four slices although the unit is at half width.
+     - medium
+     - Every input of slices 2 and 3 is held from the first step issued at half width, and whenever stage 1 is
+       empty at half width.
+     - ``test-unit-alu`` with random width changes, assertion ``chv_alu_half_upper_held``; for the multiplier
+       ``chv_mul_half_upper_off`` and ``chv_mul_half_upper_held`` in ``test-unit-mul``
