@@ -434,54 +434,36 @@ module chv_alu
   // Write-back queue
   // ===========================================================================
 
-  localparam int unsigned PAYLOAD_W = 2 * EG_W + 1;
-
   logic                 pop;
   logic                 done_r;
   logic [WIN_IDX_W-1:0] done_entry_r;
-  logic                 wr_valid;
   logic                 head_done;
-  logic [WIN_IDX_W-1:0] head_entry;
-  logic [EG_ADDR_W-1:0] head_addr;
-  logic [PAYLOAD_W-1:0] head_payload;
   logic [WIN_DEPTH-1:0] queue_holds;
 
   chv_write_queue #(
-    .DEPTH    (OUT_DEPTH),
-    .PAYLOAD_W(PAYLOAD_W),
-    .COUNT_W  (OUT_CNT_W + 1)
+    .DEPTH  (OUT_DEPTH),
+    .COUNT_W(OUT_CNT_W + 1)
   ) u_queue (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_drop_mask   (i_flush_mask),
-    .i_push_valid  (result.valid),
-    .i_push_wr     (result.wr),
-    .i_push_done   (result.done),
-    .i_push_entry  (result.entry),
-    .i_push_addr   (result.addr),
-    .i_push_payload({result.data, result.bit_en, result.vxsat}),
-    .i_wr_limit    (i_wr_limit),
-    .i_may_write   (i_may_write),
-    .o_wr_valid    (wr_valid),
-    .i_wr_gnt      (i_wr_gnt),
-    .o_pop         (pop),
-    .o_head_done   (head_done),
-    .o_head_entry  (head_entry),
-    .o_head_addr   (head_addr),
-    .o_head_payload(head_payload),
-    .o_count       (queued),
-    .o_holds       (queue_holds)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_drop_mask  (i_flush_mask),
+    .i_push_valid (result.valid),
+    .i_push_wr    (result.wr),
+    .i_push_done  (result.done),
+    .i_push_entry (result.entry),
+    .i_push_addr  (result.addr),
+    .i_push_data  (result.data),
+    .i_push_bit_en(result.bit_en),
+    .i_push_vxsat (result.vxsat),
+    .i_wr_limit   (i_wr_limit),
+    .i_may_write  (i_may_write),
+    .o_wr_req     (o_wr_req),
+    .i_wr_gnt     (i_wr_gnt),
+    .o_pop        (pop),
+    .o_head_done  (head_done),
+    .o_count      (queued),
+    .o_holds      (queue_holds)
   );
-
-  always_comb begin
-    o_wr_req        = '0;
-    o_wr_req.valid  = wr_valid;
-    o_wr_req.entry  = head_entry;
-    o_wr_req.addr   = head_addr;
-    o_wr_req.data   = head_payload[PAYLOAD_W-1-:EG_W];
-    o_wr_req.bit_en = head_payload[EG_W:1];
-    o_wr_req.vxsat  = head_payload[0];
-  end
 
   // Completion
   always_ff @(posedge i_clk) begin
@@ -489,8 +471,8 @@ module chv_alu
       done_r       <= 1'b0;
       done_entry_r <= '0;
     end else begin
-      done_r       <= pop && head_done && !i_flush_mask[head_entry];
-      done_entry_r <= head_entry;
+      done_r       <= pop && head_done && !i_flush_mask[o_wr_req.entry];
+      done_entry_r <= o_wr_req.entry;
     end
   end
 

@@ -511,53 +511,36 @@ module chv_permute
   // Write-back queue
   // ===========================================================================
 
-  localparam int unsigned PAYLOAD_W = 2 * EG_W;
-
   logic                 pop;
-  logic                 wr_valid;
   logic                 head_done;
-  logic [WIN_IDX_W-1:0] head_entry;
-  logic [EG_ADDR_W-1:0] head_addr;
-  logic [PAYLOAD_W-1:0] head_payload;
   logic [WIN_DEPTH-1:0] queue_holds;
 
   chv_write_queue #(
-    .DEPTH    (OUT_DEPTH),
-    .PAYLOAD_W(PAYLOAD_W),
-    .COUNT_W  (OUT_CNT_W + 1)
+    .DEPTH  (OUT_DEPTH),
+    .COUNT_W(OUT_CNT_W + 1)
   ) u_queue (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_drop_mask   (drop_mask),
-    .i_push_valid  (result.valid),
-    .i_push_wr     (result.wr),
-    .i_push_done   (result.done),
-    .i_push_entry  (result.entry),
-    .i_push_addr   (result.addr),
-    .i_push_payload({result.data, result.bit_en}),
-    .i_wr_limit    (i_wr_limit),
-    .i_may_write   (i_may_write),
-    .o_wr_valid    (wr_valid),
-    .i_wr_gnt      (i_wr_gnt),
-    .o_pop         (pop),
-    .o_head_done   (head_done),
-    .o_head_entry  (head_entry),
-    .o_head_addr   (head_addr),
-    .o_head_payload(head_payload),
-    .o_count       (queued),
-    .o_holds       (queue_holds)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_drop_mask  (drop_mask),
+    .i_push_valid (result.valid),
+    .i_push_wr    (result.wr),
+    .i_push_done  (result.done),
+    .i_push_entry (result.entry),
+    .i_push_addr  (result.addr),
+    .i_push_data  (result.data),
+    .i_push_bit_en(result.bit_en),
+    .i_push_vxsat (1'b0),
+    .i_wr_limit   (i_wr_limit),
+    .i_may_write  (i_may_write),
+    .o_wr_req     (o_wr_req),
+    .i_wr_gnt     (i_wr_gnt),
+    .o_pop        (pop),
+    .o_head_done  (head_done),
+    .o_count      (queued),
+    .o_holds      (queue_holds)
   );
 
   assign drain_room = queued < (OUT_CNT_W + 1)'(OUT_DEPTH);
-
-  always_comb begin
-    o_wr_req        = '0;
-    o_wr_req.valid  = wr_valid;
-    o_wr_req.entry  = head_entry;
-    o_wr_req.addr   = head_addr;
-    o_wr_req.data   = head_payload[PAYLOAD_W-1-:EG_W];
-    o_wr_req.bit_en = head_payload[EG_W-1:0];
-  end
 
   // ===========================================================================
   // Completion and halt
@@ -608,9 +591,9 @@ module chv_permute
       halt_vstart_r <= '0;
       halted_r      <= 1'b0;
     end else begin
-      done_r        <= pop && head_done && !drop_mask[head_entry];
-      done_entry_r  <= head_entry;
-      done_result_r <= head_payload[PAYLOAD_W-1-:EG_W];
+      done_r        <= pop && head_done && !drop_mask[o_wr_req.entry];
+      done_entry_r  <= o_wr_req.entry;
+      done_result_r <= o_wr_req.data;
 
       if (o_wr_req.valid && i_wr_gnt) begin
         wrote_r[o_wr_req.entry] <= 1'b1;

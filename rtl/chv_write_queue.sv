@@ -5,9 +5,8 @@
 module chv_write_queue
   import chv_pkg::*;
 #(
-  parameter int unsigned DEPTH     = 4,
-  parameter int unsigned PAYLOAD_W = 2 * EG_W,
-  parameter int unsigned COUNT_W   = $clog2(DEPTH + 1)
+  parameter int unsigned DEPTH   = 4,
+  parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
   input logic                 i_clk,
   input logic                 i_rst_n,
@@ -19,20 +18,19 @@ module chv_write_queue
   input logic                 i_push_done,
   input logic [WIN_IDX_W-1:0] i_push_entry,
   input logic [EG_ADDR_W-1:0] i_push_addr,
-  input logic [PAYLOAD_W-1:0] i_push_payload,
+  input logic [     EG_W-1:0] i_push_data,
+  input logic [     EG_W-1:0] i_push_bit_en,
+  input logic                 i_push_vxsat,
 
   // Register file write of the head
-  input  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
-  input  logic [WIN_DEPTH-1:0]                 i_may_write,
-  output logic                                 o_wr_valid,
-  input  logic                                 i_wr_gnt,
+  input  logic        [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
+  input  logic        [WIN_DEPTH-1:0]                 i_may_write,
+  output vrf_wr_req_t                                 o_wr_req,
+  input  logic                                        i_wr_gnt,
 
   // Head and fill
   output logic                 o_pop,
   output logic                 o_head_done,
-  output logic [WIN_IDX_W-1:0] o_head_entry,
-  output logic [EG_ADDR_W-1:0] o_head_addr,
-  output logic [PAYLOAD_W-1:0] o_head_payload,
   output logic [  COUNT_W-1:0] o_count,
   output logic [WIN_DEPTH-1:0] o_holds
 );
@@ -43,7 +41,9 @@ module chv_write_queue
     logic                 done;
     logic [WIN_IDX_W-1:0] entry;
     logic [EG_ADDR_W-1:0] addr;
-    logic [PAYLOAD_W-1:0] payload;
+    logic [EG_W-1:0]      data;
+    logic [EG_W-1:0]      bit_en;
+    logic                 vxsat;
   } place_t;
 
   place_t [DEPTH-1:0] queue_r;
@@ -57,13 +57,15 @@ module chv_write_queue
   assign head = queue_r[0];
 
   always_comb begin
-    push         = '0;
-    push.valid   = i_push_valid;
-    push.wr      = i_push_wr;
-    push.done    = i_push_done;
-    push.entry   = i_push_entry;
-    push.addr    = i_push_addr;
-    push.payload = i_push_payload;
+    push        = '0;
+    push.valid  = i_push_valid;
+    push.wr     = i_push_wr;
+    push.done   = i_push_done;
+    push.entry  = i_push_entry;
+    push.addr   = i_push_addr;
+    push.data   = i_push_data;
+    push.bit_en = i_push_bit_en;
+    push.vxsat  = i_push_vxsat;
   end
 
   // ===========================================================================
@@ -155,12 +157,18 @@ module chv_write_queue
     end
   end
 
-  assign o_wr_valid     = wr_valid_r;
-  assign o_pop          = pop;
-  assign o_head_done    = head.done;
-  assign o_head_entry   = head.entry;
-  assign o_head_addr    = head.addr;
-  assign o_head_payload = head.payload;
+  always_comb begin
+    o_wr_req        = '0;
+    o_wr_req.valid  = wr_valid_r;
+    o_wr_req.entry  = head.entry;
+    o_wr_req.addr   = head.addr;
+    o_wr_req.data   = head.data;
+    o_wr_req.bit_en = head.bit_en;
+    o_wr_req.vxsat  = head.vxsat;
+  end
+
+  assign o_pop       = pop;
+  assign o_head_done = head.done;
 
   // ===========================================================================
   // Assertions
