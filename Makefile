@@ -87,8 +87,8 @@ LSU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_lsu_pkg.sv chv_fifo.sv chv_lsu
 test-unit-lsu:
 	$(call check,test-unit-lsu,$(call UNIT_SIM_CMD,chv_lsu_tb,$(LSU_RTL) dv/unit/chv_lsu_tb.sv))
 
-ALU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_alu_pkg.sv chv_alu_slice.sv chv_alu_shift.sv chv_alu_red.sv \
-             chv_unit_events.sv chv_write_queue.sv chv_alu_exec.sv chv_alu.sv)
+ALU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_alu_pkg.sv chv_alu_slice.sv chv_alu_shift.sv \
+             chv_alu_red.sv chv_unit_events.sv chv_write_queue.sv chv_alu_exec.sv chv_alu.sv)
 
 test-unit-alu:
 	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) +incdir+dv/unit dv/unit/chv_alu_tb.sv))
@@ -130,7 +130,7 @@ mutants:
 	     { print "FAIL mutant-" $$2 " (" tolower($$1) ")"; failed = 1 } \
 	     END { exit failed }' $(BUILD)/mutants.log
 
-MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_mul_pkg.sv chv_alu_pkg.sv chv_mul_slice.sv chv_mul_acc.sv \
+MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_mul_pkg.sv chv_mul_slice.sv chv_mul_acc.sv \
              chv_mul_round.sv chv_div.sv chv_mul_beat.sv chv_mul_queue.sv chv_unit_events.sv chv_mul.sv)
 
 test-unit-mul:
@@ -147,8 +147,8 @@ $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py
 test-unit-fpu: $(FPU_VECTORS)
 	$(call check,test-unit-fpu,$(call UNIT_SIM_CMD,chv_fpu_tb,$(FPU_RTL) dv/unit/chv_fpu_tb.sv +VECTORS=$(FPU_VECTORS)))
 
-PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_permute_pkg.sv chv_unit_events.sv chv_write_queue.sv \
-              chv_permute_decode.sv chv_permute_exec.sv chv_permute.sv)
+PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_permute_pkg.sv chv_unit_events.sv \
+              chv_write_queue.sv chv_permute_decode.sv chv_permute_exec.sv chv_permute.sv)
 
 test-unit-perm:
 	$(call check,test-unit-perm,$(call UNIT_SIM_CMD,chv_permute_tb,$(PERM_RTL) +incdir+dv/unit dv/unit/chv_permute_tb.sv))

@@ -1,4 +1,5 @@
 chv_pkg.sv
+chv_unit_pkg.sv
 chv_mul_pkg.sv
 chv_alu_pkg.sv
 chv_fpu_pkg.sv

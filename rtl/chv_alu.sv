@@ -4,6 +4,7 @@
 
 module chv_alu
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_alu_pkg::*;
 (
   input logic i_clk,
@@ -412,7 +413,7 @@ module chv_alu
   // Operand and result stages
   // ===========================================================================
 
-  alu_out_t result;
+  unit_out_t result;
 
   chv_alu_exec u_exec (
     .i_clk       (i_clk),
@@ -444,25 +445,18 @@ module chv_alu
     .DEPTH  (OUT_DEPTH),
     .COUNT_W(OUT_CNT_W + 1)
   ) u_queue (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_drop_mask  (i_flush_mask),
-    .i_push_valid (result.valid),
-    .i_push_wr    (result.wr),
-    .i_push_done  (result.done),
-    .i_push_entry (result.entry),
-    .i_push_addr  (result.addr),
-    .i_push_data  (result.data),
-    .i_push_bit_en(result.bit_en),
-    .i_push_vxsat (result.vxsat),
-    .i_wr_limit   (i_wr_limit),
-    .i_may_write  (i_may_write),
-    .o_wr_req     (o_wr_req),
-    .i_wr_gnt     (i_wr_gnt),
-    .o_pop        (pop),
-    .o_head_done  (head_done),
-    .o_count      (queued),
-    .o_holds      (queue_holds)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_drop_mask(i_flush_mask),
+    .i_push     (result),
+    .i_wr_limit (i_wr_limit),
+    .i_may_write(i_may_write),
+    .o_wr_req   (o_wr_req),
+    .i_wr_gnt   (i_wr_gnt),
+    .o_pop      (pop),
+    .o_head_done(head_done),
+    .o_count    (queued),
+    .o_holds    (queue_holds)
   );
 
   // Completion

@@ -4,6 +4,7 @@
 
 module chv_alu_exec
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_alu_pkg::*;
 (
   input  logic                                i_clk,
@@ -18,7 +19,7 @@ module chv_alu_exec
   output logic      [WIN_IDX_W-1:0]           o_p1_entry,
   output logic                                o_p2_valid,
   output logic      [WIN_IDX_W-1:0]           o_p2_entry,
-  output alu_out_t                            o_result
+  output unit_out_t                           o_result
 );
 
   // ===========================================================================

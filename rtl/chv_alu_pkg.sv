@@ -97,18 +97,6 @@ package chv_alu_pkg;
     logic arith;
   } alu_ctl_t;
 
-  // Write-back queue entry
-  typedef struct packed {
-    logic                 valid;
-    logic                 wr;
-    logic                 done;
-    logic [WIN_IDX_W-1:0] entry;
-    logic [EG_ADDR_W-1:0] addr;
-    logic [EG_W-1:0]      data;
-    logic [EG_W-1:0]      bit_en;
-    logic                 vxsat;
-  } alu_out_t;
-
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -135,15 +123,6 @@ package chv_alu_pkg;
     endcase
   endfunction
 
-  // Copy the low element across the word
-  function automatic logic [EG_W-1:0] replicate(logic [EG_W-1:0] value, logic [1:0] ow);
-    case (ow)
-      2'd0:    return {4{value[7:0]}};
-      2'd1:    return {2{value[15:0]}};
-      default: return value;
-    endcase
-  endfunction
-
   // Expand one bit per lane to the lane's bits
   function automatic logic [EG_W-1:0] expand_lanes(logic [LANES-1:0] bits, logic [1:0] ow);
     logic [EG_W-1:0] word;
@@ -151,19 +130,6 @@ package chv_alu_pkg;
       word[p*8+:8] = {8{bits[p>>ow]}};
     end
     return word;
-  endfunction
-
-  // Rounding increment of a right shift under vxrm, from the kept LSB, the
-  // first bit shifted out and the OR of the bits below it
-  function automatic logic round_increment(vxrm_e vxrm, logic lsb, logic half, logic sticky);
-    if (vxrm == VXRM_RNU) begin
-      return half;
-    end else if (vxrm == VXRM_RNE) begin
-      return half & (sticky | lsb);
-    end else if (vxrm == VXRM_RDN) begin
-      return 1'b0;
-    end
-    return !lsb & (half | sticky);
   endfunction
 
   // Byte position bits inside an element

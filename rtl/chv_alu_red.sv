@@ -4,6 +4,7 @@
 
 module chv_alu_red
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_alu_pkg::*;
 (
   input  logic                i_clk,

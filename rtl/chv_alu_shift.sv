@@ -4,6 +4,7 @@
 
 module chv_alu_shift
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_alu_pkg::*;
 #(
   parameter int unsigned WIDTH   = 8,

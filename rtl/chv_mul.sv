@@ -4,6 +4,7 @@
 
 module chv_mul
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_mul_pkg::*;
 (
   input logic i_clk,

@@ -117,15 +117,6 @@ package chv_mul_pkg;
   // Helpers
   // ===========================================================================
 
-  // Scalar operand repeated over the elements of a word
-  function automatic logic [EG_W-1:0] replicate(logic [EG_W-1:0] value, logic [1:0] sew_lg);
-    case (sew_lg)
-      2'd0:    return {4{value[7:0]}};
-      2'd1:    return {2{value[15:0]}};
-      default: return value;
-    endcase
-  endfunction
-
   // Per-element enables spread over lanes of 8 << lane_lg bits
   function automatic logic [ACC_W-1:0] expand(logic [3:0] active, logic [1:0] lane_lg);
     logic [ACC_W-1:0] bits;

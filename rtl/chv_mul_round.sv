@@ -4,8 +4,8 @@
 
 module chv_mul_round
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_mul_pkg::*;
-  import chv_alu_pkg::round_increment;
 (
   input  logic      [WIN_DEPTH-1:0] i_flush_mask,
   // Only the step record of the beat is used here

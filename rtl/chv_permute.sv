@@ -4,6 +4,7 @@
 
 module chv_permute
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_permute_pkg::*;
 (
   input logic i_clk,
@@ -460,7 +461,7 @@ module chv_permute
   // Result stage
   // ===========================================================================
 
-  perm_out_t                 result;
+  unit_out_t                 result;
   logic                      drain_room;
   logic                      index_valid;
   logic                      index_half;
@@ -519,25 +520,18 @@ module chv_permute
     .DEPTH  (OUT_DEPTH),
     .COUNT_W(OUT_CNT_W + 1)
   ) u_queue (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_drop_mask  (drop_mask),
-    .i_push_valid (result.valid),
-    .i_push_wr    (result.wr),
-    .i_push_done  (result.done),
-    .i_push_entry (result.entry),
-    .i_push_addr  (result.addr),
-    .i_push_data  (result.data),
-    .i_push_bit_en(result.bit_en),
-    .i_push_vxsat (1'b0),
-    .i_wr_limit   (i_wr_limit),
-    .i_may_write  (i_may_write),
-    .o_wr_req     (o_wr_req),
-    .i_wr_gnt     (i_wr_gnt),
-    .o_pop        (pop),
-    .o_head_done  (head_done),
-    .o_count      (queued),
-    .o_holds      (queue_holds)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_drop_mask(drop_mask),
+    .i_push     (result),
+    .i_wr_limit (i_wr_limit),
+    .i_may_write(i_may_write),
+    .o_wr_req   (o_wr_req),
+    .i_wr_gnt   (i_wr_gnt),
+    .o_pop      (pop),
+    .o_head_done(head_done),
+    .o_count    (queued),
+    .o_holds    (queue_holds)
   );
 
   assign drain_room = queued < (OUT_CNT_W + 1)'(OUT_DEPTH);

@@ -4,6 +4,7 @@
 
 module chv_permute_decode
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_permute_pkg::*;
 (
   input logic [WIN_IDX_W-1:0] i_entry,

@@ -4,6 +4,7 @@
 
 module chv_permute_exec
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_permute_pkg::*;
 (
   input logic i_clk,
@@ -29,7 +30,7 @@ module chv_permute_exec
   output logic            o_index_half,
   output logic [EG_W-1:0] o_index_data,
 
-  output perm_out_t o_result
+  output unit_out_t o_result
 );
 
   // ===========================================================================

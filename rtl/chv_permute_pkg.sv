@@ -109,17 +109,6 @@ package chv_permute_pkg;
     logic [EG_W-1:0]      sword;
   } perm_step_t;
 
-  // Write-back queue entry. A no-write entry carries the scalar result.
-  typedef struct packed {
-    logic                 valid;
-    logic                 wr;
-    logic                 done;
-    logic [WIN_IDX_W-1:0] entry;
-    logic [EG_ADDR_W-1:0] addr;
-    logic [EG_W-1:0]      data;
-    logic [EG_W-1:0]      bit_en;
-  } perm_out_t;
-
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -136,15 +125,6 @@ package chv_permute_pkg;
       endcase
     end
     return bits;
-  endfunction
-
-  // Low SEW bits of a value copied to every lane
-  function automatic logic [EG_W-1:0] replicate(logic [EG_W-1:0] value, logic [1:0] sew_lg);
-    case (sew_lg)
-      2'd0:    return {4{value[7:0]}};
-      2'd1:    return {2{value[15:0]}};
-      default: return value;
-    endcase
   endfunction
 
   // Lane j of a word, zero-extended

@@ -4,6 +4,7 @@
 
 module chv_write_queue
   import chv_pkg::*;
+  import chv_unit_pkg::*;
 #(
   parameter int unsigned DEPTH   = 4,
   parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
@@ -13,14 +14,7 @@ module chv_write_queue
   input logic [WIN_DEPTH-1:0] i_drop_mask,
 
   // Result of the pipeline
-  input logic                 i_push_valid,
-  input logic                 i_push_wr,
-  input logic                 i_push_done,
-  input logic [WIN_IDX_W-1:0] i_push_entry,
-  input logic [EG_ADDR_W-1:0] i_push_addr,
-  input logic [     EG_W-1:0] i_push_data,
-  input logic [     EG_W-1:0] i_push_bit_en,
-  input logic                 i_push_vxsat,
+  input unit_out_t i_push,
 
   // Register file write of the head
   input  logic        [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
@@ -35,44 +29,20 @@ module chv_write_queue
   output logic [WIN_DEPTH-1:0] o_holds
 );
 
-  typedef struct packed {
-    logic                 valid;
-    logic                 wr;
-    logic                 done;
-    logic [WIN_IDX_W-1:0] entry;
-    logic [EG_ADDR_W-1:0] addr;
-    logic [EG_W-1:0]      data;
-    logic [EG_W-1:0]      bit_en;
-    logic                 vxsat;
-  } place_t;
-
-  place_t [DEPTH-1:0] queue_r;
-  place_t [DEPTH-1:0] queue_nxt;
-  place_t             push;
-  place_t             head;
-  logic               wr_valid_r;
-  logic               pop;
-  logic               push_placed;
+  unit_out_t [DEPTH-1:0] queue_r;
+  unit_out_t [DEPTH-1:0] queue_nxt;
+  unit_out_t             head;
+  logic                  wr_valid_r;
+  logic                  pop;
+  logic                  push_placed;
 
   assign head = queue_r[0];
-
-  always_comb begin
-    push        = '0;
-    push.valid  = i_push_valid;
-    push.wr     = i_push_wr;
-    push.done   = i_push_done;
-    push.entry  = i_push_entry;
-    push.addr   = i_push_addr;
-    push.data   = i_push_data;
-    push.bit_en = i_push_bit_en;
-    push.vxsat  = i_push_vxsat;
-  end
 
   // ===========================================================================
   // Shift, drop and place
   // ===========================================================================
 
-  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
+  assign pop  = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
 
   always_comb begin
     queue_nxt = queue_r;
@@ -87,10 +57,10 @@ module chv_write_queue
         queue_nxt[i].valid = 1'b0;
       end
     end
-    push_placed = !push.valid || i_drop_mask[push.entry];
+    push_placed = !i_push.valid || i_drop_mask[i_push.entry];
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (!push_placed && !queue_nxt[i].valid) begin
-        queue_nxt[i] = push;
+        queue_nxt[i] = i_push;
         push_placed  = 1'b1;
       end
     end
@@ -121,7 +91,7 @@ module chv_write_queue
     live_second = queue_r[1].valid && !i_drop_mask[queue_r[1].entry];
     go_first    = may_go(head.valid, head.wr, head.entry, head.addr);
     go_second   = may_go(queue_r[1].valid, queue_r[1].wr, queue_r[1].entry, queue_r[1].addr);
-    go_push     = may_go(push.valid, push.wr, push.entry, push.addr);
+    go_push     = may_go(i_push.valid, i_push.wr, i_push.entry, i_push.addr);
   end
 
   always_comb begin
