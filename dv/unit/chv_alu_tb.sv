@@ -34,6 +34,15 @@ module chv_alu_tb;
     return model_vreg[reg_num][idx];
   endfunction
 
+  // Unsigned result clipped to umax, with vxsat set by a clip
+  function automatic longint unsigned clip_unsigned(longint unsigned value, longint unsigned umax,
+                                                    inout bit vxsat);
+    if (value > umax) begin
+      vxsat = 1'b1;
+    end
+    return (value > umax) ? umax : value;
+  endfunction
+
   // Signed result clipped to smin and smax, with vxsat set by a clip
   function automatic longint clip_signed(longint value, longint smin, longint smax,
                                          inout bit vxsat);
@@ -206,10 +215,7 @@ module chv_alu_tb;
           ALU_MAX:  set_elem(vd, i, sew, (sext_val(s2, sew) > sext_val(s1, sew)) ? s2 : s1);
           ALU_SADDU: begin
             res = s2 + s1;
-            if (res > umax) begin
-              res   = umax;
-              vxsat = 1'b1;
-            end
+            res = clip_unsigned(res, umax, vxsat);
             set_elem(vd, i, sew, res);
           end
           ALU_SSUBU: begin
@@ -254,10 +260,7 @@ module chv_alu_tb;
             int d;
             d   = s1 % wsew;
             res = (s2 >> d) + round_inc(s2, d, uop.vxrm);
-            if (res > umax) begin
-              res   = umax;
-              vxsat = 1'b1;
-            end
+            res = clip_unsigned(res, umax, vxsat);
             set_elem(vd, i, sew, res);
           end
           ALU_NCLIP: begin
@@ -294,14 +297,6 @@ module chv_alu_tb;
     return alu_op_e'(uop.op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU,
                                      ALU_REDMIN, ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU,
                                      ALU_WREDSUM};
-  endfunction
-
-  function automatic int model_evl(uop_t uop);
-    return uop.vl;
-  endfunction
-
-  function automatic void check_halt(int slot, uop_t uop, int resume);
-    check_cut(slot, uop, resume);
   endfunction
 
   // ===========================================================================

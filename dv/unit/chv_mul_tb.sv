@@ -128,14 +128,6 @@ module chv_mul_tb;
     return 1'b0;
   endfunction
 
-  function automatic int model_evl(uop_t uop);
-    return uop.vl;
-  endfunction
-
-  function automatic void check_halt(int slot, uop_t uop, int resume);
-    check_cut(slot, uop, resume);
-  endfunction
-
   // ===========================================================================
   // Random instructions
   // ===========================================================================

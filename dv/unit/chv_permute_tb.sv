@@ -18,6 +18,7 @@ module chv_permute_tb;
   localparam bit          HALT_WAITS_FOR_WRITERS = 1'b1;
 
 `define CHV_UNIT_OP perm_op_e
+`define CHV_UNIT_OWN_HALT_CHECK
   `include "chv_unit_harness.svh"
 
   // ===========================================================================

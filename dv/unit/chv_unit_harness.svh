@@ -5,8 +5,8 @@
 // Included inside a unit testbench module, which declares the settings
 // NUM_INSTR, MAX_CYCLES, HALT_PCT, ERROR_LIMIT, AIM_AT_READS and
 // HALT_WAITS_FOR_WRITERS, names its operation type in the macro CHV_UNIT_OP
-// and defines random_uop, model_exec, model_evl, restarts, check_halt and
-// start_word.
+// and defines random_uop, model_exec, restarts and start_word. A testbench
+// that defines CHV_UNIT_OWN_HALT_CHECK also defines model_evl and check_halt.
 
   // ===========================================================================
   // Clock and reset
@@ -342,6 +342,18 @@
     if (VL_W'(resume) < cut.vl) cut.vl = VL_W'(resume);
     check_retire(slot, cut, restarts(uop));
   endfunction
+
+`ifndef CHV_UNIT_OWN_HALT_CHECK
+  // Every element is counted from vl, and a halted instruction ends at its
+  // resume point
+  function automatic int model_evl(uop_t uop);
+    return uop.vl;
+  endfunction
+
+  function automatic void check_halt(int slot, uop_t uop, int resume);
+    check_cut(slot, uop, resume);
+  endfunction
+`endif
 
   // ===========================================================================
   // Window control
