@@ -262,14 +262,12 @@ resolves and kills use a resolve delay of up to 12 cycles, so that younger instr
 trap.
 
 The GEMM kernels hold four LMUL-4 accumulators (v16 to v28, four output rows) and stream rows of the other
-operand through v0 and v4 in turn, each row multiplied into all four accumulators with ``vfmacc.vf``. The next
-row is loaded while the current one is used, as two LMUL-2 halves of eight EGs placed after the first and the
-third multiply-add. A half has a work bound below 16 cycles and commits together with the multiply-add in front
-of it, whereas a whole LMUL-4 row commits only after seven writes and holds the next multiply-add for about 14
-cycles. Stores and bias loads are split the same way. Every scalar instruction waits for the acknowledge of all
-older vector instructions, so the 32 ``flh`` of eight rows and the 16 row pointers of the next eight rows form
-one group, and the FP16 unit idles for about 56 cycles per group. The forward kernel streams the weight rows
-with the inputs as scalars and starts every block from the bias, and the backward kernel streams the
+operand through v0 and v4 in turn, each row multiplied into all four accumulators with ``vfmacc.vf``. Every access
+is a whole LMUL-4 row at e16, and vtype does not change inside the kernel. The next row is loaded with one
+``vle16.v`` placed after the first multiply-add of the current row, and each block ends with one ``vse16.v`` per
+accumulator. Every scalar instruction waits for the acknowledge of all older vector instructions, so the 32
+``flh`` of eight rows and the 8 row pointers of the next eight rows form one group. The forward kernel streams the
+weight rows with the inputs as scalars and starts every block from the bias, and the backward kernel streams the
 feature-major output gradient with the weights as scalars and starts every block with ``vfmul.vf``.
 
 3.1 Random regression

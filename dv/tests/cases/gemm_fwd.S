@@ -20,7 +20,6 @@ main:
         addi    a3, a3, 768
         la_data s4, outputs
         la_data ra, bias
-        addi    sp, ra, 32
         li      t0, 32
         vsetvli x0, t0, e16, m4, ta, ma
         csrwi   frm, 0
