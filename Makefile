@@ -72,7 +72,7 @@ ALU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_alu_pkg.sv chv_alu_slice.sv ch
 test-unit-alu:
 	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) +incdir+dv/unit dv/unit/chv_alu_tb.sv))
 
-SEQ_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_sequencer.sv) formal/chv_seq_props.sv formal/chv_seq_bind.sv
+SEQ_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv) formal/chv_seq_props.sv formal/chv_seq_bind.sv
 
 test-unit-seq:
 	$(call check,test-unit-seq,$(call UNIT_SIM_CMD,chv_sequencer_tb,$(SEQ_RTL) dv/unit/chv_sequencer_tb.sv))

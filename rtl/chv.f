@@ -12,6 +12,8 @@ chv_decode_table.sv
 chv_decode.sv
 chv_trap_ctrl.sv
 chv_issue.sv
+chv_seq_work.sv
+chv_seq_halt.sv
 chv_sequencer.sv
 chv_alu_slice.sv
 chv_alu_shift.sv

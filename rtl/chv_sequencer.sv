@@ -148,10 +148,7 @@ module chv_sequencer
   logic [NUM_TERMS-1:0][NUM_TERMS-1:0]                term_first;
   logic [WIN_DEPTH-1:0]                               may_write_r;
   logic [WIN_DEPTH-1:0]                               may_write_nxt;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  own_work_r;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  own_work_nxt;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  bound_r;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  bound_nxt;
+  logic [WIN_DEPTH-1:0]                               bound_ready;
 
   logic                                               ff_vl_valid_r;
   logic [WIN_IDX_W-1:0]                               ff_vl_entry_r;
@@ -178,11 +175,6 @@ module chv_sequencer
 
   function automatic logic [EG_LIMIT_W-1:0] eg_next(logic [EG_ADDR_W-1:0] addr);
     return {1'b0, addr} + EG_LIMIT_W'(1'b1);
-  endfunction
-
-  function automatic logic [EG_LIMIT_W-1:0] eg_left(logic [EG_ADDR_W-1:0] hi,
-                                                    logic [EG_LIMIT_W-1:0] ptr);
-    return eg_next(hi) - ptr;
   endfunction
 
   // ===========================================================================
@@ -557,116 +549,17 @@ module chv_sequencer
   // Work bound
   // ===========================================================================
 
-  localparam int unsigned WORK_W    = BOUND_W + 4;
-  localparam int unsigned BOUND_MAX = (1 << BOUND_W) - 1;
-  localparam int unsigned PORT_LOSS = 3;
-  localparam int unsigned LSU_LAT   = 2;
-
-  // Pipeline depth per unit, from operand grant to write grant
-  localparam int unsigned DEPTH_ALU  = 5;
-  localparam int unsigned DEPTH_MUL  = 7;
-  localparam int unsigned DEPTH_FPU  = 5;
-  localparam int unsigned DEPTH_LSU  = 2;
-  localparam int unsigned DEPTH_PERM = 5;
-
-  localparam int unsigned RED_FOLD_ALU = 4;
-  localparam int unsigned RED_TREE_FPU = 16;
-
-  // Beats per EG at half width. An ordered FP reduction waits one FMA
-  // latency per element, two elements per EG.
-  function automatic logic [3:0] beats_per_eg(unit_e unit, logic [OP_W-1:0] op, sew_e sew);
-    if (unit == UNIT_MUL) begin
-      return (sew == SEW_8) ? 4'd2 : (sew == SEW_16) ? 4'd4 : 4'd8;
-    end else if (unit == UNIT_FPU) begin
-      return (fpu_op_e'(op) == FPU_REDOSUM) ? 4'd6 : 4'd2;
-    end else if (unit == UNIT_LSU) begin
-      return (lsu_op_e'(op) inside {LSU_STRIDED, LSU_INDEXED_UNORD, LSU_INDEXED_ORD}) ? 4'd4 : 4'd1;
-    end else if (unit == UNIT_PERM) begin
-      // A gather reads one source element per cycle and waits a cycle for
-      // its index, up to seven cycles per destination EG
-      return (perm_op_e'(op) inside {PERM_RGATHER, PERM_RGATHEREI16}) ? 4'd7 : 4'd2;
-    end
-    return 4'd2;
-  endfunction
-
-  // Pipeline depth, plus the closing steps of reductions: three folds in the
-  // integer unit, the fixed addition tree of the unordered FP sum
-  function automatic logic [WORK_W-1:0] fixed_work(unit_e unit, logic [OP_W-1:0] op);
-    if (unit == UNIT_MUL) return WORK_W'(DEPTH_MUL);
-    if (unit == UNIT_FPU) begin
-      return (fpu_op_e'(op) inside {FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX}) ? WORK_W'(DEPTH_FPU + RED_TREE_FPU)
-                                                                          : WORK_W'(DEPTH_FPU);
-    end
-    if (unit == UNIT_LSU) return WORK_W'(DEPTH_LSU + LSU_LAT);
-    if (unit == UNIT_PERM) return WORK_W'(DEPTH_PERM);
-    return (alu_op_e'(op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU, ALU_REDMIN,
-                                  ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU, ALU_WREDSUM})
-           ? WORK_W'(DEPTH_ALU + RED_FOLD_ALU) : WORK_W'(DEPTH_ALU);
-  endfunction
-
-  // The iterative divider has no per-EG rate that fits the bound, so a divide
-  // reads as saturated until it is done and never commits early.
-  function automatic logic is_divide(unit_e unit, logic [OP_W-1:0] op);
-    return (unit == UNIT_MUL) && (mul_op_e'(op) inside {MUL_DIVU, MUL_DIV, MUL_REMU, MUL_REM});
-  endfunction
-
-  function automatic logic [BOUND_W-1:0] saturate(logic [WORK_W-1:0] value);
-    return (value > WORK_W'(BOUND_MAX)) ? BOUND_W'(BOUND_MAX) : value[BOUND_W-1:0];
-  endfunction
-
-  // Own remaining work
-  always_comb begin
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic [EG_LIMIT_W-1:0] left;
-      left = '0;
-      if (uop_r[e].dst.valid) begin
-        left = eg_left(uop_r[e].dst.hi, wr_ptr_r[e]);
-      end
-      for (int unsigned k = 0; k < RD_SLOTS; k++) begin
-        if (uop_r[e].src[k].valid && (eg_left(uop_r[e].src[k].hi, rd_ptr_r[e][k]) > left)) begin
-          left = eg_left(uop_r[e].src[k].hi, rd_ptr_r[e][k]);
-        end
-      end
-
-      if (!live[e] || is_divide(uop_r[e].unit, uop_r[e].op)) begin
-        own_work_nxt[e] = BOUND_W'(BOUND_MAX);
-      end else if (done_r[e]) begin
-        own_work_nxt[e] = '0;
-      end else begin
-        own_work_nxt[e] = saturate(WORK_W'(left) * WORK_W'(beats_per_eg(uop_r[e].unit, uop_r[e].op, uop_r[e].vtype.vsew))
-                                   + fixed_work(uop_r[e].unit, uop_r[e].op));
-      end
-    end
-  end
-
-  // Finish time, including every older entry this one waits on
-  always_comb begin
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic [BOUND_W-1:0] wait_on;
-      wait_on = '0;
-      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-        logic linked;
-        linked = (uop_r[o].unit == uop_r[e].unit)
-              || ranges_meet(uop_r[o].dst, uop_r[e].dst);
-        for (int unsigned k = 0; k < NUM_SRC; k++) begin
-          linked = linked
-                || ranges_meet(uop_r[o].dst, uop_r[e].src[k])
-                || ranges_meet(uop_r[o].src[k], uop_r[e].dst);
-        end
-        if (older[e][o] && !done_r[o] && linked && (bound_r[o] > wait_on)) begin
-          wait_on = bound_r[o];
-        end
-      end
-
-      if (!live[e]) begin
-        bound_nxt[e] = BOUND_W'(BOUND_MAX);
-      end else if (done_r[e]) begin
-        bound_nxt[e] = '0;
-      end else begin
-        bound_nxt[e] = saturate(WORK_W'(own_work_r[e]) + WORK_W'(wait_on) + WORK_W'(PORT_LOSS));
-      end
-    end
-  end
+  chv_seq_work u_work (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_live     (live),
+    .i_older    (older),
+    .i_uop      (uop_r),
+    .i_done     (done_r),
+    .i_rd_ptr   (rd_ptr_r),
+    .i_wr_ptr   (wr_ptr_r),
+    .o_ready    (bound_ready)
+  );
 
   // ===========================================================================
   // First-fault vl
@@ -697,8 +590,6 @@ module chv_sequencer
       rd_limit_r    <= '0;
       wr_limit_r    <= '0;
       may_write_r   <= '0;
-      own_work_r    <= '1;
-      bound_r       <= '1;
       ff_vl_valid_r <= 1'b0;
       ff_vl_entry_r <= '0;
       ff_vl_value_r <= '0;
@@ -706,8 +597,6 @@ module chv_sequencer
       rd_limit_r    <= rd_limit_nxt;
       wr_limit_r    <= wr_limit_nxt;
       may_write_r   <= may_write_nxt;
-      own_work_r    <= own_work_nxt;
-      bound_r       <= bound_nxt;
       ff_vl_valid_r <= ff_vl_valid_nxt;
       ff_vl_entry_r <= ff_vl_entry_nxt;
       ff_vl_value_r <= ff_vl_value_nxt;
@@ -718,117 +607,29 @@ module chv_sequencer
   // Halt
   // ===========================================================================
 
-  // Instructions that must restart from element zero
-  function automatic logic restarts_from_zero(unit_e unit, logic [OP_W-1:0] op);
-    if (unit == UNIT_ALU) begin
-      return alu_op_e'(op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU,
-                                       ALU_REDMIN, ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU,
-                                       ALU_WREDSUM};
-    end else if (unit == UNIT_FPU) begin
-      return fpu_op_e'(op) inside {FPU_REDOSUM, FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX};
-    end else if (unit == UNIT_PERM) begin
-      return perm_op_e'(op) inside {PERM_COMPRESS, PERM_IOTA, PERM_MSBF, PERM_MSIF, PERM_MSOF,
-                                        PERM_CPOP, PERM_FIRST};
-    end
-    return 1'b0;
-  endfunction
+  chv_seq_halt u_halt (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_halt_req          (i_halt_req),
+    .i_halt_entry        (i_halt_entry),
+    .i_live              (live),
+    .i_uop               (uop_r),
+    .i_resolved          (resolved_r),
+    .i_dispatched        (dispatched_r),
+    .i_done              (done_r),
+    .i_trapped           (trapped_r),
+    .i_trap_vstart       (trap_vstart_r),
+    .i_evt_halted        (evt_halted),
+    .i_evt_halted_wrote  (evt_halted_wrote),
+    .i_evt_halted_vstart (evt_halted_vstart),
+    .o_halt              (o_halt),
+    .o_halted            (o_halted),
+    .o_halted_wrote      (o_halted_wrote),
+    .o_halted_vstart     (o_halted_vstart),
+    .o_halted_done       (o_halted_done)
+  );
 
-  // Restart point of a finished instruction: its element count, or its own
-  // vstart if that is higher. Whole-register accesses ignore vl. vstart holds
-  // at most VLEN-1, so an instruction that finished VLEN elements reports
-  // VLEN-1 and repeats its last element on restart.
-  function automatic logic [VSTART_W-1:0] finished_vstart(unit_e unit, logic [VL_W-1:0] vl,
-                                                          logic [VSTART_W-1:0] vstart,
-                                                          logic [3:0] nregs, logic [1:0] eew_log2);
-    logic [VL_W+3:0] length;
-    length = (VL_W + 4)'(vl);
-    if ((unit == UNIT_LSU) && (nregs != '0)) begin
-      length = ((VL_W + 4)'(nregs) * (VL_W + 4)'(VLENB)) >> eew_log2;
-    end
-    if (length < (VL_W + 4)'(vstart)) begin
-      length = (VL_W + 4)'(vstart);
-    end
-    return (length > (VL_W + 4)'(VLEN - 1)) ? VSTART_W'(VLEN - 1) : VSTART_W'(length);
-  endfunction
-
-  logic                   halt_ack_r;
-  logic                   halt_wrote_r;
-  logic [VSTART_W-1:0]    halt_vstart_r;
-  logic                   halt_done_r;
-  logic                   halt_done_nxt;
-  logic                   halt_answer;
-  logic                   halt_wrote_nxt;
-  logic [VSTART_W-1:0]    halt_vstart_nxt;
-  logic                   halt_in_unit;
-  unit_e                  halt_unit;
-  logic [OP_W-1:0]        halt_op;
-  logic [VL_W-1:0]        halt_vl;
-  logic [VSTART_W-1:0]    halt_issue_vstart;
-  logic [3:0]             halt_nregs;
-  logic [1:0]             halt_eew_log2;
-
-  assign halt_unit         = uop_r[i_halt_entry].unit;
-  assign halt_op           = uop_r[i_halt_entry].op;
-  assign halt_vl           = uop_r[i_halt_entry].vl;
-  assign halt_issue_vstart = uop_r[i_halt_entry].vstart;
-  assign halt_nregs        = uop_r[i_halt_entry].mem_nregs;
-  assign halt_eew_log2     = uop_r[i_halt_entry].eew[1:0];
-  assign halt_in_unit = live[i_halt_entry] && resolved_r[i_halt_entry]
-                     && dispatched_r[i_halt_entry] && !done_r[i_halt_entry]
-                     && !trapped_r[i_halt_entry];
-
-  // The sequencer answers for an entry that no unit can have written: not
-  // live, unresolved or not dispatched. A finished or trapped entry answers
-  // from its own state. Otherwise the owning unit reports.
-  always_comb begin
-    halt_answer     = 1'b0;
-    halt_wrote_nxt  = 1'b0;
-    halt_done_nxt   = 1'b0;
-    halt_vstart_nxt = halt_issue_vstart;
-    if (i_halt_req && !halt_ack_r) begin
-      if (!live[i_halt_entry] || !resolved_r[i_halt_entry] || !dispatched_r[i_halt_entry]) begin
-        halt_answer = 1'b1;
-      end else if (evt_halted[i_halt_entry]) begin
-        halt_answer     = 1'b1;
-        halt_wrote_nxt  = evt_halted_wrote[i_halt_entry];
-        halt_vstart_nxt = evt_halted_vstart[i_halt_entry];
-      end else if (trapped_r[i_halt_entry]) begin
-        halt_answer     = 1'b1;
-        halt_wrote_nxt  = 1'b1;
-        halt_vstart_nxt = trap_vstart_r[i_halt_entry];
-      end else if (done_r[i_halt_entry]) begin
-        halt_answer   = 1'b1;
-        halt_done_nxt = 1'b1;
-        if (!restarts_from_zero(halt_unit, halt_op)) begin
-          halt_wrote_nxt  = 1'b1;
-          halt_vstart_nxt = finished_vstart(halt_unit, halt_vl, halt_issue_vstart, halt_nregs,
-                                            halt_eew_log2);
-        end
-      end
-    end
-  end
-
-  // Level answer, held until the request drops
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_halt_req) begin
-      halt_ack_r    <= 1'b0;
-      halt_wrote_r  <= 1'b0;
-      halt_vstart_r <= '0;
-      halt_done_r   <= 1'b0;
-    end else if (halt_answer) begin
-      halt_ack_r    <= 1'b1;
-      halt_wrote_r  <= halt_wrote_nxt;
-      halt_vstart_r <= halt_vstart_nxt;
-      halt_done_r   <= halt_done_nxt;
-    end
-  end
-
-  assign o_halt          = i_halt_req && !halt_ack_r && halt_in_unit;
-  assign o_halt_entry    = i_halt_entry;
-  assign o_halted        = halt_ack_r;
-  assign o_halted_wrote  = halt_wrote_r;
-  assign o_halted_vstart = halt_vstart_r;
-  assign o_halted_done   = halt_done_r;
+  assign o_halt_entry = i_halt_entry;
 
   // ===========================================================================
   // Outputs
@@ -839,7 +640,7 @@ module chv_sequencer
     o_access_pending = 1'b0;
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       o_commit_ok[e] = live[e] && resolved_r[e] && trap_free_r[e] && !trapped_r[e]
-                    && (bound_r[e] <= BOUND_W'(COMMIT_BOUND))
+                    && bound_ready[e]
                     && (!uop_r[e].scalar_dst || done_r[e]);
 
       if (live[e] && !done_r[e] && (uop_r[e].unit == UNIT_LSU)) begin
@@ -865,6 +666,8 @@ module chv_sequencer
   // Assertions
   // ===========================================================================
 
+  // Assertions are checked in simulation, not counted as design coverage
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_seq_no_alloc_when_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alloc_ready |-> (count < WIN_PTR_W'(WIN_DEPTH)));
@@ -919,13 +722,6 @@ module chv_sequencer
 
   chv_seq_halt_no_alloc : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_halt_req |-> !alloc_fire);
-
-  chv_seq_halted_vstart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_halt_req && evt_halted[i_halt_entry] && evt_halted_wrote[i_halt_entry])
-    |-> (evt_halted_vstart[i_halt_entry] >= halt_issue_vstart));
-
-  chv_seq_halted_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_halt, o_halted}));
 
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit_checks
     chv_seq_disp_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -995,5 +791,6 @@ module chv_sequencer
     end
   end
 `endif
+  // verilator coverage_on
 
 endmodule

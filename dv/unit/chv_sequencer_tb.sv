@@ -578,7 +578,7 @@ module chv_sequencer_tb;
                 s_flush && m_live[e] && age_of(e) >= fdepth);
       expect_eq($sformatf("may_write[%0d]", e), may_write[e], exp_may_write(e));
       expect_eq($sformatf("commit_ok[%0d]", e), commit_ok[e], exp_commit_ok(e));
-      expect_eq($sformatf("bound[%0d]", e), dut.bound_r[e], m_bound[e]);
+      expect_eq($sformatf("bound[%0d]", e), dut.u_work.bound_r[e], m_bound[e]);
       expect_eq($sformatf("trapped[%0d]", e), trapped[e], m_live[e] && m_trapped[e]);
       expect_eq($sformatf("wr_limit[%0d]", e), wr_limit[e], m_wr_limit[e]);
       for (int k = 0; k < NUM_SRC; k++) begin
