@@ -34,21 +34,16 @@ module chv_seq_halt
   output logic                                 o_halted_done
 );
 
-  logic                   halt_ack_r;
-  logic                   halt_wrote_r;
-  logic [VSTART_W-1:0]    halt_vstart_r;
-  logic                   halt_done_r;
-  logic                   halt_done_nxt;
-  logic                   halt_answer;
-  logic                   halt_wrote_nxt;
-  logic [VSTART_W-1:0]    halt_vstart_nxt;
-  logic                   halt_in_unit;
-  unit_e                  halt_unit;
-  logic [OP_W-1:0]        halt_op;
-  logic [VL_W-1:0]        halt_vl;
-  logic [VSTART_W-1:0]    halt_issue_vstart;
-  logic [3:0]             halt_nregs;
-  logic [1:0]             halt_eew_log2;
+  logic                   answer;
+  logic                   wrote_nxt;
+  logic [VSTART_W-1:0]    vstart_nxt;
+  logic                   done_nxt;
+  logic                   in_unit;
+
+  // Only the fields that set the restart point are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  uop_t                   target;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Restart points
@@ -91,42 +86,36 @@ module chv_seq_halt
   // Answer
   // ===========================================================================
 
-  assign halt_unit         = i_uop[i_halt_entry].unit;
-  assign halt_op           = i_uop[i_halt_entry].op;
-  assign halt_vl           = i_uop[i_halt_entry].vl;
-  assign halt_issue_vstart = i_uop[i_halt_entry].vstart;
-  assign halt_nregs        = i_uop[i_halt_entry].mem_nregs;
-  assign halt_eew_log2     = i_uop[i_halt_entry].eew[1:0];
-  assign halt_in_unit = i_live[i_halt_entry] && i_resolved[i_halt_entry]
-                     && i_dispatched[i_halt_entry] && !i_done[i_halt_entry]
-                     && !i_trapped[i_halt_entry];
+  assign target  = i_uop[i_halt_entry];
+  assign in_unit = i_live[i_halt_entry] && i_resolved[i_halt_entry] && i_dispatched[i_halt_entry]
+                && !i_done[i_halt_entry] && !i_trapped[i_halt_entry];
 
   // The sequencer answers for an entry that no unit can have written: not
   // live, unresolved or not dispatched. A finished or trapped entry answers
   // from its own state. Otherwise the owning unit reports.
   always_comb begin
-    halt_answer     = 1'b0;
-    halt_wrote_nxt  = 1'b0;
-    halt_done_nxt   = 1'b0;
-    halt_vstart_nxt = halt_issue_vstart;
-    if (i_halt_req && !halt_ack_r) begin
+    answer     = 1'b0;
+    wrote_nxt  = 1'b0;
+    done_nxt   = 1'b0;
+    vstart_nxt = target.vstart;
+    if (i_halt_req && !o_halted) begin
       if (!i_live[i_halt_entry] || !i_resolved[i_halt_entry] || !i_dispatched[i_halt_entry]) begin
-        halt_answer = 1'b1;
+        answer = 1'b1;
       end else if (i_evt_halted[i_halt_entry]) begin
-        halt_answer     = 1'b1;
-        halt_wrote_nxt  = i_evt_halted_wrote[i_halt_entry];
-        halt_vstart_nxt = i_evt_halted_vstart[i_halt_entry];
+        answer     = 1'b1;
+        wrote_nxt  = i_evt_halted_wrote[i_halt_entry];
+        vstart_nxt = i_evt_halted_vstart[i_halt_entry];
       end else if (i_trapped[i_halt_entry]) begin
-        halt_answer     = 1'b1;
-        halt_wrote_nxt  = 1'b1;
-        halt_vstart_nxt = i_trap_vstart[i_halt_entry];
+        answer     = 1'b1;
+        wrote_nxt  = 1'b1;
+        vstart_nxt = i_trap_vstart[i_halt_entry];
       end else if (i_done[i_halt_entry]) begin
-        halt_answer   = 1'b1;
-        halt_done_nxt = 1'b1;
-        if (!restarts_from_zero(halt_unit, halt_op)) begin
-          halt_wrote_nxt  = 1'b1;
-          halt_vstart_nxt = finished_vstart(halt_unit, halt_vl, halt_issue_vstart, halt_nregs,
-                                            halt_eew_log2);
+        answer   = 1'b1;
+        done_nxt = 1'b1;
+        if (!restarts_from_zero(target.unit, target.op)) begin
+          wrote_nxt  = 1'b1;
+          vstart_nxt = finished_vstart(target.unit, target.vl, target.vstart, target.mem_nregs,
+                                       target.eew[1:0]);
         end
       end
     end
@@ -135,23 +124,19 @@ module chv_seq_halt
   // Level answer, held until the request drops
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_halt_req) begin
-      halt_ack_r    <= 1'b0;
-      halt_wrote_r  <= 1'b0;
-      halt_vstart_r <= '0;
-      halt_done_r   <= 1'b0;
-    end else if (halt_answer) begin
-      halt_ack_r    <= 1'b1;
-      halt_wrote_r  <= halt_wrote_nxt;
-      halt_vstart_r <= halt_vstart_nxt;
-      halt_done_r   <= halt_done_nxt;
+      o_halted        <= 1'b0;
+      o_halted_wrote  <= 1'b0;
+      o_halted_vstart <= '0;
+      o_halted_done   <= 1'b0;
+    end else if (answer) begin
+      o_halted        <= 1'b1;
+      o_halted_wrote  <= wrote_nxt;
+      o_halted_vstart <= vstart_nxt;
+      o_halted_done   <= done_nxt;
     end
   end
 
-  assign o_halt          = i_halt_req && !halt_ack_r && halt_in_unit;
-  assign o_halted        = halt_ack_r;
-  assign o_halted_wrote  = halt_wrote_r;
-  assign o_halted_vstart = halt_vstart_r;
-  assign o_halted_done   = halt_done_r;
+  assign o_halt = i_halt_req && !o_halted && in_unit;
 
   // ===========================================================================
   // Assertions
@@ -162,7 +147,7 @@ module chv_seq_halt
 `ifndef SYNTHESIS
   chv_seq_halted_vstart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_halt_req && i_evt_halted[i_halt_entry] && i_evt_halted_wrote[i_halt_entry])
-    |-> (i_evt_halted_vstart[i_halt_entry] >= halt_issue_vstart));
+    |-> (i_evt_halted_vstart[i_halt_entry] >= target.vstart));
 
   chv_seq_halted_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({o_halt, o_halted}));

@@ -11,6 +11,7 @@ module chv_seq_work
   // Entry state
   input  logic [WIN_DEPTH-1:0]                              i_live,
   input  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]               i_older,
+  input  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]               i_overlap,
   input  uop_t [WIN_DEPTH-1:0]                              i_uop,
   input  logic [WIN_DEPTH-1:0]                              i_done,
   input  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_ptr,
@@ -39,19 +40,9 @@ module chv_seq_work
   localparam int unsigned RED_FOLD_ALU = 4;
   localparam int unsigned RED_TREE_FPU = 16;
 
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0] own_work_r;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0] own_work_nxt;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0] bound_r;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0] bound_nxt;
-  logic [WIN_DEPTH-1:0]              ready_r;
-  logic [WIN_DEPTH-1:0]              ready_nxt;
-
-  // Overlap ignores the whole flag, which only stops pointer updates.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic ranges_meet(eg_range_t a, eg_range_t b);
-    return a.valid && b.valid && (a.lo <= b.hi) && (b.lo <= a.hi);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WIN_DEPTH-1:0][BOUND_W-1:0] own_work_r, own_work_nxt;
+  logic [WIN_DEPTH-1:0][BOUND_W-1:0] bound_r, bound_nxt;
+  logic [WIN_DEPTH-1:0]              ready_r, ready_nxt;
 
   function automatic logic [EG_LIMIT_W-1:0] eg_left(logic [EG_ADDR_W-1:0] hi,
                                                     logic [EG_LIMIT_W-1:0] ptr);
@@ -140,13 +131,7 @@ module chv_seq_work
       wait_on = '0;
       for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
         logic linked;
-        linked = (i_uop[o].unit == i_uop[e].unit)
-              || ranges_meet(i_uop[o].dst, i_uop[e].dst);
-        for (int unsigned k = 0; k < NUM_SRC; k++) begin
-          linked = linked
-                || ranges_meet(i_uop[o].dst, i_uop[e].src[k])
-                || ranges_meet(i_uop[o].src[k], i_uop[e].dst);
-        end
+        linked = (i_uop[o].unit == i_uop[e].unit) || i_overlap[e][o];
         if (i_older[e][o] && !i_done[o] && linked && (bound_r[o] > wait_on)) begin
           wait_on = bound_r[o];
         end

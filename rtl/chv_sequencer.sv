@@ -67,55 +67,35 @@ module chv_sequencer
   // Window pointers
   // ===========================================================================
 
-  logic [WIN_PTR_W-1:0]                 head_ptr_r;
-  logic [WIN_PTR_W-1:0]                 head_ptr_nxt;
-  logic [WIN_PTR_W-1:0]                 tail_ptr_r;
-  logic [WIN_PTR_W-1:0]                 tail_ptr_nxt;
-  logic [WIN_PTR_W-1:0]                 count;
-  logic [WIN_PTR_W-1:0]                 count_nxt;
+  logic [WIN_PTR_W-1:0]                 head_ptr_r, head_ptr_nxt;
+  logic [WIN_PTR_W-1:0]                 tail_ptr_r, tail_ptr_nxt;
+  logic [WIN_PTR_W-1:0]                 count, count_nxt;
   logic [WIN_PTR_W-1:0]                 flush_depth;
-  logic [WIN_IDX_W-1:0]                 head_idx;
-  logic [WIN_IDX_W-1:0]                 head_idx_nxt;
+  logic [WIN_IDX_W-1:0]                 head_idx, head_idx_nxt;
   logic [WIN_IDX_W-1:0]                 tail_idx;
   logic                                 alloc_fire;
   logic                                 free_head;
 
-  logic [WIN_DEPTH-1:0]                 live;
-  logic [WIN_DEPTH-1:0]                 live_nxt;
-  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]  older;
-  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]  older_nxt;
+  logic [WIN_DEPTH-1:0]                 live, live_nxt;
+  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]  older, older_nxt;
 
   // ===========================================================================
   // Entry state
   // ===========================================================================
 
-  uop_t [WIN_DEPTH-1:0]                               uop_r;
-  logic [WIN_DEPTH-1:0]                               resolved_r;
-  logic [WIN_DEPTH-1:0]                               committed_r;
-  logic [WIN_DEPTH-1:0]                               dispatched_r;
-  logic [WIN_DEPTH-1:0]                               done_r;
-  logic [WIN_DEPTH-1:0]                               trap_free_r;
-  logic [WIN_DEPTH-1:0]                               trapped_r;
-  cause_e [WIN_DEPTH-1:0]                             cause_r;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     tval_r;
-  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 trap_vstart_r;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     result_r;
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_r;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_r;
-
-  uop_t [WIN_DEPTH-1:0]                               uop_nxt;
-  logic [WIN_DEPTH-1:0]                               resolved_nxt;
-  logic [WIN_DEPTH-1:0]                               committed_nxt;
-  logic [WIN_DEPTH-1:0]                               dispatched_nxt;
-  logic [WIN_DEPTH-1:0]                               done_nxt;
-  logic [WIN_DEPTH-1:0]                               trap_free_nxt;
-  logic [WIN_DEPTH-1:0]                               trapped_nxt;
-  cause_e [WIN_DEPTH-1:0]                             cause_nxt;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     tval_nxt;
-  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 trap_vstart_nxt;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     result_nxt;
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_nxt;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_nxt;
+  uop_t [WIN_DEPTH-1:0]                               uop_r, uop_nxt;
+  logic [WIN_DEPTH-1:0]                               resolved_r, resolved_nxt;
+  logic [WIN_DEPTH-1:0]                               committed_r, committed_nxt;
+  logic [WIN_DEPTH-1:0]                               dispatched_r, dispatched_nxt;
+  logic [WIN_DEPTH-1:0]                               done_r, done_nxt;
+  logic [WIN_DEPTH-1:0]                               trap_free_r, trap_free_nxt;
+  logic [WIN_DEPTH-1:0]                               trapped_r, trapped_nxt;
+  cause_e [WIN_DEPTH-1:0]                             cause_r, cause_nxt;
+  logic [WIN_DEPTH-1:0][XLEN-1:0]                     tval_r, tval_nxt;
+  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 trap_vstart_r, trap_vstart_nxt;
+  logic [WIN_DEPTH-1:0][XLEN-1:0]                     result_r, result_nxt;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_r, rd_ptr_nxt;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_r, wr_ptr_nxt;
 
   // Events routed to entries
   logic [WIN_DEPTH-1:0]                               evt_done;
@@ -135,10 +115,8 @@ module chv_sequencer
   logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 evt_halted_vstart;
 
   // Chaining and commit state
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_r;
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_nxt;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_r;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_nxt;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_r, rd_limit_nxt;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_r, wr_limit_nxt;
 
   localparam int unsigned TERMS_PER_ENTRY = NUM_SRC + 1;
   localparam int unsigned NUM_PTRS        = WIN_DEPTH * TERMS_PER_ENTRY;
@@ -146,16 +124,13 @@ module chv_sequencer
 
   logic [NUM_TERMS-1:0][EG_LIMIT_W-1:0]               term_ptr;
   logic [NUM_TERMS-1:0][NUM_TERMS-1:0]                term_first;
-  logic [WIN_DEPTH-1:0]                               may_write_r;
-  logic [WIN_DEPTH-1:0]                               may_write_nxt;
+  logic [WIN_DEPTH-1:0]                               may_write_r, may_write_nxt;
+  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]                overlap;
   logic [WIN_DEPTH-1:0]                               bound_ready;
 
-  logic                                               ff_vl_valid_r;
-  logic [WIN_IDX_W-1:0]                               ff_vl_entry_r;
-  logic [VL_W-1:0]                                    ff_vl_value_r;
-  logic                                               ff_vl_valid_nxt;
-  logic [WIN_IDX_W-1:0]                               ff_vl_entry_nxt;
-  logic [VL_W-1:0]                                    ff_vl_value_nxt;
+  logic                                               ff_vl_valid_r, ff_vl_valid_nxt;
+  logic [WIN_IDX_W-1:0]                               ff_vl_entry_r, ff_vl_entry_nxt;
+  logic [VL_W-1:0]                                    ff_vl_value_r, ff_vl_value_nxt;
 
   // ===========================================================================
   // Helpers
@@ -167,6 +142,27 @@ module chv_sequencer
     return a.valid && b.valid && (a.lo <= b.hi) && (b.lo <= a.hi);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entries from the head up to the count are live
+  function automatic logic [WIN_DEPTH-1:0] live_mask(logic [WIN_IDX_W-1:0] head,
+                                                     logic [WIN_PTR_W-1:0] fill);
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      logic [WIN_IDX_W-1:0] age;
+      age            = WIN_IDX_W'(e) - head;
+      live_mask[e] = {1'b0, age} < fill;
+    end
+  endfunction
+
+  // Bit [e][o] is set when live entry o is older than live entry e
+  function automatic logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0] age_order(logic [WIN_IDX_W-1:0] head,
+                                                                    logic [WIN_DEPTH-1:0] valid);
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+        age_order[e][o] = valid[e] && valid[o]
+                       && ((WIN_IDX_W'(o) - head) < (WIN_IDX_W'(e) - head));
+      end
+    end
+  endfunction
 
   function automatic logic [EG_LIMIT_W-1:0] limit_min(logic [EG_LIMIT_W-1:0] a,
                                                       logic [EG_LIMIT_W-1:0] b);
@@ -196,20 +192,8 @@ module chv_sequencer
     end
   end
 
-  always_comb begin
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic [WIN_IDX_W-1:0] age;
-      age     = WIN_IDX_W'(e) - head_idx;
-      live[e] = {1'b0, age} < count;
-    end
-
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-        older[e][o] = live[e] && live[o]
-                   && ((WIN_IDX_W'(o) - head_idx) < (WIN_IDX_W'(e) - head_idx));
-      end
-    end
-  end
+  assign live  = live_mask(head_idx, count);
+  assign older = age_order(head_idx, live);
 
   assign free_head  = live[head_idx] && done_r[head_idx] && committed_r[head_idx];
   assign alloc_fire = i_alloc_valid && o_alloc_ready && !i_flush;
@@ -221,20 +205,8 @@ module chv_sequencer
   assign count_nxt    = tail_ptr_nxt - head_ptr_nxt;
   assign head_idx_nxt = head_ptr_nxt[WIN_IDX_W-1:0];
 
-  always_comb begin
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic [WIN_IDX_W-1:0] age_nxt;
-      age_nxt     = WIN_IDX_W'(e) - head_idx_nxt;
-      live_nxt[e] = {1'b0, age_nxt} < count_nxt;
-    end
-
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-        older_nxt[e][o] = live_nxt[e] && live_nxt[o]
-                       && ((WIN_IDX_W'(o) - head_idx_nxt) < (WIN_IDX_W'(e) - head_idx_nxt));
-      end
-    end
-  end
+  assign live_nxt  = live_mask(head_idx_nxt, count_nxt);
+  assign older_nxt = age_order(head_idx_nxt, live_nxt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -549,11 +521,27 @@ module chv_sequencer
   // Work bound
   // ===========================================================================
 
+  // Any range of an older entry o that meets a range of entry e it must not
+  // pass: RAW, WAR and WAW alike
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+        overlap[e][o] = ranges_meet(uop_r[o].dst, uop_r[e].dst);
+        for (int unsigned k = 0; k < NUM_SRC; k++) begin
+          overlap[e][o] = overlap[e][o]
+                       || ranges_meet(uop_r[o].dst, uop_r[e].src[k])
+                       || ranges_meet(uop_r[o].src[k], uop_r[e].dst);
+        end
+      end
+    end
+  end
+
   chv_seq_work u_work (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_live     (live),
     .i_older    (older),
+    .i_overlap  (overlap),
     .i_uop      (uop_r),
     .i_done     (done_r),
     .i_rd_ptr   (rd_ptr_r),
