@@ -120,8 +120,12 @@ module chv_alu_exec
   assign opnd_y = ctl1.swap ? opnd_a : opnd_b;
 
   // Slices. A split step takes bits 15:0 through slices 0 and 1 on the first
-  // beat and bits 31:16 on the second. Slices 2 and 3 see constant inputs on a
-  // split beat and on every beat at half width, also for steps without data.
+  // beat and bits 31:16 on the second. Every input of slices 2 and 3, the
+  // chained carry and the controls included, is held constant on a step
+  // issued at half width, and at half width while stage 1 holds no step.
+  localparam int unsigned UPPER_SLICE = EG_BYTES / 2;
+
+  logic                             upper_off;
   logic                             carry_hold_r;
   logic                             eq_hold_r;
   logic [        15:0]              lo_res_r;
@@ -129,54 +133,73 @@ module chv_alu_exec
   logic [         1:0]              lo_eq_r;
   logic [EG_BYTES-1:0]              sl_start;
   logic [EG_BYTES-1:0]              sl_cin_start;
+  logic [EG_BYTES-1:0]              sl_cin;
+  logic [EG_BYTES-1:0]              sl_eq_in;
+  logic [EG_BYTES-1:0]              sl_inv_y;
+  logic [EG_BYTES-1:0]              sl_fn_and;
+  logic [EG_BYTES-1:0]              sl_fn_or;
+  logic [EG_BYTES-1:0]              sl_fn_xor;
+  logic [EG_BYTES-1:0]              sl_inv_out;
   logic [EG_BYTES-1:0]              sl_cout;
   logic [EG_BYTES-1:0]              sl_eq;
   logic [EG_BYTES-1:0][SLICE_W-1:0] sl_x;
   logic [EG_BYTES-1:0][SLICE_W-1:0] sl_y;
   logic [EG_BYTES-1:0][SLICE_W-1:0] sl_res;
 
+  assign upper_off = p1_valid_r ? p1_half_r : i_half;
+
   always_comb begin
     for (int unsigned s = 0; s < EG_BYTES; s++) begin
-      int unsigned pos;
-      pos = split ? (p1_beat_r ? s + 2 : s) : s;
-      if (p1_half_r && s >= 2) begin
+      logic [1:0] pos;
+      pos = 2'(s) + ((split && p1_beat_r) ? 2'd2 : 2'd0);
+      if (upper_off && s >= UPPER_SLICE) begin
         sl_x[s]         = '0;
         sl_y[s]         = '0;
         sl_start[s]     = 1'b1;
         sl_cin_start[s] = 1'b0;
+        sl_inv_y[s]     = 1'b0;
+        sl_fn_and[s]    = 1'b0;
+        sl_fn_or[s]     = 1'b0;
+        sl_fn_xor[s]    = 1'b0;
+        sl_inv_out[s]   = 1'b0;
       end else begin
-        sl_x[s]         = opnd_x[pos*SLICE_W+:SLICE_W];
-        sl_y[s]         = opnd_y[pos*SLICE_W+:SLICE_W];
-        sl_start[s]     = (pos & ((1 << p1_r.ow) - 1)) == 0;
+        sl_x[s]         = opnd_x[{pos, 3'd0}+:SLICE_W];
+        sl_y[s]         = opnd_y[{pos, 3'd0}+:SLICE_W];
+        sl_start[s]     = (pos & elem_low_mask(p1_r.ow)) == 2'd0;
         sl_cin_start[s] = p1_r.cin[pos>>p1_r.ow];
+        sl_inv_y[s]     = ctl1.inv_y;
+        sl_fn_and[s]    = ctl1.fn_and;
+        sl_fn_or[s]     = ctl1.fn_or;
+        sl_fn_xor[s]    = ctl1.fn_xor;
+        sl_inv_out[s]   = ctl1.inv_out;
       end
     end
   end
 
   for (genvar s = 0; s < EG_BYTES; s++) begin : g_slice
-    logic cin_chain;
-    logic eq_chain;
-
     if (s == 0) begin : g_first
-      assign cin_chain = carry_hold_r;
-      assign eq_chain  = eq_hold_r;
+      assign sl_cin[s]   = carry_hold_r;
+      assign sl_eq_in[s] = eq_hold_r;
+    end else if (s >= UPPER_SLICE) begin : g_upper
+      assign sl_cin[s]   = sl_cout[s-1] && !upper_off;
+      assign sl_eq_in[s] = sl_eq[s-1] && !upper_off;
     end else begin : g_next
-      assign cin_chain = sl_cout[s-1];
-      assign eq_chain  = sl_eq[s-1];
+      assign sl_cin[s]   = sl_cout[s-1];
+      assign sl_eq_in[s] = sl_eq[s-1];
     end
 
     chv_alu_slice u_slice (
         .i_start    (sl_start[s]),
         .i_cin_start(sl_cin_start[s]),
-        .i_cin      (cin_chain),
-        .i_eq       (eq_chain),
+        .i_cin      (sl_cin[s]),
+        .i_eq       (sl_eq_in[s]),
         .i_x        (sl_x[s]),
         .i_y        (sl_y[s]),
-        .i_inv_y    (ctl1.inv_y),
-        .i_fn_and   (ctl1.fn_and),
-        .i_fn_or    (ctl1.fn_or),
-        .i_fn_xor   (ctl1.fn_xor),
-        .i_inv_out  (ctl1.inv_out),
+        .i_inv_y    (sl_inv_y[s]),
+        .i_fn_and   (sl_fn_and[s]),
+        .i_fn_or    (sl_fn_or[s]),
+        .i_fn_xor   (sl_fn_xor[s]),
+        .i_inv_out  (sl_inv_out[s]),
         .o_res      (sl_res[s]),
         .o_cout     (sl_cout[s]),
         .o_eq       (sl_eq[s])
@@ -349,22 +372,16 @@ module chv_alu_exec
   // Per lane flags from the top byte of each element
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      int unsigned top;
-      int unsigned low;
+      logic [1:0] top;
+      logic [1:0] low;
       logic x_msb;
       logic y_msb;
       logic s_msb;
-      top = ((lane + 1) << p2_r.ow) - 1;
-      low = lane << p2_r.ow;
-      if (top > EG_BYTES - 1) begin
-        top = EG_BYTES - 1;
-      end
-      if (low > EG_BYTES - 1) begin
-        low = EG_BYTES - 1;
-      end
-      x_msb = p2_x_r[top*8+7];
-      y_msb = p2_y_r[top*8+7] ^ inv_y2;
-      s_msb = p2_res_r[top*8+7];
+      top   = lane_top_byte(2'(lane), p2_r.ow);
+      low   = lane_low_byte(2'(lane), p2_r.ow);
+      x_msb = p2_x_r[{top, 3'd7}];
+      y_msb = p2_y_r[{top, 3'd7}] ^ inv_y2;
+      s_msb = p2_res_r[{top, 3'd7}];
 
       lane_cout[lane] = p2_cout_r[top];
       lane_eq[lane] = p2_eq_r[top];
@@ -375,40 +392,53 @@ module chv_alu_exec
 
       // Averaging keeps the carry as bit SEW of the sum
       avg_top[lane] = (is_signed_op & x_msb) ^ (is_signed_op ? y_msb : inv_y2) ^ p2_cout_r[top];
-      case (p2_r.vxrm)
-        VXRM_RNU: avg_rnd[lane] = p2_res_r[low*8];
-        VXRM_RNE: avg_rnd[lane] = p2_res_r[low*8] & p2_res_r[low*8+1];
-        VXRM_RDN: avg_rnd[lane] = 1'b0;
-        default:  avg_rnd[lane] = p2_res_r[low*8] & !p2_res_r[low*8+1];
-      endcase
+      // The sum is one bit right of the average, so its bit 0 is the first
+      // bit shifted out
+      avg_rnd[lane] = round_increment(p2_r.vxrm, p2_res_r[{low, 3'd1}], p2_res_r[{low, 3'd0}],
+                                      1'b0);
 
-      case (p2_r.op)
-        ALU_MSEQ:  lane_flag[lane] = lane_eq[lane];
-        ALU_MSNE:  lane_flag[lane] = !lane_eq[lane];
-        ALU_MSLTU: lane_flag[lane] = lane_ltu[lane];
-        ALU_MSLT:  lane_flag[lane] = lane_lts[lane];
-        ALU_MSLEU: lane_flag[lane] = lane_ltu[lane] | lane_eq[lane];
-        ALU_MSLE:  lane_flag[lane] = lane_lts[lane] | lane_eq[lane];
-        ALU_MSGTU: lane_flag[lane] = !(lane_ltu[lane] | lane_eq[lane]);
-        ALU_MSGT:  lane_flag[lane] = !(lane_lts[lane] | lane_eq[lane]);
-        ALU_MSBC:  lane_flag[lane] = !lane_cout[lane];
-        default:   lane_flag[lane] = lane_cout[lane];
-      endcase
+      // Mask results
+      if (p2_r.op == ALU_MSEQ) begin
+        lane_flag[lane] = lane_eq[lane];
+      end else if (p2_r.op == ALU_MSNE) begin
+        lane_flag[lane] = !lane_eq[lane];
+      end else if (p2_r.op == ALU_MSLTU) begin
+        lane_flag[lane] = lane_ltu[lane];
+      end else if (p2_r.op == ALU_MSLT) begin
+        lane_flag[lane] = lane_lts[lane];
+      end else if (p2_r.op == ALU_MSLEU) begin
+        lane_flag[lane] = lane_ltu[lane] | lane_eq[lane];
+      end else if (p2_r.op == ALU_MSLE) begin
+        lane_flag[lane] = lane_lts[lane] | lane_eq[lane];
+      end else if (p2_r.op == ALU_MSGTU) begin
+        lane_flag[lane] = !(lane_ltu[lane] | lane_eq[lane]);
+      end else if (p2_r.op == ALU_MSGT) begin
+        lane_flag[lane] = !(lane_lts[lane] | lane_eq[lane]);
+      end else if (p2_r.op == ALU_MSBC) begin
+        lane_flag[lane] = !lane_cout[lane];
+      end else begin
+        lane_flag[lane] = lane_cout[lane];
+      end
 
-      case (p2_r.op)
-        ALU_MINU: lane_take_y[lane] = !lane_ltu[lane];
-        ALU_MIN:  lane_take_y[lane] = !lane_lts[lane];
-        ALU_MAXU: lane_take_y[lane] = lane_ltu[lane];
-        ALU_MAX:  lane_take_y[lane] = lane_lts[lane];
-        default:  lane_take_y[lane] = 1'b0;
-      endcase
+      // Min and max
+      if (p2_r.op == ALU_MINU) begin
+        lane_take_y[lane] = !lane_ltu[lane];
+      end else if (p2_r.op == ALU_MIN) begin
+        lane_take_y[lane] = !lane_lts[lane];
+      end else if (p2_r.op == ALU_MAXU) begin
+        lane_take_y[lane] = lane_ltu[lane];
+      end else begin
+        lane_take_y[lane] = (p2_r.op == ALU_MAX) && lane_lts[lane];
+      end
 
-      case (p2_r.op)
-        ALU_SADDU:          lane_sat[lane] = lane_cout[lane];
-        ALU_SSUBU:          lane_sat[lane] = !lane_cout[lane];
-        ALU_SADD, ALU_SSUB: lane_sat[lane] = lane_ovf[lane];
-        default:            lane_sat[lane] = 1'b0;
-      endcase
+      // Saturation
+      if (p2_r.op == ALU_SADDU) begin
+        lane_sat[lane] = lane_cout[lane];
+      end else if (p2_r.op == ALU_SSUBU) begin
+        lane_sat[lane] = !lane_cout[lane];
+      end else begin
+        lane_sat[lane] = (p2_r.op inside {ALU_SADD, ALU_SSUB}) && lane_ovf[lane];
+      end
     end
   end
 
@@ -459,16 +489,17 @@ module chv_alu_exec
         sat_byte = 8'hFF;
       end
 
-      case (p2_r.op)
-        ALU_MINU, ALU_MIN, ALU_MAXU, ALU_MAX:
+      if (p2_r.op inside {ALU_MINU, ALU_MIN, ALU_MAXU, ALU_MAX}) begin
         elem_word[p*8+:8] = lane_take_y[lane] ? p2_y_r[p*8+:8] : p2_x_r[p*8+:8];
-        ALU_SADDU, ALU_SADD, ALU_SSUBU, ALU_SSUB:
+      end else if (p2_r.op inside {ALU_SADDU, ALU_SADD, ALU_SSUBU, ALU_SSUB}) begin
         elem_word[p*8+:8] = lane_sat[lane] ? sat_byte : p2_res_r[p*8+:8];
-        ALU_AADDU, ALU_AADD, ALU_ASUBU, ALU_ASUB, ALU_SSRL, ALU_SSRA:
+      end else if (p2_r.op inside {ALU_AADDU, ALU_AADD, ALU_ASUBU, ALU_ASUB, ALU_SSRL, ALU_SSRA}) begin
         elem_word[p*8+:8] = inc_word[p*8+:8];
-        ALU_SLL, ALU_SRL, ALU_SRA: elem_word[p*8+:8] = p2_sh_r[p*8+:8];
-        default: elem_word[p*8+:8] = p2_res_r[p*8+:8];
-      endcase
+      end else if (p2_r.op inside {ALU_SLL, ALU_SRL, ALU_SRA}) begin
+        elem_word[p*8+:8] = p2_sh_r[p*8+:8];
+      end else begin
+        elem_word[p*8+:8] = p2_res_r[p*8+:8];
+      end
     end
   end
 
@@ -550,31 +581,25 @@ module chv_alu_exec
     place_data = '0;
     place_en   = '0;
     place_sat  = 1'b0;
-    case (p2_r.kind)
-      KIND_NARROW: begin
-        half_en = (p2_r.ow == 2'd1) ? {{8{lanes_on[1]}}, {8{lanes_on[0]}}} : {16{lanes_on[0]}};
-        place_en = p2_r.part[0] ? {half_en, 16'h0000} : {16'h0000, half_en};
-        place_data = (p2_r.part[0] ? {narrow_word, 16'h0000} : {16'h0000, narrow_word}) & place_en;
-        place_sat = |(narrow_sat & lanes_on);
-      end
-      KIND_MASK: begin
-        place_en   = EG_W'(lanes_on) << p2_r.bitpos;
-        place_data = EG_W'(lane_flag & lanes_on) << p2_r.bitpos;
-      end
-      KIND_MLOGIC: begin
-        place_en   = p2_r.active;
-        place_data = p2_res_r;
-      end
-      KIND_RED: begin
-        place_en   = lane_mask(p2_r.ow);
-        place_data = red_word;
-      end
-      default: begin
-        place_en   = expand_lanes(lanes_on, p2_r.ow);
-        place_data = elem_word;
-        place_sat  = |(lane_sat & lanes_on);
-      end
-    endcase
+    if (p2_r.kind == KIND_NARROW) begin
+      half_en = (p2_r.ow == 2'd1) ? {{8{lanes_on[1]}}, {8{lanes_on[0]}}} : {16{lanes_on[0]}};
+      place_en = p2_r.part[0] ? {half_en, 16'h0000} : {16'h0000, half_en};
+      place_data = (p2_r.part[0] ? {narrow_word, 16'h0000} : {16'h0000, narrow_word}) & place_en;
+      place_sat = |(narrow_sat & lanes_on);
+    end else if (p2_r.kind == KIND_MASK) begin
+      place_en   = EG_W'(lanes_on) << p2_r.bitpos;
+      place_data = EG_W'(lane_flag & lanes_on) << p2_r.bitpos;
+    end else if (p2_r.kind == KIND_MLOGIC) begin
+      place_en   = p2_r.active;
+      place_data = p2_res_r;
+    end else if (p2_r.kind == KIND_RED) begin
+      place_en   = lane_mask(p2_r.ow);
+      place_data = red_word;
+    end else begin
+      place_en   = expand_lanes(lanes_on, p2_r.ow);
+      place_data = elem_word;
+      place_sat  = |(lane_sat & lanes_on);
+    end
   end
 
   assign gather     = (p2_r.kind inside {KIND_NARROW, KIND_MASK}) && !p2_r.grp_first;
@@ -611,5 +636,29 @@ module chv_alu_exec
   assign o_p1_entry   = p1_r.entry;
   assign o_p2_valid   = p2_valid_r;
   assign o_p2_entry   = p2_r.entry;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
+`ifndef SYNTHESIS
+  logic half_settled;
+
+  assign half_settled = i_half && !(p1_valid_r && !p1_half_r);
+
+  // Slices 2 and 3 do not switch once half width has reached stage 1
+  chv_alu_half_upper_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    half_settled && $past(half_settled) |->
+      $stable({sl_x[EG_BYTES-1:UPPER_SLICE], sl_y[EG_BYTES-1:UPPER_SLICE],
+               sl_start[EG_BYTES-1:UPPER_SLICE], sl_cin_start[EG_BYTES-1:UPPER_SLICE],
+               sl_cin[EG_BYTES-1:UPPER_SLICE], sl_eq_in[EG_BYTES-1:UPPER_SLICE],
+               sl_inv_y[EG_BYTES-1:UPPER_SLICE], sl_fn_and[EG_BYTES-1:UPPER_SLICE],
+               sl_fn_or[EG_BYTES-1:UPPER_SLICE], sl_fn_xor[EG_BYTES-1:UPPER_SLICE],
+               sl_inv_out[EG_BYTES-1:UPPER_SLICE]}));
+`endif
+  // verilator coverage_on
 
 endmodule

@@ -6,40 +6,40 @@ module chv_fpu_red
   import chv_pkg::*;
   import chv_fpu_pkg::*;
 (
-    input logic    i_clk,
-    input logic    i_rst_n,
-    input logic    i_start,
-    input logic    i_clear,
-    input fpu_op_e i_op,
+  input logic    i_clk,
+  input logic    i_rst_n,
+  input logic    i_start,
+  input logic    i_clear,
+  input fpu_op_e i_op,
 
-    // Elements from the operand stage
-    input  logic              i_scalar_valid,
-    input  logic [      15:0] i_scalar,
-    input  logic              i_elem_valid,
-    input  logic              i_elem_active,
-    input  logic [       2:0] i_elem_index,
-    input  logic [      15:0] i_elem,
-    output logic              o_elem_ready,
-    input  logic              i_finish,
+  // Elements from the operand stage
+  input  logic        i_scalar_valid,
+  input  logic [15:0] i_scalar,
+  input  logic        i_elem_valid,
+  input  logic        i_elem_active,
+  input  logic [ 2:0] i_elem_index,
+  input  logic [15:0] i_elem,
+  output logic        o_elem_ready,
+  input  logic        i_finish,
 
-    // Additions through FMA pipe 0
-    output logic                 o_fma_req,
-    input  logic                 i_adv,
-    output logic [         15:0] o_fma_a,
-    output logic [         15:0] o_fma_b,
-    output logic [RED_IDX_W-1:0] o_fma_dst,
-    input  logic                 i_res_held,
-    input  logic                 i_res_valid,
-    input  logic [RED_IDX_W-1:0] i_res_dst,
-    input  logic [         15:0] i_res_value,
-    input  logic [          4:0] i_res_fflags,
+  // Additions through FMA pipe 0
+  output logic                 o_fma_req,
+  input  logic                 i_adv,
+  output logic [         15:0] o_fma_a,
+  output logic [         15:0] o_fma_b,
+  output logic [RED_IDX_W-1:0] o_fma_dst,
+  input  logic                 i_res_held,
+  input  logic                 i_res_valid,
+  input  logic [RED_IDX_W-1:0] i_res_dst,
+  input  logic [         15:0] i_res_value,
+  input  logic [          4:0] i_res_fflags,
 
-    // Final value
-    output logic        o_result_valid,
-    output logic [15:0] o_result,
-    output logic [ 4:0] o_fflags,
-    input  logic        i_result_taken,
-    output logic        o_busy
+  // Final value
+  output logic        o_result_valid,
+  output logic [15:0] o_result,
+  output logic [ 4:0] o_fflags,
+  input  logic        i_result_taken,
+  output logic        o_busy
 );
 
   // ===========================================================================
@@ -57,12 +57,12 @@ module chv_fpu_red
     RED_WAIT  = 2'd3
   } red_state_e;
 
-  red_state_e                    state_r;
+  red_state_e                      state_r;
   logic       [RED_REGS-1:0][15:0] value_r;
   logic       [RED_REGS-1:0]       empty_r;
   logic       [RED_REGS-1:0]       inflight_r;
-  logic       [           4:0]     fflags_r;
-  logic       [           2:0]     tree_op_r;
+  logic       [         4:0]       fflags_r;
+  logic       [         2:0]       tree_op_r;
   logic                            unordered;
   logic                            ordered;
   logic                            min_op;
@@ -78,7 +78,7 @@ module chv_fpu_red
   // ===========================================================================
 
   function automatic logic [RED_IDX_W-1:0] tree_a(logic [2:0] op);
-    unique case (op)
+    case (op)
       3'd0:    return 4'd0;
       3'd1:    return 4'd2;
       3'd2:    return 4'd4;
@@ -91,7 +91,7 @@ module chv_fpu_red
   endfunction
 
   function automatic logic [RED_IDX_W-1:0] tree_b(logic [2:0] op);
-    unique case (op)
+    case (op)
       3'd0:    return 4'd1;
       3'd1:    return 4'd3;
       3'd2:    return 4'd5;
@@ -104,7 +104,7 @@ module chv_fpu_red
   endfunction
 
   function automatic logic [RED_IDX_W-1:0] tree_dst(logic [2:0] op);
-    unique case (op)
+    case (op)
       3'd0:    return 4'd8;
       3'd1:    return 4'd9;
       3'd2:    return 4'd10;
@@ -120,7 +120,7 @@ module chv_fpu_red
   logic [RED_REGS-1:0][15:0] current;
 
   always_comb begin
-    for (int k = 0; k < RED_REGS; k++) begin
+    for (int unsigned k = 0; k < RED_REGS; k++) begin
       logic arriving;
       arriving   = i_res_held && (i_res_dst == RED_IDX_W'(k));
       ready[k]   = !inflight_r[k] || arriving;
@@ -182,8 +182,8 @@ module chv_fpu_red
     end
   end
 
-  assign tree_go  = (state_r == RED_TREE) && ready[ta] && ready[tb];
-  assign tree_add = tree_go && !empty_r[ta] && !empty_r[tb];
+  assign tree_go   = (state_r == RED_TREE) && ready[ta] && ready[tb];
+  assign tree_add  = tree_go && !empty_r[ta] && !empty_r[tb];
 
   assign o_fma_req = elem_add || tree_add;
   assign o_fma_a   = elem_add ? current[elem_dst] : current[ta];
@@ -269,23 +269,26 @@ module chv_fpu_red
   // ===========================================================================
 
   assign o_result_valid = (state_r == RED_WAIT) && !inflight_r[ACC];
-  assign o_result       = (!(unordered || ordered) && is_nan16(value_r[ACC][14:0])) ? F16_QNAN :
-                          value_r[ACC];
-  assign o_fflags       = fflags_r;
-  assign o_busy         = inflight_r != '0;
+  assign o_result = (!(unordered || ordered) && is_nan16(
+      value_r[ACC][14:0]
+  )) ? F16_QNAN : value_r[ACC];
+  assign o_fflags = fflags_r;
+  assign o_busy = inflight_r != '0;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // Simulation checks, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_fpu_red_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(elem_add && tree_add));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(elem_add && tree_add));
 
   chv_fpu_red_no_reissue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fma_req |-> i_adv && (!inflight_r[o_fma_dst] || (i_res_valid && i_res_dst == o_fma_dst)));
 `endif
+  // verilator coverage_on
 
 endmodule
