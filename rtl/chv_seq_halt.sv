@@ -5,44 +5,44 @@
 module chv_seq_halt
   import chv_pkg::*;
 (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Request from the stop sequence
-  input  logic                                 i_halt_req,
-  input  logic [WIN_IDX_W-1:0]                 i_halt_entry,
+  input logic                 i_halt_req,
+  input logic [WIN_IDX_W-1:0] i_halt_entry,
 
   // Entry state
-  input  logic [WIN_DEPTH-1:0]                 i_live,
-  input  uop_t [WIN_DEPTH-1:0]                 i_uop,
-  input  logic [WIN_DEPTH-1:0]                 i_resolved,
-  input  logic [WIN_DEPTH-1:0]                 i_dispatched,
-  input  logic [WIN_DEPTH-1:0]                 i_done,
-  input  logic [WIN_DEPTH-1:0]                 i_trapped,
-  input  logic [WIN_DEPTH-1:0][VSTART_W-1:0]   i_trap_vstart,
+  input logic [WIN_DEPTH-1:0]               i_live,
+  input uop_t [WIN_DEPTH-1:0]               i_uop,
+  input logic [WIN_DEPTH-1:0]               i_resolved,
+  input logic [WIN_DEPTH-1:0]               i_dispatched,
+  input logic [WIN_DEPTH-1:0]               i_done,
+  input logic [WIN_DEPTH-1:0]               i_trapped,
+  input logic [WIN_DEPTH-1:0][VSTART_W-1:0] i_trap_vstart,
 
   // Halt reports of the units
-  input  logic [WIN_DEPTH-1:0]                 i_evt_halted,
-  input  logic [WIN_DEPTH-1:0]                 i_evt_halted_wrote,
-  input  logic [WIN_DEPTH-1:0][VSTART_W-1:0]   i_evt_halted_vstart,
+  input logic [WIN_DEPTH-1:0]               i_evt_halted,
+  input logic [WIN_DEPTH-1:0]               i_evt_halted_wrote,
+  input logic [WIN_DEPTH-1:0][VSTART_W-1:0] i_evt_halted_vstart,
 
   // Answer
-  output logic                                 o_halt,
-  output logic                                 o_halted,
-  output logic                                 o_halted_wrote,
-  output logic [VSTART_W-1:0]                  o_halted_vstart,
-  output logic                                 o_halted_done
+  output logic                o_halt,
+  output logic                o_halted,
+  output logic                o_halted_wrote,
+  output logic [VSTART_W-1:0] o_halted_vstart,
+  output logic                o_halted_done
 );
 
-  logic                   answer;
-  logic                   wrote_nxt;
-  logic [VSTART_W-1:0]    vstart_nxt;
-  logic                   done_nxt;
-  logic                   in_unit;
+  logic                answer;
+  logic                wrote_nxt;
+  logic [VSTART_W-1:0] vstart_nxt;
+  logic                done_nxt;
+  logic                in_unit;
 
   // Only the fields that set the restart point are read
   /* verilator lint_off UNUSEDSIGNAL */
-  uop_t                   target;
+  uop_t                target;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -86,7 +86,7 @@ module chv_seq_halt
   // Answer
   // ===========================================================================
 
-  assign target  = i_uop[i_halt_entry];
+  assign target = i_uop[i_halt_entry];
   assign in_unit = i_live[i_halt_entry] && i_resolved[i_halt_entry] && i_dispatched[i_halt_entry]
                 && !i_done[i_halt_entry] && !i_trapped[i_halt_entry];
 
@@ -113,7 +113,7 @@ module chv_seq_halt
         answer   = 1'b1;
         done_nxt = 1'b1;
         if (!restarts_from_zero(target.unit, target.op)) begin
-          wrote_nxt  = 1'b1;
+          wrote_nxt = 1'b1;
           vstart_nxt = finished_vstart(target.unit, target.vl, target.vstart, target.mem_nregs,
                                        target.eew[1:0]);
         end
@@ -145,12 +145,13 @@ module chv_seq_halt
   // Assertions are checked in simulation, not counted as design coverage
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_seq_halted_vstart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_halted_vstart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_halt_req && i_evt_halted[i_halt_entry] && i_evt_halted_wrote[i_halt_entry])
     |-> (i_evt_halted_vstart[i_halt_entry] >= target.vstart));
 
-  chv_seq_halted_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_halt, o_halted}));
+  chv_seq_halted_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_halt, o_halted}));
 `endif
   // verilator coverage_on
 

@@ -5,36 +5,36 @@
 module chv_seq_work
   import chv_pkg::*;
 (
-  input  logic                                              i_clk,
-  input  logic                                              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Entry state
-  input  logic [WIN_DEPTH-1:0]                              i_live,
-  input  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]               i_older,
-  input  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]               i_overlap,
-  input  uop_t [WIN_DEPTH-1:0]                              i_uop,
-  input  logic [WIN_DEPTH-1:0]                              i_done,
-  input  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_ptr,
-  input  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              i_wr_ptr,
+  input logic [WIN_DEPTH-1:0]                                 i_live,
+  input logic [WIN_DEPTH-1:0][ WIN_DEPTH-1:0]                 i_older,
+  input logic [WIN_DEPTH-1:0][ WIN_DEPTH-1:0]                 i_overlap,
+  input uop_t [WIN_DEPTH-1:0]                                 i_uop,
+  input logic [WIN_DEPTH-1:0]                                 i_done,
+  input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_ptr,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_ptr,
 
   // Bound within the commit limit
-  output logic [WIN_DEPTH-1:0]                              o_ready
+  output logic [WIN_DEPTH-1:0] o_ready
 );
 
   // ===========================================================================
   // Rates
   // ===========================================================================
 
-  localparam int unsigned WORK_W    = BOUND_W + 4;
+  localparam int unsigned WORK_W = BOUND_W + 4;
   localparam int unsigned BOUND_MAX = (1 << BOUND_W) - 1;
   localparam int unsigned PORT_LOSS = 3;
-  localparam int unsigned LSU_LAT   = 2;
+  localparam int unsigned LSU_LAT = 2;
 
   // Pipeline depth per unit, from operand grant to write grant
-  localparam int unsigned DEPTH_ALU  = 5;
-  localparam int unsigned DEPTH_MUL  = 7;
-  localparam int unsigned DEPTH_FPU  = 5;
-  localparam int unsigned DEPTH_LSU  = 2;
+  localparam int unsigned DEPTH_ALU = 5;
+  localparam int unsigned DEPTH_MUL = 7;
+  localparam int unsigned DEPTH_FPU = 5;
+  localparam int unsigned DEPTH_LSU = 2;
   localparam int unsigned DEPTH_PERM = 5;
 
   localparam int unsigned RED_FOLD_ALU = 4;
@@ -42,7 +42,7 @@ module chv_seq_work
 
   logic [WIN_DEPTH-1:0][BOUND_W-1:0] own_work_r, own_work_nxt;
   logic [WIN_DEPTH-1:0][BOUND_W-1:0] bound_r, bound_nxt;
-  logic [WIN_DEPTH-1:0]              ready_r, ready_nxt;
+  logic [WIN_DEPTH-1:0] ready_r, ready_nxt;
 
   function automatic logic [EG_LIMIT_W-1:0] eg_left(logic [EG_ADDR_W-1:0] hi,
                                                     logic [EG_LIMIT_W-1:0] ptr);
@@ -113,9 +113,12 @@ module chv_seq_work
       end else if (i_done[e]) begin
         own_work_nxt[e] = '0;
       end else begin
-        own_work_nxt[e] = saturate(WORK_W'(left) * WORK_W'(beats_per_eg(i_uop[e].unit, i_uop[e].op,
-                                                                          i_uop[e].vtype.vsew))
-                                   + fixed_work(i_uop[e].unit, i_uop[e].op));
+        own_work_nxt[e] = saturate(
+          WORK_W'(left) * WORK_W'(beats_per_eg(
+            i_uop[e].unit, i_uop[e].op, i_uop[e].vtype.vsew
+          )) + fixed_work(
+            i_uop[e].unit, i_uop[e].op)
+        );
       end
     end
   end

@@ -5,132 +5,132 @@
 module chv_sequencer
   import chv_pkg::*;
 (
-  input  logic                                              i_clk,
-  input  logic                                              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Allocation
-  input  logic                                              i_alloc_valid,
-  input  uop_t                                              i_alloc_uop,
-  output logic                                              o_alloc_ready,
-  output logic [WIN_PTR_W-1:0]                              o_alloc_ptr,
+  input  logic                 i_alloc_valid,
+  input  uop_t                 i_alloc_uop,
+  output logic                 o_alloc_ready,
+  output logic [WIN_PTR_W-1:0] o_alloc_ptr,
 
   // Resolve, commit and flush
-  input  logic                                              i_resolve_ok,
-  input  logic [WIN_IDX_W-1:0]                              i_resolve_entry,
-  input  logic                                              i_commit,
-  input  logic [WIN_IDX_W-1:0]                              i_commit_entry,
-  input  logic                                              i_flush,
-  input  logic [WIN_PTR_W-1:0]                              i_flush_ptr,
+  input logic                 i_resolve_ok,
+  input logic [WIN_IDX_W-1:0] i_resolve_entry,
+  input logic                 i_commit,
+  input logic [WIN_IDX_W-1:0] i_commit_entry,
+  input logic                 i_flush,
+  input logic [WIN_PTR_W-1:0] i_flush_ptr,
 
   // Interrupt stop
-  input  logic                                              i_halt_req,
-  input  logic [WIN_IDX_W-1:0]                              i_halt_entry,
-  output logic                                              o_halt,
-  output logic [WIN_IDX_W-1:0]                              o_halt_entry,
-  output logic                                              o_halted,
-  output logic                                              o_halted_wrote,
-  output logic [VSTART_W-1:0]                               o_halted_vstart,
-  output logic                                              o_halted_done,
+  input  logic                 i_halt_req,
+  input  logic [WIN_IDX_W-1:0] i_halt_entry,
+  output logic                 o_halt,
+  output logic [WIN_IDX_W-1:0] o_halt_entry,
+  output logic                 o_halted,
+  output logic                 o_halted_wrote,
+  output logic [ VSTART_W-1:0] o_halted_vstart,
+  output logic                 o_halted_done,
 
   // Entry status
-  output logic [WIN_DEPTH-1:0]                              o_commit_ok,
-  output logic [WIN_DEPTH-1:0]                              o_trapped,
-  output cause_e [WIN_DEPTH-1:0]                            o_trap_cause,
-  output logic [WIN_DEPTH-1:0][XLEN-1:0]                    o_trap_tval,
-  output logic [WIN_DEPTH-1:0][VSTART_W-1:0]                o_trap_vstart,
-  output logic [WIN_DEPTH-1:0][XLEN-1:0]                    o_result,
-  output logic                                              o_ff_vl_valid,
-  output logic [WIN_IDX_W-1:0]                              o_ff_vl_entry,
-  output logic [VL_W-1:0]                                   o_ff_vl_value,
-  output logic                                              o_empty,
-  output logic                                              o_store_pending,
-  output logic                                              o_access_pending,
+  output logic   [WIN_DEPTH-1:0]               o_commit_ok,
+  output logic   [WIN_DEPTH-1:0]               o_trapped,
+  output cause_e [WIN_DEPTH-1:0]               o_trap_cause,
+  output logic   [WIN_DEPTH-1:0][    XLEN-1:0] o_trap_tval,
+  output logic   [WIN_DEPTH-1:0][VSTART_W-1:0] o_trap_vstart,
+  output logic   [WIN_DEPTH-1:0][    XLEN-1:0] o_result,
+  output logic                                 o_ff_vl_valid,
+  output logic   [WIN_IDX_W-1:0]               o_ff_vl_entry,
+  output logic   [     VL_W-1:0]               o_ff_vl_value,
+  output logic                                 o_empty,
+  output logic                                 o_store_pending,
+  output logic                                 o_access_pending,
 
   // Dispatch and unit events
-  output logic [NUM_UNITS-1:0]                              o_disp_valid,
-  output logic [NUM_UNITS-1:0][WIN_IDX_W-1:0]               o_disp_entry,
-  output uop_t [NUM_UNITS-1:0]                              o_disp_uop,
-  input  logic [NUM_UNITS-1:0]                              i_disp_ready,
-  input  unit_evt_t [NUM_UNITS-1:0]                         i_unit_evt,
-  input  vrf_rd_req_t [NUM_UNITS-1:0]                       i_rd_evt,
-  input  vrf_wr_req_t [NUM_UNITS-1:0]                       i_wr_evt,
+  output logic        [NUM_UNITS-1:0]                o_disp_valid,
+  output logic        [NUM_UNITS-1:0][WIN_IDX_W-1:0] o_disp_entry,
+  output uop_t        [NUM_UNITS-1:0]                o_disp_uop,
+  input  logic        [NUM_UNITS-1:0]                i_disp_ready,
+  input  unit_evt_t   [NUM_UNITS-1:0]                i_unit_evt,
+  input  vrf_rd_req_t [NUM_UNITS-1:0]                i_rd_evt,
+  input  vrf_wr_req_t [NUM_UNITS-1:0]                i_wr_evt,
 
   // Chaining
-  output logic [WIN_IDX_W-1:0]                              o_head,
-  output logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] o_rd_limit,
-  output logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              o_wr_limit,
-  output logic [WIN_DEPTH-1:0]                              o_may_write,
-  output logic [WIN_DEPTH-1:0]                              o_flush_mask
+  output logic [WIN_IDX_W-1:0]                                 o_head,
+  output logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] o_rd_limit,
+  output logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 o_wr_limit,
+  output logic [WIN_DEPTH-1:0]                                 o_may_write,
+  output logic [WIN_DEPTH-1:0]                                 o_flush_mask
 );
 
   // ===========================================================================
   // Window pointers
   // ===========================================================================
 
-  logic [WIN_PTR_W-1:0]                 head_ptr_r, head_ptr_nxt;
-  logic [WIN_PTR_W-1:0]                 tail_ptr_r, tail_ptr_nxt;
-  logic [WIN_PTR_W-1:0]                 count, count_nxt;
-  logic [WIN_PTR_W-1:0]                 flush_depth;
-  logic [WIN_IDX_W-1:0]                 head_idx, head_idx_nxt;
-  logic [WIN_IDX_W-1:0]                 tail_idx;
-  logic                                 alloc_fire;
-  logic                                 free_head;
+  logic [WIN_PTR_W-1:0] head_ptr_r, head_ptr_nxt;
+  logic [WIN_PTR_W-1:0] tail_ptr_r, tail_ptr_nxt;
+  logic [WIN_PTR_W-1:0] count, count_nxt;
+  logic [WIN_PTR_W-1:0] flush_depth;
+  logic [WIN_IDX_W-1:0] head_idx, head_idx_nxt;
+  logic [WIN_IDX_W-1:0] tail_idx;
+  logic                 alloc_fire;
+  logic                 free_head;
 
-  logic [WIN_DEPTH-1:0]                 live, live_nxt;
-  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]  older, older_nxt;
+  logic [WIN_DEPTH-1:0] live, live_nxt;
+  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0] older, older_nxt;
 
   // ===========================================================================
   // Entry state
   // ===========================================================================
 
-  uop_t [WIN_DEPTH-1:0]                               uop_r, uop_nxt;
-  logic [WIN_DEPTH-1:0]                               resolved_r, resolved_nxt;
-  logic [WIN_DEPTH-1:0]                               committed_r, committed_nxt;
-  logic [WIN_DEPTH-1:0]                               dispatched_r, dispatched_nxt;
-  logic [WIN_DEPTH-1:0]                               done_r, done_nxt;
-  logic [WIN_DEPTH-1:0]                               trap_free_r, trap_free_nxt;
-  logic [WIN_DEPTH-1:0]                               trapped_r, trapped_nxt;
-  cause_e [WIN_DEPTH-1:0]                             cause_r, cause_nxt;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     tval_r, tval_nxt;
-  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 trap_vstart_r, trap_vstart_nxt;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     result_r, result_nxt;
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_r, rd_ptr_nxt;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_r, wr_ptr_nxt;
+  uop_t [WIN_DEPTH-1:0] uop_r, uop_nxt;
+  logic [WIN_DEPTH-1:0] resolved_r, resolved_nxt;
+  logic [WIN_DEPTH-1:0] committed_r, committed_nxt;
+  logic [WIN_DEPTH-1:0] dispatched_r, dispatched_nxt;
+  logic [WIN_DEPTH-1:0] done_r, done_nxt;
+  logic [WIN_DEPTH-1:0] trap_free_r, trap_free_nxt;
+  logic [WIN_DEPTH-1:0] trapped_r, trapped_nxt;
+  cause_e [WIN_DEPTH-1:0] cause_r, cause_nxt;
+  logic [WIN_DEPTH-1:0][XLEN-1:0] tval_r, tval_nxt;
+  logic [WIN_DEPTH-1:0][VSTART_W-1:0] trap_vstart_r, trap_vstart_nxt;
+  logic [WIN_DEPTH-1:0][XLEN-1:0] result_r, result_nxt;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_ptr_r, rd_ptr_nxt;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] wr_ptr_r, wr_ptr_nxt;
 
   // Events routed to entries
-  logic [WIN_DEPTH-1:0]                               evt_done;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     evt_result;
-  logic [WIN_DEPTH-1:0]                               evt_trap_free;
-  logic [WIN_DEPTH-1:0]                               evt_trap;
-  cause_e [WIN_DEPTH-1:0]                             evt_cause;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     evt_tval;
-  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 evt_vstart;
-  logic [WIN_DEPTH-1:0][RD_SLOTS-1:0]                 evt_rd;
-  logic [WIN_DEPTH-1:0][RD_SLOTS-1:0][EG_ADDR_W-1:0]  evt_rd_addr;
-  logic [WIN_DEPTH-1:0]                               evt_wr;
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0]                evt_wr_addr;
-  logic [WIN_DEPTH-1:0]                               disp_fire;
-  logic [WIN_DEPTH-1:0]                               evt_halted;
-  logic [WIN_DEPTH-1:0]                               evt_halted_wrote;
-  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 evt_halted_vstart;
+  logic   [WIN_DEPTH-1:0]                               evt_done;
+  logic   [WIN_DEPTH-1:0][     XLEN-1:0]                evt_result;
+  logic   [WIN_DEPTH-1:0]                               evt_trap_free;
+  logic   [WIN_DEPTH-1:0]                               evt_trap;
+  cause_e [WIN_DEPTH-1:0]                               evt_cause;
+  logic   [WIN_DEPTH-1:0][     XLEN-1:0]                evt_tval;
+  logic   [WIN_DEPTH-1:0][ VSTART_W-1:0]                evt_vstart;
+  logic   [WIN_DEPTH-1:0][ RD_SLOTS-1:0]                evt_rd;
+  logic   [WIN_DEPTH-1:0][ RD_SLOTS-1:0][EG_ADDR_W-1:0] evt_rd_addr;
+  logic   [WIN_DEPTH-1:0]                               evt_wr;
+  logic   [WIN_DEPTH-1:0][EG_ADDR_W-1:0]                evt_wr_addr;
+  logic   [WIN_DEPTH-1:0]                               disp_fire;
+  logic   [WIN_DEPTH-1:0]                               evt_halted;
+  logic   [WIN_DEPTH-1:0]                               evt_halted_wrote;
+  logic   [WIN_DEPTH-1:0][ VSTART_W-1:0]                evt_halted_vstart;
 
   // Chaining and commit state
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_r, rd_limit_nxt;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_r, wr_limit_nxt;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit_r, rd_limit_nxt;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] wr_limit_r, wr_limit_nxt;
 
   localparam int unsigned TERMS_PER_ENTRY = NUM_SRC + 1;
-  localparam int unsigned NUM_PTRS        = WIN_DEPTH * TERMS_PER_ENTRY;
-  localparam int unsigned NUM_TERMS       = NUM_PTRS + 1;
+  localparam int unsigned NUM_PTRS = WIN_DEPTH * TERMS_PER_ENTRY;
+  localparam int unsigned NUM_TERMS = NUM_PTRS + 1;
 
-  logic [NUM_TERMS-1:0][EG_LIMIT_W-1:0]               term_ptr;
-  logic [NUM_TERMS-1:0][NUM_TERMS-1:0]                term_first;
-  logic [WIN_DEPTH-1:0]                               may_write_r, may_write_nxt;
-  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]                overlap;
-  logic [WIN_DEPTH-1:0]                               bound_ready;
+  logic [NUM_TERMS-1:0][EG_LIMIT_W-1:0] term_ptr;
+  logic [NUM_TERMS-1:0][ NUM_TERMS-1:0] term_first;
+  logic [WIN_DEPTH-1:0] may_write_r, may_write_nxt;
+  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0] overlap;
+  logic [WIN_DEPTH-1:0]                bound_ready;
 
-  logic                                               ff_vl_valid_r, ff_vl_valid_nxt;
-  logic [WIN_IDX_W-1:0]                               ff_vl_entry_r, ff_vl_entry_nxt;
-  logic [VL_W-1:0]                                    ff_vl_value_r, ff_vl_value_nxt;
+  logic ff_vl_valid_r, ff_vl_valid_nxt;
+  logic [WIN_IDX_W-1:0] ff_vl_entry_r, ff_vl_entry_nxt;
+  logic [VL_W-1:0] ff_vl_value_r, ff_vl_value_nxt;
 
   // ===========================================================================
   // Helpers
@@ -148,7 +148,7 @@ module chv_sequencer
                                                      logic [WIN_PTR_W-1:0] fill);
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       logic [WIN_IDX_W-1:0] age;
-      age            = WIN_IDX_W'(e) - head;
+      age          = WIN_IDX_W'(e) - head;
       live_mask[e] = {1'b0, age} < fill;
     end
   endfunction
@@ -158,8 +158,7 @@ module chv_sequencer
                                                                     logic [WIN_DEPTH-1:0] valid);
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-        age_order[e][o] = valid[e] && valid[o]
-                       && ((WIN_IDX_W'(o) - head) < (WIN_IDX_W'(e) - head));
+        age_order[e][o] = valid[e] && valid[o] && ((WIN_IDX_W'(o) - head) < (WIN_IDX_W'(e) - head));
       end
     end
   endfunction
@@ -192,11 +191,11 @@ module chv_sequencer
     end
   end
 
-  assign live  = live_mask(head_idx, count);
-  assign older = age_order(head_idx, live);
+  assign live         = live_mask(head_idx, count);
+  assign older        = age_order(head_idx, live);
 
-  assign free_head  = live[head_idx] && done_r[head_idx] && committed_r[head_idx];
-  assign alloc_fire = i_alloc_valid && o_alloc_ready && !i_flush;
+  assign free_head    = live[head_idx] && done_r[head_idx] && committed_r[head_idx];
+  assign alloc_fire   = i_alloc_valid && o_alloc_ready && !i_flush;
 
   // A flush pulls the tail back to the flush pointer and drops any allocation
   // offered in the same cycle, because that instruction is younger still.
@@ -205,8 +204,8 @@ module chv_sequencer
   assign count_nxt    = tail_ptr_nxt - head_ptr_nxt;
   assign head_idx_nxt = head_ptr_nxt[WIN_IDX_W-1:0];
 
-  assign live_nxt  = live_mask(head_idx_nxt, count_nxt);
-  assign older_nxt = age_order(head_idx_nxt, live_nxt);
+  assign live_nxt     = live_mask(head_idx_nxt, count_nxt);
+  assign older_nxt    = age_order(head_idx_nxt, live_nxt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -263,17 +262,17 @@ module chv_sequencer
   // An event counts only if it names a live entry owned by the sending unit.
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      evt_done[e]      = 1'b0;
-      evt_result[e]    = '0;
-      evt_trap_free[e] = 1'b0;
-      evt_trap[e]      = 1'b0;
-      evt_cause[e]     = CAUSE_ILLEGAL_INSTR;
-      evt_tval[e]      = '0;
-      evt_vstart[e]    = '0;
-      evt_rd[e]        = '0;
-      evt_rd_addr[e]   = '0;
-      evt_wr[e]        = 1'b0;
-      evt_wr_addr[e]   = '0;
+      evt_done[e]          = 1'b0;
+      evt_result[e]        = '0;
+      evt_trap_free[e]     = 1'b0;
+      evt_trap[e]          = 1'b0;
+      evt_cause[e]         = CAUSE_ILLEGAL_INSTR;
+      evt_tval[e]          = '0;
+      evt_vstart[e]        = '0;
+      evt_rd[e]            = '0;
+      evt_rd_addr[e]       = '0;
+      evt_wr[e]            = 1'b0;
+      evt_wr_addr[e]       = '0;
       evt_halted[e]        = 1'b0;
       evt_halted_wrote[e]  = 1'b0;
       evt_halted_vstart[e] = '0;
@@ -359,8 +358,9 @@ module chv_sequencer
 
       // Progress pointers
       for (int unsigned k = 0; k < RD_SLOTS; k++) begin
-        if (evt_rd[e][k] && !uop_r[e].src[k].whole
-            && (eg_next(evt_rd_addr[e][k]) > rd_ptr_r[e][k])) begin
+        if (evt_rd[e][k] && !uop_r[e].src[k].whole && (eg_next(
+                evt_rd_addr[e][k]
+            ) > rd_ptr_r[e][k])) begin
           rd_ptr_nxt[e][k] = eg_next(evt_rd_addr[e][k]);
         end
       end
@@ -444,9 +444,9 @@ module chv_sequencer
   always_comb begin
     for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
       for (int unsigned k = 0; k < NUM_SRC; k++) begin
-        term_ptr[o*TERMS_PER_ENTRY + k] = rd_ptr_r[o][k];
+        term_ptr[o*TERMS_PER_ENTRY+k] = rd_ptr_r[o][k];
       end
-      term_ptr[o*TERMS_PER_ENTRY + NUM_SRC] = wr_ptr_r[o];
+      term_ptr[o*TERMS_PER_ENTRY+NUM_SRC] = wr_ptr_r[o];
     end
     term_ptr[NUM_PTRS] = EG_LIMIT_W'(NUM_EGS);
 
@@ -463,10 +463,10 @@ module chv_sequencer
   // cycle after its first full cycle in the window.
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic                                   keep;
-      logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]   per_older;
-      logic [NUM_TERMS-1:0]                   wr_hit;
-      logic [EG_LIMIT_W-1:0]                  wr_min;
+      logic                                  keep;
+      logic [ WIN_DEPTH-1:0][EG_LIMIT_W-1:0] per_older;
+      logic [ NUM_TERMS-1:0]                 wr_hit;
+      logic [EG_LIMIT_W-1:0]                 wr_min;
       keep = live[e] && !o_flush_mask[e] && !(free_head && (head_idx == WIN_IDX_W'(e)));
 
       // Read after write
@@ -478,8 +478,7 @@ module chv_sequencer
           end
         end
         rd_limit_nxt[e][k] = keep ? limit_min(limit_min(per_older[0], per_older[1]),
-                                              limit_min(per_older[2], per_older[3]))
-                                  : '0;
+                                              limit_min(per_older[2], per_older[3])) : '0;
       end
 
       // Write after write and write after read
@@ -487,14 +486,14 @@ module chv_sequencer
       for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
         if (older[e][o] && !done_r[o]) begin
           for (int unsigned k = 0; k < NUM_SRC; k++) begin
-            wr_hit[o*TERMS_PER_ENTRY + k] = ranges_meet(uop_r[o].src[k], uop_r[e].dst);
+            wr_hit[o*TERMS_PER_ENTRY+k] = ranges_meet(uop_r[o].src[k], uop_r[e].dst);
           end
-          wr_hit[o*TERMS_PER_ENTRY + NUM_SRC] = ranges_meet(uop_r[o].dst, uop_r[e].dst);
+          wr_hit[o*TERMS_PER_ENTRY+NUM_SRC] = ranges_meet(uop_r[o].dst, uop_r[e].dst);
         end
       end
       wr_hit[NUM_PTRS] = !(&wr_hit[NUM_PTRS-1:0]);
 
-      wr_min = '0;
+      wr_min           = '0;
       for (int unsigned t = 0; t < NUM_TERMS; t++) begin
         if (wr_hit[t] && &(~wr_hit | term_first[t])) wr_min |= term_ptr[t];
       end
@@ -528,25 +527,24 @@ module chv_sequencer
       for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
         overlap[e][o] = ranges_meet(uop_r[o].dst, uop_r[e].dst);
         for (int unsigned k = 0; k < NUM_SRC; k++) begin
-          overlap[e][o] = overlap[e][o]
-                       || ranges_meet(uop_r[o].dst, uop_r[e].src[k])
-                       || ranges_meet(uop_r[o].src[k], uop_r[e].dst);
+          overlap[e][o] = overlap[e][o] || ranges_meet(uop_r[o].dst, uop_r[e].src[k]) ||
+              ranges_meet(uop_r[o].src[k], uop_r[e].dst);
         end
       end
     end
   end
 
   chv_seq_work u_work (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_live     (live),
-    .i_older    (older),
-    .i_overlap  (overlap),
-    .i_uop      (uop_r),
-    .i_done     (done_r),
-    .i_rd_ptr   (rd_ptr_r),
-    .i_wr_ptr   (wr_ptr_r),
-    .o_ready    (bound_ready)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_live   (live),
+    .i_older  (older),
+    .i_overlap(overlap),
+    .i_uop    (uop_r),
+    .i_done   (done_r),
+    .i_rd_ptr (rd_ptr_r),
+    .i_wr_ptr (wr_ptr_r),
+    .o_ready  (bound_ready)
   );
 
   // ===========================================================================
@@ -596,25 +594,25 @@ module chv_sequencer
   // ===========================================================================
 
   chv_seq_halt u_halt (
-    .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_halt_req          (i_halt_req),
-    .i_halt_entry        (i_halt_entry),
-    .i_live              (live),
-    .i_uop               (uop_r),
-    .i_resolved          (resolved_r),
-    .i_dispatched        (dispatched_r),
-    .i_done              (done_r),
-    .i_trapped           (trapped_r),
-    .i_trap_vstart       (trap_vstart_r),
-    .i_evt_halted        (evt_halted),
-    .i_evt_halted_wrote  (evt_halted_wrote),
-    .i_evt_halted_vstart (evt_halted_vstart),
-    .o_halt              (o_halt),
-    .o_halted            (o_halted),
-    .o_halted_wrote      (o_halted_wrote),
-    .o_halted_vstart     (o_halted_vstart),
-    .o_halted_done       (o_halted_done)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_halt_req         (i_halt_req),
+    .i_halt_entry       (i_halt_entry),
+    .i_live             (live),
+    .i_uop              (uop_r),
+    .i_resolved         (resolved_r),
+    .i_dispatched       (dispatched_r),
+    .i_done             (done_r),
+    .i_trapped          (trapped_r),
+    .i_trap_vstart      (trap_vstart_r),
+    .i_evt_halted       (evt_halted),
+    .i_evt_halted_wrote (evt_halted_wrote),
+    .i_evt_halted_vstart(evt_halted_vstart),
+    .o_halt             (o_halt),
+    .o_halted           (o_halted),
+    .o_halted_wrote     (o_halted_wrote),
+    .o_halted_vstart    (o_halted_vstart),
+    .o_halted_done      (o_halted_done)
   );
 
   assign o_halt_entry = i_halt_entry;
@@ -657,33 +655,50 @@ module chv_sequencer
   // Assertions are checked in simulation, not counted as design coverage
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_seq_no_alloc_when_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_no_alloc_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alloc_ready |-> (count < WIN_PTR_W'(WIN_DEPTH)));
 
-  chv_seq_no_alloc_in_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_no_alloc_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush |-> !(i_alloc_valid && o_alloc_ready));
 
-  chv_seq_count_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count <= WIN_PTR_W'(WIN_DEPTH));
+  chv_seq_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= WIN_PTR_W'(WIN_DEPTH));
 
-  chv_seq_flush_ptr_in_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flush |-> (flush_depth <= count));
+  chv_seq_flush_ptr_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> (flush_depth <= count));
 
-  chv_seq_flush_keeps_committed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_flush_keeps_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush |-> ((o_flush_mask & committed_r) == '0));
 
-  chv_seq_commit_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_commit_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit |-> o_commit_ok[i_commit_entry]);
 
-  chv_seq_resolve_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_resolve_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_resolve_ok |-> (live[i_resolve_entry] || (alloc_fire && (i_resolve_entry == tail_idx))));
 
-  chv_seq_one_writer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(may_write_r & ~committed_r & live));
+  chv_seq_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      may_write_r & ~committed_r & live
+  ));
 
-  chv_seq_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_alloc_ready, o_disp_valid, o_commit_ok, o_trapped, o_may_write,
-                 o_flush_mask, o_ff_vl_valid, o_empty}));
+  chv_seq_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {
+        o_alloc_ready,
+        o_disp_valid,
+        o_commit_ok,
+        o_trapped,
+        o_may_write,
+        o_flush_mask,
+        o_ff_vl_valid,
+        o_empty
+      }
+  ));
 
   // Entries whose unit has reported a halt
   logic [WIN_DEPTH-1:0] halted_r;
@@ -702,30 +717,37 @@ module chv_sequencer
     end
   end
 
-  chv_seq_halt_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_halt_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_halt |-> live[o_halt_entry] && resolved_r[o_halt_entry] && dispatched_r[o_halt_entry]);
 
-  chv_seq_halt_uncommitted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_halt_uncommitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_halt_req |-> !committed_r[i_halt_entry] && !(i_commit && (i_commit_entry == i_halt_entry)));
 
-  chv_seq_halt_no_alloc : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_halt_req |-> !alloc_fire);
+  chv_seq_halt_no_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_halt_req |-> !alloc_fire);
 
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit_checks
-    chv_seq_disp_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_disp_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[u] |-> (live[o_disp_entry[u]] && !dispatched_r[o_disp_entry[u]]));
 
-    chv_seq_no_write_after_halt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_no_write_after_halt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_evt[u].valid |-> !halted_r[i_wr_evt[u].entry]);
 
-    chv_seq_write_permitted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_write_permitted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_evt[u].valid |-> o_may_write[i_wr_evt[u].entry]);
 
-    chv_seq_write_in_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_write_in_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_evt[u].valid |-> ({1'b0, i_wr_evt[u].addr} < o_wr_limit[i_wr_evt[u].entry]));
 
     for (genvar k = 0; k < RD_SLOTS; k++) begin : g_slot
-      chv_seq_read_in_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chv_seq_read_in_limit :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_rd_evt[u].valid && i_rd_evt[u].slot_valid[k])
         |-> ({1'b0, i_rd_evt[u].addr[k]} < o_rd_limit[i_rd_evt[u].entry][k]));
     end
@@ -733,10 +755,10 @@ module chv_sequencer
 
   // Shadow copies for the monotonic checks. Verilator samples a combinational
   // antecedent after the edge, so the checks compare registers only.
-  logic [WIN_DEPTH-1:0]                               stayed_r;
-  logic [WIN_DEPTH-1:0]                               committed_prev_r;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_prev_r;
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_prev_r;
+  logic [WIN_DEPTH-1:0]                                 stayed_r;
+  logic [WIN_DEPTH-1:0]                                 committed_prev_r;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 wr_ptr_prev_r;
+  logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_ptr_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -755,27 +777,37 @@ module chv_sequencer
   end
 
   for (genvar e = 0; e < WIN_DEPTH; e++) begin : g_entry_checks
-    chv_seq_committed_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_committed_monotonic :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (stayed_r[e] && committed_prev_r[e]) |-> committed_r[e]);
 
-    chv_seq_commit_needs_resolve : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_commit_needs_resolve :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (live[e] && committed_r[e]) |-> resolved_r[e]);
 
-    chv_seq_wr_ptr_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_wr_ptr_monotonic :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stayed_r[e] |-> (wr_ptr_r[e] >= wr_ptr_prev_r[e]));
 
-    chv_seq_wr_ptr_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_wr_ptr_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (live[e] && uop_r[e].dst.valid)
-      |-> ((wr_ptr_r[e] >= {1'b0, uop_r[e].dst.lo}) && (wr_ptr_r[e] <= eg_next(uop_r[e].dst.hi))));
+      |-> ((wr_ptr_r[e] >= {1'b0, uop_r[e].dst.lo}) && (wr_ptr_r[e] <= eg_next(
+        uop_r[e].dst.hi
+    ))));
 
     for (genvar k = 0; k < NUM_SRC; k++) begin : g_operand
-      chv_seq_rd_ptr_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chv_seq_rd_ptr_monotonic :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         stayed_r[e] |-> (rd_ptr_r[e][k] >= rd_ptr_prev_r[e][k]));
 
-      chv_seq_rd_ptr_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chv_seq_rd_ptr_in_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (live[e] && uop_r[e].src[k].valid)
         |-> ((rd_ptr_r[e][k] >= {1'b0, uop_r[e].src[k].lo})
-             && (rd_ptr_r[e][k] <= eg_next(uop_r[e].src[k].hi))));
+             && (rd_ptr_r[e][k] <= eg_next(
+          uop_r[e].src[k].hi
+      ))));
     end
   end
 `endif
