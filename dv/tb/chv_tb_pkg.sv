@@ -12,6 +12,7 @@ package chv_tb_pkg;
   `include "chv_tb_pmp.svh"
   `include "chv_tb_scoreboard.svh"
   `include "chv_tb_core.svh"
+  `include "chv_tb_cov.svh"
   `include "chv_tb_env.svh"
 
 endpackage
