@@ -15,6 +15,7 @@ class chv_tb_env;
   chv_tb_pmp        pmp;
   chv_tb_scoreboard scoreboard;
   chv_tb_core       core;
+  chv_tb_cov        cov;
   chv_ref_model     model;
   chv_mem_image     dut_image;
   chv_mem_image     initial_image;
@@ -56,6 +57,7 @@ class chv_tb_env;
     pmp        = new(vif, cfg, meter);
     scoreboard = new(model, dut_image);
     core       = new(vif, cfg, meter, scoreboard, dut_image);
+    cov        = new(vif, core, model);
     pmp.apply(model);
     if (cfg.error_enable) model.set_error_region(cfg.error_lo, cfg.error_hi);
 
@@ -132,6 +134,7 @@ class chv_tb_env;
       end
 
       @(negedge vif.clk);
+      cov.sample(cycle);
       if (vif.rst_n) begin
         mem.sample(cycle);
         pmp.sample();
