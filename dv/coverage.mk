@@ -12,6 +12,10 @@ COV_LOGS    := $(COV_BUILD)/logs
 COV_MERGED  := $(COV_BUILD)/merged.dat
 COV_WAIVERS := dv/coverage_waivers.txt
 COV_REPORT  := python3 dv/coverage_report.py
+COV_VERDICT := python3 dv/coverage_verdict.py
+COV_INFO    := $(COV_BUILD)/all.info
+COV_RTL     := $(COV_BUILD)/rtl.info
+COV_LCOV    := lcov --rc branch_coverage=1
 COV_GOAL    ?= 90
 COV_JOBS    ?= 8
 
@@ -32,10 +36,16 @@ COV_TOP_TESTS   := $(filter-out %_random_state,$(TOP_TESTS)) \
 
 COV_ARGS_cov_trap_ctrl := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f
 
-# Random programs, legal and with illegal arithmetic
+# Random programs, legal, with illegal arithmetic and with stops
 COV_GEN_SEEDS      ?= $(shell seq 1 40)
 COV_GEN_TRAP_SEEDS ?= $(shell seq 41 60)
+COV_GEN_STOP_SEEDS ?= $(shell seq 61 68)
+COV_GEN_PMP_SEEDS  ?= $(shell seq 69 84)
 COV_GEN_ARGS       := $(TOP_ARGS) +HALF=2
+
+# Two PMP deny regions in the data that random accesses mostly touch, so that
+# access faults come in every access mode, at the first and at later elements
+COV_GEN_PMP_ARGS   := +PMP_DENY0_LO=8040 +PMP_DENY0_HI=80bf +PMP_DENY1_LO=8300 +PMP_DENY1_HI=83ff +GEN_MODES=60
 
 # Unit testbenches, each on a few seeds of its random stimulus
 COV_UNITS      := vrf lsu alu sequencer mul fpu permute
@@ -67,7 +77,8 @@ define COV_UNIT_BUILD
 $(COV_BUILD)/unit_$(1)/tb: dv/unit/chv_$(1)_tb.sv dv/unit/chv_unit_harness.svh $(shell sed 's|^|$(dir $(RTL_LIST))|' $(RTL_LIST))
 	@mkdir -p $(COV_BUILD)
 	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 $(COV_OPTIONS) \
-	  --top-module chv_$(1)_tb -F $(RTL_LIST) +incdir+dv/unit dv/unit/chv_$(1)_tb.sv -Mdir $(COV_BUILD)/unit_$(1) -o tb \
+	  --top-module chv_$(1)_tb -F $(abspath $(RTL_LIST)) +incdir+$(abspath dv/unit) $(abspath dv/unit/chv_$(1)_tb.sv) \
+	  -Mdir $(COV_BUILD)/unit_$(1) -o tb \
 	  > $(COV_BUILD)/unit_$(1).build.log 2>&1 || { tail -n 20 $(COV_BUILD)/unit_$(1).build.log; exit 1; }
 endef
 
@@ -110,6 +121,12 @@ $(foreach s,$(COV_GEN_SEEDS),$(eval $(call COV_RUN,top-random-$(s),$(COV_TOP_BIN
 $(foreach s,$(COV_GEN_TRAP_SEEDS),$(eval $(call COV_RUN,top-random-trap-$(s),$(COV_TOP_BIN),\
   +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) +GEN_ILLEGAL=10,$(COV_TOP_PASS))))
 
+$(foreach s,$(COV_GEN_STOP_SEEDS),$(eval $(call COV_RUN,top-random-stop-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) +STOP_PCT=4,$(COV_TOP_PASS))))
+
+$(foreach s,$(COV_GEN_PMP_SEEDS),$(eval $(call COV_RUN,top-random-pmp-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) $(COV_GEN_PMP_ARGS),$(COV_TOP_PASS))))
+
 $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(eval $(call COV_RUN,unit-$(u)-$(s),\
   $(COV_BUILD)/unit_$(u)/tb,+verilator+seed+$(s) $(COV_UNIT_ARGS_$(u)),$(COV_UNIT_PASS),\
   $(if $(COV_UNIT_ARGS_$(u)),$(COV_FP16_VECTORS))))))
@@ -117,6 +134,8 @@ $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(eval $(call COV_RUN,uni
 COV_STATUS := $(foreach t,$(COV_TOP_TESTS),$(foreach s,$(COV_TOP_SEEDS),$(COV_LOGS)/top-$(t)-$(s).status)) \
               $(foreach s,$(COV_GEN_SEEDS),$(COV_LOGS)/top-random-$(s).status) \
               $(foreach s,$(COV_GEN_TRAP_SEEDS),$(COV_LOGS)/top-random-trap-$(s).status) \
+              $(foreach s,$(COV_GEN_STOP_SEEDS),$(COV_LOGS)/top-random-stop-$(s).status) \
+              $(foreach s,$(COV_GEN_PMP_SEEDS),$(COV_LOGS)/top-random-pmp-$(s).status) \
               $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(COV_LOGS)/unit-$(u)-$(s).status))
 
 # =============================================================================
@@ -132,16 +151,28 @@ coverage:
 
 coverage-runs: $(COV_STATUS)
 
+# Line and branch totals held to the goal come from the waiver script until
+# the RTL carries its coverage pragmas. The lcov totals are printed beside
+# them, and every cover bin must be hit.
 coverage-report:
 	@for status in $(COV_LOGS)/*.status; do \
 	  if [ "$$(cat $$status)" != pass ]; then echo "run did not pass: $$(basename $$status .status)"; fi; \
 	done
 	@verilator_coverage --write $(COV_MERGED) $(COV_DATA)/*.dat > $(COV_BUILD)/merge.log 2>&1 || \
 	  { cat $(COV_BUILD)/merge.log; echo "FAIL coverage"; exit 1; }
+	@{ verilator_coverage --write-info $(COV_INFO) $(COV_MERGED) && \
+	   $(COV_LCOV) --extract $(COV_INFO) '$(abspath $(dir $(RTL_LIST)))/*' --output-file $(COV_RTL) && \
+	   $(COV_LCOV) --list $(COV_RTL) > $(COV_BUILD)/files.txt 2>&1 && \
+	   $(COV_LCOV) --summary $(COV_RTL) > $(COV_BUILD)/summary.txt 2>&1 && \
+	   verilator_coverage --filter-type covergroup --report hier $(COV_MERGED) > $(COV_BUILD)/bins.txt; \
+	 } > $(COV_BUILD)/lcov.log 2>&1 || { tail -n 20 $(COV_BUILD)/lcov.log; echo "FAIL coverage"; exit 1; }
 	@$(COV_REPORT) --data $(COV_MERGED) --rtl $(dir $(RTL_LIST)) --waivers $(COV_WAIVERS) --goal $(COV_GOAL) \
 	  --missed $(COV_BUILD)/missed.txt $(addprefix --point ,$(COV_POINTS)) $(COV_LOGS)/top-*.log \
 	  > $(COV_BUILD)/report.txt; \
-	status=$$?; cat $(COV_BUILD)/report.txt; exit $$status
+	status=$$?; cat $(COV_BUILD)/report.txt; \
+	$(COV_VERDICT) --summary $(COV_BUILD)/summary.txt --bins $(COV_BUILD)/bins.txt --goal $(COV_GOAL) \
+	  --missed $(COV_BUILD)/missed-bins.txt --figures-only --name cover-bins || status=1; \
+	exit $$status
 
 # Annotated sources with the count of every point, for finding the gaps
 coverage-annotate:
