@@ -149,6 +149,9 @@ module chv_tb_top;
     $finish;
   end
 
+  // The netlist has no inner names, so these probes are left out of its runs
+`ifndef CHV_NETLIST
+
   // ===========================================================================
   // Register-file grants for the chain figure
   // ===========================================================================
@@ -191,6 +194,8 @@ module chv_tb_top;
       end
     end
   endfunction
+
+`endif
 
   // ===========================================================================
   // Port protocol assertions
