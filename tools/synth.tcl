@@ -6,6 +6,8 @@ set out_dir  [lindex $argv 0]
 set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set rtl_list rtl/chv.f
 
+set_thread_count 6
+
 # Libraries, sequential cells first for the time unit
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [list \
   $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -26,10 +28,11 @@ set_keep_hierarchy -min_size 2000
 set_design_rules -same_polarity
 read_rtl -top chv_top -ignore_assertions {*}$sources
 link_design chv_top
+set before_placement 1
 read_sdc syn/chv_top.sdc
 
 # Synthesis and reports
-synthesize -effort high
+synthesize -effort high -stages $out_dir/stages
 write_netlist -flat $out_dir/chv_top.v
 report_results                    > $out_dir/results.rpt
 report_estimate -path_count 4     > $out_dir/estimate.rpt
