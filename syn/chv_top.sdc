@@ -32,10 +32,11 @@ set_input_delay  -clock clk -max $pmp_max [get_ports i_pmp_allow]
 # The half-width request is asynchronous and enters through the synchronizer
 set_false_path -from [get_ports i_half_req]
 
-# The reset reaches every register and is buffered only at placement, so it is
-# left untimed in synthesis, whose script sets before_placement
+# The reset reaches every register and is buffered only at placement, so
+# synthesis, whose script sets before_placement, takes its net as ideal. Its
+# paths stay timed, which keeps the reset gates next to the data pins.
 if {[info exists ::before_placement]} {
-  set_false_path -from [get_ports i_rst_n]
+  set_ideal_network [get_ports i_rst_n]
 }
 
 # The reset gates three request outputs low. When reset rises their flip-flops

@@ -1,0 +1,100 @@
+#!/bin/sh
+# =============================================================================
+# layout_report.sh : routing, DRC and slack from the layout reports
+# =============================================================================
+set -eu
+
+work=$1
+reports=$work/reports/asap7/chv_top/base
+logs=$work/logs/asap7/chv_top/base
+results=$work/results/asap7/chv_top/base
+final=$reports/6_finish.rpt
+drc=$reports/5_route_drc.rpt
+route_log=$logs/5_2_route.log
+
+fail() {
+  echo "layout report: $*" >&2
+  exit 1
+}
+
+for file in "$final" "$drc" "$route_log" "$results/6_final.v" "$results/6_final.gds"; do
+  [ -f "$file" ] || fail "missing $file"
+done
+
+# =============================================================================
+# Sections of the final report
+# =============================================================================
+
+# Prints the body of one section, between its dashed rule and the next ruled
+# title, and fails if the section is missing or empty
+section() {
+  awk -v title="finish $1" '
+    /^==========/ { inside = 0; next }
+    $0 == title   { found = 1; getline; inside = 1; next }
+    inside && NF  { print; lines++ }
+    END           { if (!found || !lines) exit 1 }' "$final" || fail "section '$1' missing or empty in $final"
+}
+
+# One value from a one-line section, which must match the pattern exactly
+value() {
+  body=$(section "$1")
+  [ "$(echo "$body" | wc -l)" -eq 1 ] || fail "section '$1' has more than one line"
+  echo "$body" | sed -n "s/^$2\$/\\1/p" | grep . || fail "unparsed line in '$1': $body"
+}
+
+# Slack and corner of the worst path of a report_checks section
+path() {
+  body=$(section "report_checks -path_delay $1")
+  corner=$(echo "$body" | sed -n 's/^Corner: \([A-Z]*\)$/\1/p')
+  slack=$(echo "$body" | sed -n 's/^ *\(-\{0,1\}[0-9.]*\) *slack (\(MET\|VIOLATED\))$/\1/p')
+  [ -n "$corner" ] || fail "no corner in the $1 path"
+  [ "$(echo "$slack" | wc -l)" -eq 1 ] && [ -n "$slack" ] || fail "unparsed slack in the $1 path"
+  echo "$slack $corner"
+}
+
+setup_ws=$(value report_worst_slack 'worst slack max \(-\{0,1\}[0-9.]*\)')
+setup_tns=$(value report_tns 'tns max \(-\{0,1\}[0-9.]*\)')
+setup_count=$(value setup_violation_count 'setup violation count \([0-9]*\)')
+hold_count=$(value hold_violation_count 'hold violation count \([0-9]*\)')
+slew_count=$(value max_slew_violation_count 'max slew violation count \([0-9]*\)')
+cap_count=$(value max_cap_violation_count 'max cap violation count \([0-9]*\)')
+setup_path=$(path max)
+hold_path=$(path min)
+set -- $setup_path
+setup_path_slack=$1
+setup_corner=$2
+set -- $hold_path
+hold_ws=$1
+hold_corner=$2
+
+# =============================================================================
+# Routing
+# =============================================================================
+
+# The router lists each violation with its type; a clean layout has none
+drc_count=$(grep -c 'violation type' "$drc" || true)
+grep -q 'Design has unrouted nets' "$route_log" && fail "unrouted nets in $route_log"
+routed=$(grep -c 'design_is_routed\|report_design_area' "$route_log" || true)
+[ "$routed" -gt 0 ] || fail "route log $route_log ends before the routing check"
+
+# =============================================================================
+# Verdict
+# =============================================================================
+
+printf '%-22s %s\n' setup_ws_ps "$setup_ws ($setup_corner)"
+printf '%-22s %s\n' setup_path_slack_ps "$setup_path_slack"
+printf '%-22s %s\n' setup_tns_ps "$setup_tns"
+printf '%-22s %s\n' hold_ws_ps "$hold_ws ($hold_corner)"
+printf '%-22s %s\n' setup_violations "$setup_count"
+printf '%-22s %s\n' hold_violations "$hold_count"
+printf '%-22s %s\n' slew_violations "$slew_count"
+printf '%-22s %s\n' cap_violations "$cap_count"
+printf '%-22s %s\n' drc_violations "$drc_count"
+
+status=0
+[ "$drc_count" -eq 0 ] || { echo "router DRC violations: $drc_count"; status=1; }
+awk -v s="$setup_ws" 'BEGIN { exit !(s + 0 < 0) }' && { echo "negative setup slack"; status=1; }
+awk -v s="$hold_ws" 'BEGIN { exit !(s + 0 < 0) }' && { echo "negative hold slack"; status=1; }
+[ "$setup_count" -eq 0 ] || { echo "setup violations: $setup_count"; status=1; }
+[ "$hold_count" -eq 0 ] || { echo "hold violations: $hold_count"; status=1; }
+exit $status
