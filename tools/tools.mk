@@ -37,6 +37,17 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile
 
 .PHONY: pnr pnr-layout pnr-check
 
+# Synthesis, layout, report check, equivalence and netlist simulation. A
+# failing step does not stop the ones after it, so that one run reports all.
+pnr:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory synth || status=1; \
+	if [ $$status = 0 ]; then \
+	  $(MAKE) --no-print-directory -k pnr-layout pnr-check pnr-eqcheck gls || status=1; \
+	fi; \
+	echo "pnr_seconds $$(( $$(date +%s) - start ))"; \
+	if [ $$status = 0 ]; then echo "PASS pnr"; else echo "FAIL pnr"; exit 1; fi
+
 # The flow's results of an earlier netlist are removed first, because the
 # flow would otherwise keep stages older than the new netlist
 pnr-layout:
@@ -100,3 +111,44 @@ gls-reset: $(GLS_BUILD)/files.f
 	else \
 	  tail -n 20 $(GLS_BUILD)/reset.log; echo "FAIL gls-reset"; exit 1; \
 	fi
+
+# =============================================================================
+# Equivalence of the routed netlist and the RTL by eqcheck
+# =============================================================================
+
+EQ_BUILD   ?= $(BUILD)/eq
+EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQ_LIBS     = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)
+
+.PHONY: pnr-eqcheck
+
+# The checker takes its inputs one folder below the folder it runs in. The
+# reference holds x where an index passes the end of a word (the findings list
+# them), so those bits are left free with golden_x: dont_care.
+pnr-eqcheck:
+	@rm -rf $(EQ_BUILD)
+	@mkdir -p $(EQ_BUILD)/in
+	@gatesyn ref --top chv_top --ignore-assertions -o $(EQ_BUILD)/in/ref.v \
+	  --findings $(EQ_BUILD)/in/findings.txt $(addprefix rtl/,$(shell cat $(RTL_LIST))) \
+	  > $(EQ_BUILD)/ref.log 2>&1 || { tail -n 20 $(EQ_BUILD)/ref.log; echo "FAIL pnr-eqcheck"; exit 1; }
+	@cp $(EQ_NETLIST) $(EQ_BUILD)/in/net.v
+	@cp -r $(SYN_BUILD)/stages $(EQ_BUILD)/in/stages
+	@for lib in $(EQ_LIBS); do \
+	  case $$lib in *.gz) zcat $$lib > $(EQ_BUILD)/in/$$(basename $$lib .gz) ;; *) cp $$lib $(EQ_BUILD)/in/ ;; esac; \
+	done
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: 'chv_top'"; \
+	   echo "verilog_design2_top: 'chv_top'"; \
+	   echo "liberty_files: [$$(cd $(EQ_BUILD) && ls in/*.lib | sed "s/.*/'&'/" | paste -sd, -)]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: dont_care"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['i_clk']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "report_json: 'report.json'"; \
+	   echo "budget_wall_s: 3600"; } > $(EQ_BUILD)/job.yaml
+	@cd $(EQ_BUILD) && eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
+	echo "eqcheck_exit $$rc" > $(EQ_BUILD)/result.txt; tail -n 5 $(EQ_BUILD)/eqcheck.log; \
+	if [ $$rc -eq 0 ]; then echo "PASS pnr-eqcheck"; else echo "FAIL pnr-eqcheck (exit $$rc)"; exit 1; fi
