@@ -71,11 +71,18 @@ hold_corner=$2
 # Routing
 # =============================================================================
 
-# The router lists each violation with its type; a clean layout has none
+# The router lists each violation with its type, and its log ends each pass
+# with a count. A clean layout has an empty list and a last count of zero.
 drc_count=$(grep -c 'violation type' "$drc" || true)
+if [ "$drc_count" -eq 0 ] && grep -q . "$drc"; then
+  fail "unparsed line in $drc: $(grep . "$drc" | head -n 1)"
+fi
+route_count=$(sed -n 's/.*\[INFO DRT-0199\] *Number of violations = \([0-9]*\)\.$/\1/p' "$route_log" | tail -n 1)
+[ -n "$route_count" ] || fail "no violation count in $route_log"
+
+# The flow stops on unrouted nets before it reports the area
 grep -q 'Design has unrouted nets' "$route_log" && fail "unrouted nets in $route_log"
-routed=$(grep -c 'design_is_routed\|report_design_area' "$route_log" || true)
-[ "$routed" -gt 0 ] || fail "route log $route_log ends before the routing check"
+grep -q '^Design area [0-9.]* um^2' "$route_log" || fail "route log $route_log ends before the routing check"
 
 # =============================================================================
 # Verdict
@@ -90,9 +97,11 @@ printf '%-22s %s\n' hold_violations "$hold_count"
 printf '%-22s %s\n' slew_violations "$slew_count"
 printf '%-22s %s\n' cap_violations "$cap_count"
 printf '%-22s %s\n' drc_violations "$drc_count"
+printf '%-22s %s\n' route_violations "$route_count"
 
 status=0
 [ "$drc_count" -eq 0 ] || { echo "router DRC violations: $drc_count"; status=1; }
+[ "$route_count" -eq 0 ] || { echo "router violations at the last pass: $route_count"; status=1; }
 awk -v s="$setup_ws" 'BEGIN { exit !(s + 0 < 0) }' && { echo "negative setup slack"; status=1; }
 awk -v s="$hold_ws" 'BEGIN { exit !(s + 0 < 0) }' && { echo "negative hold slack"; status=1; }
 [ "$setup_count" -eq 0 ] || { echo "setup violations: $setup_count"; status=1; }
