@@ -63,7 +63,7 @@ TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              reset_traffic fault_unit_stride trap_younger add_basic_random_state \
              fcsr_flags resolve_removed resolve_removed_kill work_war kill_store fof_trim \
              stop_masked stop_reduce stop_indexed stop_vxsat fir decimate gemm_fwd gemm_bwd \
-             pmp_vstart setvl_flags decode_forms whole_move_vstart
+             pmp_vstart setvl_flags decode_forms whole_move_vstart indexed_stream strided_stream
 
 TOP_SEEDS ?= 1 2
 
@@ -100,9 +100,19 @@ TEST_ARGS_stop_reduce            := $(ONE_CYCLE_MEMORY)
 TEST_ARGS_stop_vxsat             := $(ONE_CYCLE_MEMORY) +HALF=2
 TEST_ARGS_stop_indexed           := +KILL_PCT=0 +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT_MAX=8
 
+# Element streams: at least 0.9 element requests per cycle with one-cycle memory
+TEST_ARGS_indexed_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=90
+TEST_ARGS_strided_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=90
+
 # Kernels: at least 1.6 of the peak 2 FMAs per cycle
 TEST_ARGS_gemm_fwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160
 TEST_ARGS_gemm_bwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160
+
+# Kernel outputs in the final memory $(1), bit for bit against SoftFloat
+GEMM_REF                          = python3 dv/model/fp16/gemm_ref.py $(1) $(DV_BUILD)/gemm_$(1).elf \
+                                    $(DV_BUILD)/gemm_$(1).hex $(2)
+TEST_IMAGE_CHECK_gemm_fwd         = $(call GEMM_REF,fwd,$(1))
+TEST_IMAGE_CHECK_gemm_bwd         = $(call GEMM_REF,bwd,$(1))
 
 top_prog = $(if $(TEST_PROG_$(1)),$(TEST_PROG_$(1)),$(1))
 top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1)).hex \
@@ -149,9 +159,11 @@ test-top-%: $(DV_BUILD)/files.f
 	  ok=0; seeds=; \
 	fi; \
 	for seed in $$seeds; do \
-	  log=$(DV_BUILD)/$*.seed$$seed.log; \
-	  if $(call TOP_SIM_CMD,$(DV_BUILD)/files.f,$$seed,$(call top_opts,$*)) > $$log 2>&1 && \
+	  log=$(DV_BUILD)/$*.seed$$seed.log; image=$(DV_BUILD)/$*.seed$$seed.image; rm -f $$image; \
+	  if $(call TOP_SIM_CMD,$(DV_BUILD)/files.f,$$seed,$(call top_opts,$*) \
+	       $(if $(TEST_IMAGE_CHECK_$*),+IMAGE_OUT=$$image)) > $$log 2>&1 && \
 	     grep -q '^TEST PASSED' $$log; then :; else ok=0; fi; \
+	  $(if $(TEST_IMAGE_CHECK_$*),$(call TEST_IMAGE_CHECK_$*,$$image) >> $$log 2>&1 || ok=0;) \
 	  grep '^FIGURE' $$log | sed "s/^/$* seed $$seed: /" || true; \
 	done; \
 	$(call verdict,$*) [ $$failed -eq 0 ]
@@ -190,11 +202,11 @@ test-top-vl: $(VL_BUILD)/chv_tb_top $(foreach t,$(VL_TESTS),$(DV_BUILD)/$(call t
 
 # Directed programs that run unchanged on the reference simulator. The others
 # need testbench hints with an effect (kills, resets), PMP or error regions,
-# arithmetic from a nonzero vstart, which the reference simulator refuses, or
-# multiply, divide and segment accesses, which it executes and this release
-# traps.
+# arithmetic from a nonzero vstart, which the reference simulator refuses,
+# FP16, which it runs without, or segment accesses, which it executes and this
+# release traps.
 DV_PROGRAMS := add_basic chain sew_chain widen_overlap mem_order stream \
-               int_sew8 int_sew16 int_sew32 fixp_vxrm fir decimate
+               int_sew8 int_sew16 int_sew32 fixp_vxrm mul_div fir decimate
 DV_PROG_HEX  = $(DV_BUILD)/$(1).hex
 
 TB_FILE_LIST := $(DV_BUILD)/files.f

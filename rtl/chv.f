@@ -1,4 +1,5 @@
 chv_pkg.sv
+chv_unit_pkg.sv
 chv_mul_pkg.sv
 chv_alu_pkg.sv
 chv_fpu_pkg.sv
@@ -16,13 +17,19 @@ chv_trap_ctrl.sv
 chv_issue_csr.sv
 chv_issue_rq.sv
 chv_issue.sv
+chv_seq_work.sv
+chv_seq_halt.sv
 chv_sequencer.sv
+chv_unit_events.sv
+chv_write_queue.sv
 chv_alu_slice.sv
 chv_alu_shift.sv
 chv_alu_red.sv
 chv_alu_exec.sv
 chv_alu.sv
 chv_lsu_pkg.sv
+chv_lsu_queue.sv
+chv_lsu_check.sv
 chv_lsu_elem.sv
 chv_lsu_write.sv
 chv_lsu_addr.sv
@@ -35,6 +42,7 @@ chv_fpu_red.sv
 chv_fpu_wb.sv
 chv_fpu_opnd.sv
 chv_fpu.sv
+chv_permute_decode.sv
 chv_permute_exec.sv
 chv_permute.sv
 chv_mul_slice.sv

@@ -4,39 +4,40 @@
 
 module chv_alu
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_alu_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_half,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_half,
 
-    // Dispatch
-    input  logic                 i_disp_valid,
-    input  logic [WIN_IDX_W-1:0] i_disp_entry,
-    // The uop carries fields of other units, and slot 2 is not used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  uop_t                 i_disp_uop,
-    output logic                 o_disp_ready,
+  // Dispatch
+  input  logic                 i_disp_valid,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
+  // The uop carries fields of other units, and slot 2 is not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  uop_t                 i_disp_uop,
+  output logic                 o_disp_ready,
 
-    // Sequencer state
-    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
-    input logic [WIN_DEPTH-1:0]                                 i_may_write,
-    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
-    input logic                                                 i_halt,
-    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+  // Sequencer state
+  input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+  input logic                                                 i_halt,
+  input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
 
-    // Register file
-    output vrf_rd_req_t                          o_rd_req,
-    input  logic                                 i_rd_gnt,
-    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output vrf_wr_req_t                          o_wr_req,
-    input  logic                                 i_wr_gnt,
-    input  logic        [    VLEN-1:0]           i_v0,
+  // Register file
+  output vrf_rd_req_t                          o_rd_req,
+  input  logic                                 i_rd_gnt,
+  input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output vrf_wr_req_t                          o_wr_req,
+  input  logic                                 i_wr_gnt,
+  input  logic        [    VLEN-1:0]           i_v0,
 
-    // Events
-    output unit_evt_t o_evt
+  // Events
+  output unit_evt_t o_evt
 );
 
   // ===========================================================================
@@ -105,7 +106,7 @@ module chv_alu
         ) >> 1))) != '0) begin
       scalar = scalar | ~lane_mask(sew_lg);
     end
-    disp_instr.sword = replicate(scalar, ow);
+    disp_instr.sword     = replicate(scalar, ow);
 
     // Address rates
     disp_instr.vs2_shift = disp_instr.a_half ? 2'd1 : disp_instr.ext;
@@ -145,7 +146,7 @@ module chv_alu
   logic       [WIN_IDX_W-1:0] p1_entry;
   logic                       p2_valid;
   logic       [WIN_IDX_W-1:0] p2_entry;
-  alu_out_t   [OUT_DEPTH-1:0] out_r;
+  logic       [  OUT_CNT_W:0] queued;
 
   logic       [ ELEM_IDX_W:0] elem_base;
   logic                       read_step;
@@ -215,29 +216,28 @@ module chv_alu
   // Issue slots: a step holds one from the request register until it
   // leaves the write-back queue
   always_comb begin
-    occupancy = (OUT_CNT_W + 1)'(p1_valid) + (OUT_CNT_W + 1)'(p2_valid);
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      occupancy = occupancy + (OUT_CNT_W + 1)'(out_r[i].valid);
-    end
+    occupancy = (OUT_CNT_W + 1)'(p1_valid) + (OUT_CNT_W + 1)'(p2_valid) + queued;
   end
 
   assign credit_ok = (occupancy + (OUT_CNT_W + 1)'(req_valid_r)) < (OUT_CNT_W + 1)'(OUT_DEPTH);
   assign last_step = step_r == cur_r.last;
 
   always_comb begin
-    case (cur_r.kind)
-      KIND_NONE: final_step = 1'b1;
-      KIND_RED:  final_step = phase_r == 2'd3;
-      default:   final_step = last_step;
-    endcase
+    if (cur_r.kind == KIND_NONE) begin
+      final_step = 1'b1;
+    end else if (cur_r.kind == KIND_RED) begin
+      final_step = phase_r == 2'd3;
+    end else begin
+      final_step = last_step;
+    end
   end
 
   // A step halted in the request register is handed back to the sequencer
   // state, which then halts as if the step had never been loaded.
   assign req_of_cur = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
-  assign req_stop   = req_of_cur && !req_step_r.done && i_halt && (i_halt_entry == cur_r.entry);
+  assign req_stop = req_of_cur && !req_step_r.done && i_halt && (i_halt_entry == cur_r.entry);
 
-  assign issue    = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
+  assign issue = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
   assign req_free = !req_valid_r || issue;
 
   // A step split at half width holds stage 1 for a second beat, so the next
@@ -263,9 +263,11 @@ module chv_alu
 
   // Step control
   always_comb begin
-    logic [LANES-1:0] mask_bit;
+    logic [   LANES-1:0] mask_bit;
+    logic [ELEM_IDX_W:0] elem;
 
     mask_bit      = '0;
+    elem          = '0;
     step          = '0;
     step.entry    = cur_r.entry;
     step.op       = cur_r.op;
@@ -292,44 +294,42 @@ module chv_alu
       end
     end else begin
       for (int unsigned j = 0; j < LANES; j++) begin
-        logic [ELEM_IDX_W:0] elem;
         elem = elem_base + (ELEM_IDX_W + 1)'(j);
         mask_bit[j] = i_v0[elem[ELEM_IDX_W-1:0]];
         step.active[j] = (j < (LANES >> cur_r.ow)) &&
                          (elem >= (ELEM_IDX_W + 1)'(cur_r.vstart)) &&
                          (elem < cur_r.vl) &&
                          (cur_r.vm || mask_bit[j]);
-        case (cur_r.op)
-          ALU_ADC:  step.cin[j] = mask_bit[j];
-          ALU_SBC:  step.cin[j] = !mask_bit[j];
-          ALU_MADC: step.cin[j] = cur_r.carry_in && mask_bit[j];
-          ALU_MSBC: step.cin[j] = !(cur_r.carry_in && mask_bit[j]);
-          default:  step.cin[j] = alu_ctl(cur_r.op).inv_y;
-        endcase
+        if (cur_r.op == ALU_ADC) begin
+          step.cin[j] = mask_bit[j];
+        end else if (cur_r.op == ALU_SBC) begin
+          step.cin[j] = !mask_bit[j];
+        end else if (cur_r.op == ALU_MADC) begin
+          step.cin[j] = cur_r.carry_in && mask_bit[j];
+        end else if (cur_r.op == ALU_MSBC) begin
+          step.cin[j] = !(cur_r.carry_in && mask_bit[j]);
+        end else begin
+          step.cin[j] = alu_ctl(cur_r.op).inv_y;
+        end
       end
     end
 
     // Destination groups
-    case (cur_r.kind)
-      KIND_NARROW: begin
-        step.grp_first = !step_r[0] || (step_r == cur_r.first);
-        step.grp_last  = step_r[0] || last_step;
-      end
-      KIND_MASK: begin
-        step.grp_first = ((step_r & group_mask_wide(cur_r.dst_shift)) == '0) ||
-            (step_r == cur_r.first);
-        step.grp_last = ((step_r & group_mask_wide(cur_r.dst_shift)) ==
-                         group_mask_wide(cur_r.dst_shift)) || last_step;
-      end
-      KIND_RED: begin
-        step.grp_first = (phase_r == 2'd0) && (step_r == cur_r.first);
-        step.grp_last  = phase_r == 2'd3;
-      end
-      default: begin
-        step.grp_first = 1'b1;
-        step.grp_last  = 1'b1;
-      end
-    endcase
+    if (cur_r.kind == KIND_NARROW) begin
+      step.grp_first = !step_r[0] || (step_r == cur_r.first);
+      step.grp_last  = step_r[0] || last_step;
+    end else if (cur_r.kind == KIND_MASK) begin
+      step.grp_first = ((step_r & group_mask_wide(cur_r.dst_shift)) == '0) ||
+          (step_r == cur_r.first);
+      step.grp_last = ((step_r & group_mask_wide(cur_r.dst_shift)) ==
+                       group_mask_wide(cur_r.dst_shift)) || last_step;
+    end else if (cur_r.kind == KIND_RED) begin
+      step.grp_first = (phase_r == 2'd0) && (step_r == cur_r.first);
+      step.grp_last  = phase_r == 2'd3;
+    end else begin
+      step.grp_first = 1'b1;
+      step.grp_last  = 1'b1;
+    end
     step.red_phase = phase_r;
     step.done      = final_step;
 
@@ -413,87 +413,51 @@ module chv_alu
   // Operand and result stages
   // ===========================================================================
 
-  alu_out_t result;
+  unit_out_t result;
 
   chv_alu_exec u_exec (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_half      (i_half),
-      .i_issue     (issue || close_go),
-      .i_step      (close_go ? step : req_step_r),
-      .i_flush_mask(i_flush_mask),
-      .i_rd_data   (i_rd_data[1:0]),
-      .o_beat_block(exec_busy),
-      .o_p1_valid  (p1_valid),
-      .o_p1_entry  (p1_entry),
-      .o_p2_valid  (p2_valid),
-      .o_p2_entry  (p2_entry),
-      .o_result    (result)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_half      (i_half),
+    .i_issue     (issue || close_go),
+    .i_step      (close_go ? step : req_step_r),
+    .i_flush_mask(i_flush_mask),
+    .i_rd_data   (i_rd_data[1:0]),
+    .o_beat_block(exec_busy),
+    .o_p1_valid  (p1_valid),
+    .o_p1_entry  (p1_entry),
+    .o_p2_valid  (p2_valid),
+    .o_p2_entry  (p2_entry),
+    .o_result    (result)
   );
 
   // ===========================================================================
   // Write-back queue
   // ===========================================================================
 
-  alu_out_t                 head;
-  logic                     pop;
-  logic                     done_r;
-  logic     [WIN_IDX_W-1:0] done_entry_r;
-  logic                     wr_valid_r;
-  logic                     wr_valid_nxt;
-  alu_out_t [OUT_DEPTH-1:0] out_nxt;
+  logic                 pop;
+  logic                 done_r;
+  logic [WIN_IDX_W-1:0] done_entry_r;
+  logic                 head_done;
+  logic [WIN_DEPTH-1:0] queue_holds;
 
-  assign head = out_r[0];
-
-  always_comb begin
-    o_wr_req        = '0;
-    o_wr_req.valid  = wr_valid_r;
-    o_wr_req.entry  = head.entry;
-    o_wr_req.addr   = head.addr;
-    o_wr_req.data   = head.data;
-    o_wr_req.bit_en = head.bit_en;
-    o_wr_req.vxsat  = head.vxsat;
-  end
-
-  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
-
-  always_comb begin
-    logic placed;
-    out_nxt = out_r;
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (i_flush_mask[out_nxt[i].entry]) begin
-        out_nxt[i].valid = 1'b0;
-      end
-    end
-    if (pop) begin
-      for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
-        out_nxt[i] = out_nxt[i+1];
-      end
-      out_nxt[OUT_DEPTH-1] = '0;
-    end
-    placed = !result.valid || i_flush_mask[result.entry];
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (!placed && !out_nxt[i].valid) begin
-        out_nxt[i] = result;
-        placed     = 1'b1;
-      end
-    end
-  end
-
-  // Write request of the next head, checked against this cycle's limits,
-  // which only grow for a live entry
-  assign wr_valid_nxt = out_nxt[0].valid && out_nxt[0].wr && i_may_write[out_nxt[0].entry] &&
-                        ({1'b0, out_nxt[0].addr} < i_wr_limit[out_nxt[0].entry]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_r      <= '0;
-      wr_valid_r <= 1'b0;
-    end else begin
-      out_r      <= out_nxt;
-      wr_valid_r <= wr_valid_nxt;
-    end
-  end
+  chv_write_queue #(
+    .DEPTH  (OUT_DEPTH),
+    .COUNT_W(OUT_CNT_W + 1)
+  ) u_queue (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_drop_mask(i_flush_mask),
+    .i_push     (result),
+    .i_wr_limit (i_wr_limit),
+    .i_may_write(i_may_write),
+    .o_wr_req   (o_wr_req),
+    .i_wr_gnt   (i_wr_gnt),
+    .o_pop      (pop),
+    .o_head_done(head_done),
+    .o_count    (queued),
+    .o_holds    (queue_holds)
+  );
 
   // Completion
   always_ff @(posedge i_clk) begin
@@ -501,8 +465,8 @@ module chv_alu
       done_r       <= 1'b0;
       done_entry_r <= '0;
     end else begin
-      done_r       <= pop && head.done && !i_flush_mask[head.entry];
-      done_entry_r <= head.entry;
+      done_r       <= pop && head_done && !i_flush_mask[o_wr_req.entry];
+      done_entry_r <= o_wr_req.entry;
     end
   end
 
@@ -532,12 +496,8 @@ module chv_alu
 
   // Steps of the current instruction in the pipeline or the queue
   always_comb begin
-    entry_busy = (p1_valid && (p1_entry == cur_r.entry)) || (p2_valid && (p2_entry == cur_r.entry));
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (out_r[i].valid && (out_r[i].entry == cur_r.entry)) begin
-        entry_busy = 1'b1;
-      end
-    end
+    entry_busy = (p1_valid && (p1_entry == cur_r.entry)) || (p2_valid && (p2_entry == cur_r.entry)) ||
+                 queue_holds[cur_r.entry];
   end
 
   assign halt_release = halt_settled && !(group_open && !closed_r) && !entry_busy &&
@@ -590,100 +550,43 @@ module chv_alu
   // Events
   // ===========================================================================
 
-  always_comb begin
-    o_evt               = '0;
-    o_evt.done          = done_r;
-    o_evt.done_entry    = done_entry_r;
-    o_evt.halted        = halted_r;
-    o_evt.halted_entry  = halted_entry_r;
-    o_evt.halted_wrote  = halted_wrote_r;
-    o_evt.halted_vstart = halted_vstart_r;
-  end
+  chv_unit_events #(
+    .CHECK_VSTART(1'b1),
+    .FLUSH_EXEMPT(1'b1),
+    .READS_SLOT2 (1'b0)
+  ) u_events (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_done         (done_r),
+    .i_done_entry   (done_entry_r),
+    .i_done_result  ('0),
+    .i_halted       (halted_r),
+    .i_halted_entry (halted_entry_r),
+    .i_halted_wrote (halted_wrote_r),
+    .i_halted_vstart(halted_vstart_r),
+    .o_evt          (o_evt),
+    .i_disp_valid   (i_disp_valid),
+    .i_disp_ready   (o_disp_ready),
+    .i_disp_entry   (i_disp_entry),
+    .i_disp_uop     (i_disp_uop),
+    .i_rd_limit     (i_rd_limit),
+    .i_wr_limit     (i_wr_limit),
+    .i_may_write    (i_may_write),
+    .i_flush_mask   (i_flush_mask),
+    .i_drop_mask    (i_flush_mask),
+    .i_rd_req       (o_rd_req),
+    .i_rd_gnt       (i_rd_gnt),
+    .i_wr_req       (o_wr_req),
+    .i_wr_gnt       (i_wr_gnt)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_lo;
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_hi;
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_first;
-  logic [WIN_DEPTH-1:0][     EG_W-1:0] chk_written;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chk_lo      <= '0;
-      chk_hi      <= '0;
-      chk_first   <= '0;
-      chk_written <= '0;
-    end else begin
-      if (o_wr_req.valid && i_wr_gnt) begin
-        chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])] <= 1'b1;
-      end
-      if (i_disp_valid && o_disp_ready) begin
-        chk_lo[i_disp_entry]      <= i_disp_uop.dst.lo;
-        chk_hi[i_disp_entry]      <= i_disp_uop.dst.hi;
-        chk_written[i_disp_entry] <= '0;
-        if (i_disp_uop.mask_dst) begin
-          chk_first[i_disp_entry] <= i_disp_uop.vstart >> 5;
-        end else begin
-          chk_first[i_disp_entry] <= i_disp_uop.vstart >>
-                                     (2'd2 - (i_disp_uop.vtype.vsew[1:0] + 2'(i_disp_uop.wide_dst)));
-        end
-      end
-    end
-  end
-
-  chv_alu_wr_may_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |-> i_may_write[o_wr_req.entry]);
-
-  chv_alu_wr_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |->
-      ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
-
-  chv_alu_wr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> (o_wr_req.addr >= chk_lo[o_wr_req.entry]) &&
-                       (o_wr_req.addr <= chk_hi[o_wr_req.entry]));
-
-  chv_alu_wr_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> !chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])]);
-
-  chv_alu_wr_vstart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> (o_wr_req.addr - chk_lo[o_wr_req.entry]) >= chk_first[o_wr_req.entry]);
-
-  chv_alu_rd_vs1_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[0] && !i_flush_mask[o_rd_req.entry] |->
-      ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
-
-  chv_alu_rd_vs2_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[1] && !i_flush_mask[o_rd_req.entry] |->
-      ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
-
-  chv_alu_rd_slot2_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid |-> !o_rd_req.slot_valid[2]);
-
-  chv_alu_rd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && !i_rd_gnt && !i_flush_mask[o_rd_req.entry] |=>
-      !o_rd_req.valid || $stable(
-      o_rd_req
-  ));
-
-  chv_alu_wr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_wr_gnt && !i_flush_mask[o_wr_req.entry] |=>
-      !o_wr_req.valid || $stable(
-      o_wr_req
-  ));
-
   chv_alu_halt_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     halt_settled |-> !(o_rd_req.valid && (o_rd_req.entry == cur_r.entry)));
@@ -694,22 +597,10 @@ module chv_alu
                      !(p2_valid && (p2_entry == o_evt.halted_entry)) &&
                      !(o_wr_req.valid && (o_wr_req.entry == o_evt.halted_entry)));
 
-  chv_alu_halt_not_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_evt.halted && o_evt.done |-> (o_evt.halted_entry != o_evt.done_entry));
-
   chv_alu_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     occupancy <= (OUT_CNT_W + 1)'(OUT_DEPTH));
-
-  chv_alu_ready_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      o_disp_ready
-  ) && !$isunknown(
-      o_rd_req.valid
-  ) && !$isunknown(
-      o_wr_req.valid
-  ));
 `endif
+  // verilator coverage_on
 
 endmodule

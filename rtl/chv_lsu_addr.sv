@@ -8,96 +8,95 @@ module chv_lsu_addr
   localparam int unsigned BYTE_W = 10,
   localparam int unsigned ELEM_W = VL_W
 ) (
-  input  logic                                              i_clk,
-  input  logic                                              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Dispatch
-  input  logic                                              i_disp_valid,
-  input  logic [WIN_IDX_W-1:0]                              i_disp_entry,
+  input  logic                 i_disp_valid,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
   // Only the memory fields of the shared uop are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  input  uop_t                                              i_disp_uop,
+  input  uop_t                 i_disp_uop,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                                              o_disp_ready,
+  output logic                 o_disp_ready,
 
   // Sequencer state
-  input  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-  input  logic [WIN_DEPTH-1:0]                              i_flush_mask,
-  input  logic                                              i_halt,
-  input  logic [WIN_IDX_W-1:0]                              i_halt_entry,
-  input  logic [VLEN-1:0]                                   i_v0,
+  input logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0]                              i_flush_mask,
+  input logic                                              i_halt,
+  input logic [WIN_IDX_W-1:0]                              i_halt_entry,
+  input logic [     VLEN-1:0]                              i_v0,
 
   // PMP
-  output logic                                              o_pmp_valid,
-  output logic [ADDR_W-1:0]                                 o_pmp_addr,
-  output logic [ADDR_W-1:0]                                 o_pmp_len,
-  output logic                                              o_pmp_write,
-  input  logic                                              i_pmp_allow,
+  output logic              o_pmp_valid,
+  output logic [ADDR_W-1:0] o_pmp_addr,
+  output logic [ADDR_W-1:0] o_pmp_len,
+  output logic              o_pmp_write,
+  input  logic              i_pmp_allow,
 
   // Element checks of the element walker
-  input  logic                                              i_elem_pmp_req,
-  input  logic [ADDR_W-1:0]                                 i_elem_pmp_addr,
-  output logic                                              o_pmp_allow,
+  input  logic              i_elem_pmp_req,
+  input  logic [ADDR_W-1:0] i_elem_pmp_addr,
+  output logic              o_pmp_allow,
 
   // Streaming access
-  input  logic                                              i_release,
-  output logic                                              o_stream_valid,
-  output logic [WIN_IDX_W-1:0]                              o_stream_entry,
-  output logic                                              o_stream_store,
-  output logic [4:0]                                        o_stream_vd,
-  output logic                                              o_stream_masked,
-  output logic [1:0]                                        o_stream_eew,
-  output logic [1:0]                                        o_stream_rot,
-  output logic [ADDR_W-3:0]                                 o_stream_word_base,
-  output logic [BYTE_W-1:0]                                 o_stream_start_byte,
-  output logic [BYTE_W-1:0]                                 o_stream_end_byte,
-  output logic                                              o_stream_elem,
-  output logic                                              o_stream_indexed,
-  output logic [1:0]                                        o_stream_index_eew,
-  output logic [4:0]                                        o_stream_vs2,
-  output logic [XLEN-1:0]                                   o_stream_base,
-  output logic [XLEN-1:0]                                   o_stream_stride,
-  output logic [ADDR_W-1:0]                                 o_stream_first_addr,
-  output logic [VSTART_W-1:0]                               o_stream_vstart,
-  output logic [VL_W-1:0]                                   o_stream_vl,
-  output logic                                              o_stream_check_each,
-  output logic                                              o_stream_trap_free_due,
+  input  logic                 i_release,
+  output logic                 o_stream_valid,
+  output logic [WIN_IDX_W-1:0] o_stream_entry,
+  output logic                 o_stream_store,
+  output logic [          4:0] o_stream_vd,
+  output logic                 o_stream_masked,
+  output logic [          1:0] o_stream_eew,
+  output logic [          1:0] o_stream_rot,
+  output logic [   ADDR_W-3:0] o_stream_word_base,
+  output logic [   BYTE_W-1:0] o_stream_start_byte,
+  output logic [   BYTE_W-1:0] o_stream_end_byte,
+  output logic                 o_stream_elem,
+  output logic                 o_stream_indexed,
+  output logic [          1:0] o_stream_index_eew,
+  output logic [          4:0] o_stream_vs2,
+  output logic [     XLEN-1:0] o_stream_base,
+  output logic [     XLEN-1:0] o_stream_stride,
+  output logic [   ADDR_W-1:0] o_stream_first_addr,
+  output logic [ VSTART_W-1:0] o_stream_vstart,
+  output logic [     VL_W-1:0] o_stream_vl,
+  output logic                 o_stream_check_each,
+  output logic                 o_stream_trap_free_due,
 
   // Check progress of the streaming access
-  output logic [BYTE_W-1:0]                                 o_check_byte,
-  output logic                                              o_check_final,
-  output logic                                              o_check_fault,
-  output cause_e                                            o_fault_cause,
-  output logic [XLEN-1:0]                                   o_fault_tval,
-  output logic [VSTART_W-1:0]                               o_fault_vstart,
+  output logic   [  BYTE_W-1:0] o_check_byte,
+  output logic                  o_check_final,
+  output logic                  o_check_fault,
+  output cause_e                o_fault_cause,
+  output logic   [    XLEN-1:0] o_fault_tval,
+  output logic   [VSTART_W-1:0] o_fault_vstart,
 
   // Events and status
-  output logic                                              o_trap_free,
-  output logic [WIN_IDX_W-1:0]                              o_trap_free_entry,
-  output logic                                              o_ff_vl,
-  output logic [WIN_IDX_W-1:0]                              o_ff_vl_entry,
-  output logic [VL_W-1:0]                                   o_ff_vl_value,
-  output logic                                              o_check_trap_free,
-  output logic                                              o_check_ff_vl,
-  output logic [VL_W-1:0]                                   o_check_ff_vl_value,
-  output logic                                              o_halted,
-  output logic [WIN_IDX_W-1:0]                              o_halted_entry,
-  output logic [VSTART_W-1:0]                               o_halted_vstart,
-  output logic                                              o_busy
+  output logic                 o_trap_free,
+  output logic [WIN_IDX_W-1:0] o_trap_free_entry,
+  output logic                 o_ff_vl,
+  output logic [WIN_IDX_W-1:0] o_ff_vl_entry,
+  output logic [     VL_W-1:0] o_ff_vl_value,
+  output logic                 o_check_trap_free,
+  output logic                 o_check_ff_vl,
+  output logic [     VL_W-1:0] o_check_ff_vl_value,
+  output logic                 o_halted,
+  output logic [WIN_IDX_W-1:0] o_halted_entry,
+  output logic [ VSTART_W-1:0] o_halted_vstart,
+  output logic                 o_busy
 );
 
   // ===========================================================================
   // Types
   // ===========================================================================
 
-  localparam int unsigned SPAN_W  = ADDR_W + 9;
-  localparam int unsigned MUL_W   = VSTART_W;
-  localparam int unsigned COUNT_W = $clog2(MUL_W + 1);
+  localparam int unsigned SPAN_W = ADDR_W + 9;
+  localparam int unsigned DIGIT_W = 4;
+  localparam int unsigned PARTIAL_W = XLEN + DIGIT_W + 1;
 
   typedef enum logic [3:0] {
     A_EMPTY,
     A_GEOM,
-    A_MUL,
     A_SPAN,
     A_LIMIT,
     A_WIDTH,
@@ -117,79 +116,80 @@ module chv_lsu_addr
   // Shared state
   // ===========================================================================
 
-  logic                   pmp_valid_r;
-  logic [ADDR_W-1:0]      pmp_addr_r;
-  logic [ADDR_W-1:0]      pmp_len_r;
-  logic                   pmp_write_r;
-  logic                   allow_r;
+  logic                        pmp_valid_r;
+  logic        [   ADDR_W-1:0] pmp_addr_r;
+  logic        [   ADDR_W-1:0] pmp_len_r;
+  logic                        pmp_write_r;
+  logic                        allow_r;
 
-  logic                   s_valid_r;
-  logic [WIN_IDX_W-1:0]   s_entry_r;
-  logic                   s_store_r;
-  logic                   s_elem_r;
-  logic [1:0]             s_eew_r;
-  logic [ELEM_W-1:0]      c_elem_r;
-  logic [ADDR_W-1:0]      c_addr_r;
+  logic                        s_valid_r;
+  logic        [WIN_IDX_W-1:0] s_entry_r;
+  logic                        s_store_r;
+  logic                        s_elem_r;
+  logic        [          1:0] s_eew_r;
+  logic        [   ELEM_W-1:0] c_elem_r;
+  logic        [   ADDR_W-1:0] c_addr_r;
+  logic        [   ADDR_W-1:0] c_issue_addr_r;
 
-  logic                   c_pmp_issue;
+  logic                        c_pmp_issue;
 
   // ===========================================================================
   // Next-access slot
   // ===========================================================================
 
-  addr_state_e            a_state_r;
-  logic [WIN_IDX_W-1:0]   a_entry_r;
-  lsu_op_e                a_op_r;
-  logic                   a_store_r;
-  logic [4:0]             a_vd_r;
-  logic [4:0]             a_vs2_r;
-  logic                   a_vm_r;
-  logic [1:0]             a_eew_r;
-  logic [1:0]             a_index_eew_r;
-  logic [XLEN-1:0]        a_base_r;
-  logic [XLEN-1:0]        a_stride_r;
-  logic [VSTART_W-1:0]    a_vstart_r;
-  logic [VL_W-1:0]        a_vl_r;
-  logic [3:0]             a_nregs_r;
-  check_mode_e            a_mode_r;
-  logic                   a_masked_r;
-  logic                   a_check_each_r;
-  logic                   a_trap_free_due_r;
-  logic [BYTE_W-1:0]      a_start_byte_r;
-  logic [BYTE_W-1:0]      a_end_byte_r;
-  logic [ADDR_W-1:0]      a_range_addr_r;
-  logic [ADDR_W-1:0]      a_range_len_r;
+  addr_state_e                 a_state_r;
+  logic        [WIN_IDX_W-1:0] a_entry_r;
+  lsu_op_e                     a_op_r;
+  logic                        a_store_r;
+  logic        [          4:0] a_vd_r;
+  logic        [          4:0] a_vs2_r;
+  logic                        a_vm_r;
+  logic        [          1:0] a_eew_r;
+  logic        [          1:0] a_index_eew_r;
+  logic        [     XLEN-1:0] a_base_r;
+  logic        [     XLEN-1:0] a_stride_r;
+  logic        [ VSTART_W-1:0] a_vstart_r;
+  logic        [     VL_W-1:0] a_vl_r;
+  logic        [          3:0] a_nregs_r;
+  check_mode_e                 a_mode_r;
+  logic                        a_masked_r;
+  logic                        a_check_each_r;
+  logic                        a_trap_free_due_r;
+  logic        [   BYTE_W-1:0] a_start_byte_r;
+  logic        [   BYTE_W-1:0] a_end_byte_r;
+  logic        [   ADDR_W-1:0] a_range_addr_r;
+  logic        [   ADDR_W-1:0] a_range_len_r;
 
-  logic                   a_elem;
-  logic                   a_flush;
-  logic                   a_halt;
-  logic                   a_take;
-  logic                   a_hand_over;
-  logic                   a_pmp_issue;
-  logic                   a_trap_free;
-  logic                   a_ff_vl;
-  addr_state_e            a_state_nxt;
-  logic                   s_valid_nxt;
-  logic                   disp_ready_r;
+  logic                        a_elem;
+  logic                        a_flush;
+  logic                        a_halt;
+  logic                        a_take;
+  logic                        a_hand_over;
+  logic                        a_pmp_issue;
+  logic                        a_trap_free;
+  logic                        a_ff_vl;
+  addr_state_e                 a_state_nxt;
+  logic                        s_valid_nxt;
+  logic                        disp_ready_r;
 
   assign a_elem       = (a_op_r == LSU_STRIDED) || (a_op_r == LSU_INDEXED_UNORD)
                         || (a_op_r == LSU_INDEXED_ORD);
-  assign a_flush      = (a_state_r != A_EMPTY) && i_flush_mask[a_entry_r];
-  assign a_halt       = (a_state_r != A_EMPTY) && !a_flush && i_halt && (i_halt_entry == a_entry_r);
-  assign a_hand_over  = (a_state_r == A_READY) && !a_flush && !a_halt && (!s_valid_r || i_release);
+  assign a_flush = (a_state_r != A_EMPTY) && i_flush_mask[a_entry_r];
+  assign a_halt = (a_state_r != A_EMPTY) && !a_flush && i_halt && (i_halt_entry == a_entry_r);
+  assign a_hand_over = (a_state_r == A_READY) && !a_flush && !a_halt && (!s_valid_r || i_release);
   assign o_disp_ready = disp_ready_r;
-  assign a_take       = i_disp_valid && disp_ready_r && !i_flush_mask[i_disp_entry];
+  assign a_take = i_disp_valid && disp_ready_r && !i_flush_mask[i_disp_entry];
 
   // Geometry
-  logic [1:0]             g_eew;
-  logic [VL_W-1:0]        g_evl;
-  logic [BYTE_W-1:0]      g_start_byte;
-  logic [BYTE_W-1:0]      g_end_byte;
-  logic                   g_empty;
-  logic                   g_misaligned;
-  logic [ADDR_W:0]        g_first_addr;
-  logic [ADDR_W:0]        g_last_addr;
-  logic                   g_wrap;
+  logic [       1:0] g_eew;
+  logic [  VL_W-1:0] g_evl;
+  logic [BYTE_W-1:0] g_start_byte;
+  logic [BYTE_W-1:0] g_end_byte;
+  logic              g_empty;
+  logic              g_misaligned;
+  logic [  ADDR_W:0] g_first_addr;
+  logic [  ADDR_W:0] g_last_addr;
+  logic              g_wrap;
 
   always_comb begin
     g_eew = (a_op_r == LSU_MASK) ? 2'd0 : a_eew_r;
@@ -223,27 +223,36 @@ module chv_lsu_addr
   // Strided span
   // ===========================================================================
 
-  // Offsets of the first and last body elements, one multiplier bit per cycle
-  logic [COUNT_W-1:0]     m_count_r;
-  logic [SPAN_W-1:0]      m_first_r;
-  logic [SPAN_W-1:0]      m_last_r;
-  logic [MUL_W-1:0]       m_first_bits_r;
-  logic [MUL_W-1:0]       m_last_bits_r;
-  logic [SPAN_W-1:0]      m_stride;
-  logic [SPAN_W-1:0]      span_first_r;
-  logic [SPAN_W-1:0]      span_last_r;
-  logic [SPAN_W-1:0]      span_lo_r;
-  logic [SPAN_W-1:0]      span_hi_r;
-  logic [SPAN_W-1:0]      span_len;
-  logic                   span_wrap;
-  logic [ADDR_W-1:0]      span_len_r;
-  logic                   span_wrap_r;
-  logic [SPAN_W-1:0]      eew_bytes;
+  // Offsets of the first and last body elements, as two partial products of
+  // the stride by the low and high digits of the element index
+  logic        [ VSTART_W-1:0] last_elem_r;
+  logic signed [PARTIAL_W-1:0] first_low_r;
+  logic signed [PARTIAL_W-1:0] first_high_r;
+  logic signed [PARTIAL_W-1:0] last_low_r;
+  logic signed [PARTIAL_W-1:0] last_high_r;
+  logic        [   SPAN_W-1:0] span_first_r;
+  logic        [   SPAN_W-1:0] span_last_r;
+  logic        [   SPAN_W-1:0] span_lo_r;
+  logic        [   SPAN_W-1:0] span_hi_r;
+  logic        [   SPAN_W-1:0] span_len;
+  logic                        span_wrap;
+  logic        [   ADDR_W-1:0] span_len_r;
+  logic                        span_wrap_r;
+  logic        [   SPAN_W-1:0] eew_bytes;
+
+  function automatic logic signed [PARTIAL_W-1:0] partial(logic [XLEN-1:0] stride,
+                                                          logic [DIGIT_W-1:0] digit);
+    return PARTIAL_W'($signed(stride)) * PARTIAL_W'($signed({1'b0, digit}));
+  endfunction
+
+  function automatic logic [SPAN_W-1:0] offset(logic signed [PARTIAL_W-1:0] low,
+                                               logic signed [PARTIAL_W-1:0] high);
+    return $unsigned(SPAN_W'(low) + (SPAN_W'(high) << DIGIT_W));
+  endfunction
 
   always_comb begin
-    m_stride     = {{(SPAN_W - XLEN){a_stride_r[XLEN-1]}}, a_stride_r};
-    eew_bytes    = SPAN_W'(32'd1) << a_eew_r;
-    span_len     = span_hi_r - span_lo_r;
+    eew_bytes = SPAN_W'(32'd1) << a_eew_r;
+    span_len = span_hi_r - span_lo_r;
     span_wrap    = span_lo_r[SPAN_W-1] || (span_lo_r[SPAN_W-1:ADDR_W] != '0)
                    || (span_hi_r[SPAN_W-1:ADDR_W] > (SPAN_W - ADDR_W)'(32'd1))
                    || ((span_hi_r[SPAN_W-1:ADDR_W] == (SPAN_W - ADDR_W)'(32'd1))
@@ -253,21 +262,14 @@ module chv_lsu_addr
 
   always_ff @(posedge i_clk) begin
     if (a_state_r == A_GEOM) begin
-      m_count_r      <= '0;
-      m_first_r      <= '0;
-      m_last_r       <= '0;
-      m_first_bits_r <= a_vstart_r;
-      m_last_bits_r  <= MUL_W'(a_vl_r - VL_W'(32'd1));
-    end else if (a_state_r == A_MUL) begin
-      m_count_r      <= m_count_r + COUNT_W'(32'd1);
-      m_first_r      <= (m_first_r << 1) + (m_first_bits_r[MUL_W-1] ? m_stride : '0);
-      m_last_r       <= (m_last_r << 1) + (m_last_bits_r[MUL_W-1] ? m_stride : '0);
-      m_first_bits_r <= m_first_bits_r << 1;
-      m_last_bits_r  <= m_last_bits_r << 1;
+      first_low_r  <= partial(a_stride_r, a_vstart_r[DIGIT_W-1:0]);
+      first_high_r <= partial(a_stride_r, DIGIT_W'(a_vstart_r[VSTART_W-1:DIGIT_W]));
+      last_low_r   <= partial(a_stride_r, last_elem_r[DIGIT_W-1:0]);
+      last_high_r  <= partial(a_stride_r, DIGIT_W'(last_elem_r[VSTART_W-1:DIGIT_W]));
     end
     if (a_state_r == A_SPAN) begin
-      span_first_r <= SPAN_W'(a_base_r) + m_first_r;
-      span_last_r  <= SPAN_W'(a_base_r) + m_last_r;
+      span_first_r <= SPAN_W'(a_base_r) + offset(first_low_r, first_high_r);
+      span_last_r  <= SPAN_W'(a_base_r) + offset(last_low_r, last_high_r);
     end
     if (a_state_r == A_LIMIT) begin
       span_lo_r <= a_stride_r[XLEN-1] ? span_last_r : span_first_r;
@@ -302,21 +304,16 @@ module chv_lsu_addr
           if (g_empty || (a_elem && (a_op_r != LSU_STRIDED))) begin
             a_state_nxt = A_READY;
           end else if (a_op_r == LSU_STRIDED) begin
-            a_state_nxt = A_MUL;
+            a_state_nxt = A_SPAN;
           end else if (g_misaligned || g_wrap) begin
             a_state_nxt = A_READY;
           end else begin
             a_state_nxt = A_RANGE;
           end
         end
-        A_MUL: begin
-          if (32'(m_count_r) == MUL_W - 1) begin
-            a_state_nxt = A_SPAN;
-          end
-        end
-        A_SPAN:  a_state_nxt = A_LIMIT;
-        A_LIMIT: a_state_nxt = A_WIDTH;
-        A_WIDTH: a_state_nxt = A_RANGE;
+        A_SPAN:           a_state_nxt = A_LIMIT;
+        A_LIMIT:          a_state_nxt = A_WIDTH;
+        A_WIDTH:          a_state_nxt = A_RANGE;
         A_RANGE: begin
           if ((a_op_r == LSU_STRIDED) && span_wrap_r) begin
             a_state_nxt = A_READY;
@@ -327,7 +324,10 @@ module chv_lsu_addr
         A_PEND:           a_state_nxt = A_ANSWER;
         A_ANSWER:         a_state_nxt = A_READY;
         A_EMPTY, A_READY: a_state_nxt = a_state_r;
+        // Unused encodings of the state register
+        // verilator coverage_off
         default:          a_state_nxt = A_EMPTY;
+        // verilator coverage_on
       endcase
     end
   end
@@ -358,6 +358,7 @@ module chv_lsu_addr
       a_stride_r    <= i_disp_uop.scalar2;
       a_vstart_r    <= i_disp_uop.vstart;
       a_vl_r        <= i_disp_uop.vl;
+      last_elem_r   <= VSTART_W'(i_disp_uop.vl - VL_W'(32'd1));
       a_nregs_r     <= i_disp_uop.mem_nregs;
       a_index_eew_r <= i_disp_uop.eew[1:0];
       if ((lsu_op_e'(i_disp_uop.op) == LSU_INDEXED_UNORD)
@@ -407,17 +408,17 @@ module chv_lsu_addr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pmp_valid_r  <= 1'b0;
-      allow_r      <= 1'b0;
+      pmp_valid_r <= 1'b0;
+      allow_r     <= 1'b0;
     end else begin
-      pmp_valid_r  <= c_pmp_issue || i_elem_pmp_req || a_pmp_issue;
-      allow_r      <= pmp_valid_r && i_pmp_allow;
+      pmp_valid_r <= c_pmp_issue || i_elem_pmp_req || a_pmp_issue;
+      allow_r     <= pmp_valid_r && i_pmp_allow;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (c_pmp_issue) begin
-      pmp_addr_r  <= c_addr_r;
+      pmp_addr_r  <= c_issue_addr_r;
       pmp_len_r   <= 32'd1 << s_eew_r;
       pmp_write_r <= s_store_r;
     end else if (i_elem_pmp_req) begin
@@ -441,22 +442,22 @@ module chv_lsu_addr
   // Streaming slot
   // ===========================================================================
 
-  logic [4:0]             s_vd_r;
-  logic [4:0]             s_vs2_r;
-  logic                   s_masked_r;
-  logic                   s_ff_r;
-  logic                   s_indexed_r;
-  logic [1:0]             s_index_eew_r;
-  logic [XLEN-1:0]        s_base_r;
-  logic [XLEN-1:0]        s_stride_r;
-  logic [ADDR_W-1:0]      s_first_addr_r;
-  logic [VSTART_W-1:0]    s_vstart_r;
-  logic [VL_W-1:0]        s_vl_r;
-  logic                   s_check_each_r;
-  logic                   s_trap_free_due_r;
-  logic [BYTE_W-1:0]      s_start_byte_r;
-  logic [BYTE_W-1:0]      s_end_byte_r;
-  logic                   s_flush;
+  logic [         4:0] s_vd_r;
+  logic [         4:0] s_vs2_r;
+  logic                s_masked_r;
+  logic                s_ff_r;
+  logic                s_indexed_r;
+  logic [         1:0] s_index_eew_r;
+  logic [    XLEN-1:0] s_base_r;
+  logic [    XLEN-1:0] s_stride_r;
+  logic [  ADDR_W-1:0] s_first_addr_r;
+  logic [VSTART_W-1:0] s_vstart_r;
+  logic [    VL_W-1:0] s_vl_r;
+  logic                s_check_each_r;
+  logic                s_trap_free_due_r;
+  logic [  BYTE_W-1:0] s_start_byte_r;
+  logic [  BYTE_W-1:0] s_end_byte_r;
+  logic                s_flush;
 
   assign s_flush = s_valid_r && i_flush_mask[s_entry_r];
 
@@ -528,84 +529,77 @@ module chv_lsu_addr
   // Element checker
   // ===========================================================================
 
-  // Walks the active elements of a word access in order after a failed range
+  // Checks the active elements of a word access in order after a failed range
   // check, or finds the first active element of a misaligned access. Masked-off
-  // elements are skipped without a check because they are never accessed.
-  check_mode_e            c_mode_r;
-  logic                   c_sent_r;
-  logic                   c_answer_r;
-  logic                   c_fault_r;
-  logic                   c_trim_r;
-  logic                   c_fault_misalign_r;
-  logic                   c_trap_free_sent_r;
-  logic                   c_ff_vl_sent_r;
-  logic [BYTE_W-1:0]      c_byte_r;
+  // elements pass without a check because they are never accessed. One element
+  // is issued a cycle and its answer is registered two cycles later, so the
+  // issue position runs up to two elements ahead of the checked bound.
+  check_mode_e                  c_mode_r;
+  logic                         c_fault_r;
+  logic                         c_trim_r;
+  logic                         c_fault_misalign_r;
+  logic                         c_trap_free_sent_r;
+  logic                         c_ff_vl_sent_r;
+  logic        [    BYTE_W-1:0] c_byte_r;
+  logic        [    ELEM_W-1:0] c_issue_elem_r;
+  logic        [    BYTE_W-1:0] c_issue_byte_r;
+  logic        [           1:0] c_flight_r;
+  logic        [           1:0] c_flight_active_r;
 
-  logic                   c_live;
-  logic                   c_walking;
-  logic                   c_finished;
-  logic                   c_mask_known;
-  logic                   c_active;
-  logic                   c_advance;
-  logic                   c_fault;
-  logic                   c_trap_free;
-  logic                   c_ff_vl;
-  logic [EG_LIMIT_W-1:0]  c_mask_word;
+  logic                         c_live;
+  logic                         c_walking;
+  logic                         c_finished;
+  logic                         c_issue_finished;
+  logic                         c_mask_known;
+  logic                         c_active;
+  logic                         c_issue;
+  logic                         c_advance;
+  logic                         c_fault;
+  logic                         c_trap_free;
+  logic                         c_ff_vl;
+  logic        [EG_LIMIT_W-1:0] c_mask_word;
 
   // Fault-only-first: a fault on element 0 traps, a fault on a later element
   // trims vl to that element
   always_comb begin
-    c_live       = s_valid_r && !s_flush && !s_elem_r && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
-    c_walking    = c_live && !c_trim_r;
-    c_finished   = (c_byte_r >= s_end_byte_r);
-    c_mask_word  = c_elem_r >> 5;
+    c_live = s_valid_r && !s_flush && !s_elem_r && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
+    c_walking = c_live && !c_trim_r;
+    c_finished = (c_byte_r >= s_end_byte_r);
+    c_issue_finished = (c_issue_byte_r >= s_end_byte_r);
+    c_mask_word = c_issue_elem_r >> 5;
     c_mask_known = !s_masked_r || (i_rd_limit[s_entry_r][OPND_VM] > c_mask_word);
-    c_active     = !s_masked_r || i_v0[c_elem_r[ELEM_IDX_W-1:0]];
+    c_active = !s_masked_r || i_v0[c_issue_elem_r[ELEM_IDX_W-1:0]];
 
-    c_pmp_issue = 1'b0;
-    c_advance   = 1'b0;
-    c_fault     = 1'b0;
-    if (c_walking) begin
-      if (c_answer_r) begin
-        c_advance = allow_r;
-        c_fault   = !allow_r;
-      end else if (c_sent_r) begin
-        c_advance = 1'b0;
-      end else if (c_finished) begin
-        c_advance = 1'b0;
-      end else if (c_mask_known && !c_active) begin
+    // Issue
+    c_issue = c_walking && !c_issue_finished && c_mask_known;
+    c_pmp_issue = c_issue && c_active && (c_mode_r == CHECK_ELEMENT);
+
+    // Answer
+    c_advance = 1'b0;
+    c_fault = 1'b0;
+    if (c_walking && c_flight_r[1]) begin
+      if (!c_flight_active_r[1] || ((c_mode_r == CHECK_ELEMENT) && allow_r)) begin
         c_advance = 1'b1;
-      end else if (c_mask_known) begin
-        c_fault     = (c_mode_r == CHECK_MISALIGN);
-        c_pmp_issue = (c_mode_r == CHECK_ELEMENT);
+      end else begin
+        c_fault = 1'b1;
       end
     end
 
     c_trap_free = c_live && !c_trap_free_sent_r
                   && (c_finished || c_trim_r || (s_ff_r && (c_elem_r != '0)));
-    c_ff_vl     = c_live && s_ff_r && !c_ff_vl_sent_r && (c_finished || c_trim_r);
+    c_ff_vl = c_live && s_ff_r && !c_ff_vl_sent_r && (c_finished || c_trim_r);
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c_mode_r           <= CHECK_CLEAN;
-      c_sent_r           <= 1'b0;
-      c_answer_r         <= 1'b0;
-      c_fault_r          <= 1'b0;
-      c_trim_r           <= 1'b0;
-      c_trap_free_sent_r <= 1'b0;
-      c_ff_vl_sent_r     <= 1'b0;
-    end else if (a_hand_over || s_flush) begin
-      c_mode_r           <= a_hand_over ? a_mode_r : CHECK_CLEAN;
-      c_sent_r           <= 1'b0;
-      c_answer_r         <= 1'b0;
+    if (!i_rst_n || a_hand_over || s_flush) begin
+      c_mode_r           <= (i_rst_n && a_hand_over) ? a_mode_r : CHECK_CLEAN;
+      c_flight_r         <= '0;
       c_fault_r          <= 1'b0;
       c_trim_r           <= 1'b0;
       c_trap_free_sent_r <= 1'b0;
       c_ff_vl_sent_r     <= 1'b0;
     end else begin
-      c_sent_r   <= c_pmp_issue;
-      c_answer_r <= c_sent_r && c_walking;
+      c_flight_r <= {c_flight_r[0], c_issue};
       if (c_fault && s_ff_r && (c_elem_r != '0)) begin
         c_trim_r <= 1'b1;
       end else if (c_fault) begin
@@ -621,14 +615,25 @@ module chv_lsu_addr
   end
 
   always_ff @(posedge i_clk) begin
+    c_flight_active_r <= {c_flight_active_r[0], c_active};
     if (a_hand_over) begin
-      c_elem_r <= ELEM_W'(a_vstart_r);
-      c_addr_r <= a_range_addr_r;
-      c_byte_r <= (a_mode_r == CHECK_CLEAN) ? a_end_byte_r : a_start_byte_r;
-    end else if (c_advance) begin
-      c_elem_r <= c_elem_r + ELEM_W'(32'd1);
-      c_addr_r <= c_addr_r + (32'd1 << s_eew_r);
-      c_byte_r <= c_byte_r + (BYTE_W'(32'd1) << s_eew_r);
+      c_elem_r       <= ELEM_W'(a_vstart_r);
+      c_addr_r       <= a_range_addr_r;
+      c_byte_r       <= (a_mode_r == CHECK_CLEAN) ? a_end_byte_r : a_start_byte_r;
+      c_issue_elem_r <= ELEM_W'(a_vstart_r);
+      c_issue_addr_r <= a_range_addr_r;
+      c_issue_byte_r <= (a_mode_r == CHECK_CLEAN) ? a_end_byte_r : a_start_byte_r;
+    end else begin
+      if (c_advance) begin
+        c_elem_r <= c_elem_r + ELEM_W'(32'd1);
+        c_addr_r <= c_addr_r + (32'd1 << s_eew_r);
+        c_byte_r <= c_byte_r + (BYTE_W'(32'd1) << s_eew_r);
+      end
+      if (c_issue) begin
+        c_issue_elem_r <= c_issue_elem_r + ELEM_W'(32'd1);
+        c_issue_addr_r <= c_issue_addr_r + (32'd1 << s_eew_r);
+        c_issue_byte_r <= c_issue_byte_r + (BYTE_W'(32'd1) << s_eew_r);
+      end
     end
     if (c_fault) begin
       c_fault_misalign_r <= (c_mode_r == CHECK_MISALIGN);
@@ -675,33 +680,45 @@ module chv_lsu_addr
   assign o_check_trap_free   = c_trap_free;
   assign o_check_ff_vl       = c_ff_vl;
   assign o_check_ff_vl_value = c_trim_r ? c_elem_r : s_vl_r;
-  assign o_halted          = a_halt;
-  assign o_halted_entry    = a_entry_r;
-  assign o_halted_vstart   = a_vstart_r;
-  assign o_busy            = (a_state_r != A_EMPTY) || s_valid_r;
+  assign o_halted            = a_halt;
+  assign o_halted_entry      = a_entry_r;
+  assign o_halted_vstart     = a_vstart_r;
+  assign o_busy              = (a_state_r != A_EMPTY) || s_valid_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // Assertions are not design logic
+  // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_lsu_pmp_one_owner : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({c_pmp_issue, i_elem_pmp_req, a_pmp_issue}));
+  chv_lsu_pmp_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {c_pmp_issue, i_elem_pmp_req, a_pmp_issue}
+  ));
 
-  chv_lsu_pmp_len_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pmp_valid |-> (o_pmp_len != '0));
+  chv_lsu_pmp_len_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pmp_valid |-> (o_pmp_len != '0));
 
-  chv_lsu_check_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (s_valid_r && !s_elem_r) |-> (c_byte_r <= s_end_byte_r));
+  chv_lsu_check_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s_valid_r && !s_elem_r) |-> (c_byte_r <= c_issue_byte_r) && (c_issue_byte_r <= s_end_byte_r));
 
-  chv_lsu_element_walkers : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(c_pmp_issue && i_elem_pmp_req));
+  chv_lsu_check_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_walking |-> (c_issue_elem_r == c_elem_r + ELEM_W'(c_flight_r[0]) + ELEM_W'(c_flight_r[1])));
 
-  chv_lsu_ready_slot_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_element_walkers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_pmp_issue && i_elem_pmp_req));
+
+  chv_lsu_ready_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_disp_ready |-> (a_state_r == A_EMPTY) || ((a_state_r == A_READY) && !s_valid_r));
 
-  chv_lsu_dispatch_accepted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_lsu_dispatch_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_disp_valid && o_disp_ready) |-> (i_disp_uop.unit == UNIT_LSU));
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -4,44 +4,45 @@
 
 module chv_mul
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_mul_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_half,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_half,
 
-    // Dispatch
-    input  logic                 i_disp_valid,
-    input  logic [WIN_IDX_W-1:0] i_disp_entry,
-    // The uop carries fields of other units.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  uop_t                 i_disp_uop,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                 o_disp_ready,
+  // Dispatch
+  input  logic                 i_disp_valid,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
+  // The uop carries fields of other units.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  uop_t                 i_disp_uop,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                 o_disp_ready,
 
-    // Sequencer state
-    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
-    input logic [WIN_DEPTH-1:0]                                 i_may_write,
-    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
-    input logic                                                 i_halt,
-    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+  // Sequencer state
+  input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+  input logic                                                 i_halt,
+  input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
 
-    // Register file
-    output vrf_rd_req_t                          o_rd_req,
-    input  logic                                 i_rd_gnt,
-    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
-    output vrf_wr_req_t                          o_wr_req,
-    input  logic                                 i_wr_gnt,
-    input  logic        [    VLEN-1:0]           i_v0,
+  // Register file
+  output vrf_rd_req_t                          o_rd_req,
+  input  logic                                 i_rd_gnt,
+  input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+  output vrf_wr_req_t                          o_wr_req,
+  input  logic                                 i_wr_gnt,
+  input  logic        [    VLEN-1:0]           i_v0,
 
-    // Events
-    output unit_evt_t o_evt
+  // Events
+  output unit_evt_t o_evt
 );
 
   // Shared between sections
-  logic halt_release;
-  logic div_busy;
+  logic       halt_release;
+  logic       div_busy;
 
   // ===========================================================================
   // Dispatch decode
@@ -185,8 +186,7 @@ module chv_mul
     if (slots[2] && ({1'b0, slot_addr[2]} >= i_rd_limit[cur_r.entry][OPND_VS3])) begin
       limits_ok = 1'b0;
     end
-    if (step_start && use_v0 &&
-        (EG_LIMIT_W'(elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
+    if (step_start && use_v0 && ((elem_base >> 5) >= i_rd_limit[cur_r.entry][OPND_VM])) begin
       limits_ok = 1'b0;
     end
   end
@@ -209,7 +209,7 @@ module chv_mul
   // is checked one cycle before it can be granted, so the step waiting in the
   // request register counts as issued, and the beat stage is judged for the
   // next cycle.
-  assign step_cost = (cur_r.kind == MKIND_WIDE) ? (OUT_CNT_W + 1)'(2) : (OUT_CNT_W + 1)'(1);
+  assign step_cost = (cur_r.kind == MKIND_WIDE) ? (OUT_CNT_W + 1)'(2'd2) : (OUT_CNT_W + 1)'(1'b1);
   assign credit_ok = (occupancy + req_cost + step_cost) <= (OUT_CNT_W + 1)'(OUT_DEPTH);
   assign pipe_ok = (cur_r.kind == MKIND_DIV) ? (div_free && !req_div) : !beat_block_next;
 
@@ -256,7 +256,7 @@ module chv_mul
       elem = elem_base + ELEM_W'(i);
       step.active[i] = (i < (4 >> cur_r.sew_lg)) &&
                        (elem >= ELEM_W'(cur_r.vstart)) &&
-                       (elem < ELEM_W'(cur_r.vl)) &&
+                       (elem < cur_r.vl) &&
                        (cur_r.vm || i_v0[elem[ELEM_IDX_W-1:0]]);
     end
     if (cur_r.kind == MKIND_WIDE) begin
@@ -386,22 +386,22 @@ module chv_mul
   logic      [NUM_SLICES-1:0][PROD_W-1:0] product;
 
   chv_mul_beat u_beat (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_half       (i_half),
-      .i_flush_mask (i_flush_mask),
-      .i_arrival    (arr_r),
-      .i_rd_data    (i_rd_data),
-      .i_vdq_clear  (vdq_clear),
-      .o_divisor    (word_b),
-      .i_next_start (req_start && !req_arr_r.div),
-      .i_next_sew   (req_arr_r.step.sew_lg),
-      .o_block_next (beat_block_next),
-      .o_busy       (pbusy_r),
-      .o_step       (pstep_r),
-      .o_select_beat(sbeat_r),
-      .o_beat       (pbeat_r),
-      .o_product    (product)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_half       (i_half),
+    .i_flush_mask (i_flush_mask),
+    .i_arrival    (arr_r),
+    .i_rd_data    (i_rd_data),
+    .i_vdq_clear  (vdq_clear),
+    .o_divisor    (word_b),
+    .i_next_start (req_start && !req_arr_r.div),
+    .i_next_sew   (req_arr_r.step.sew_lg),
+    .o_block_next (beat_block_next),
+    .o_busy       (pbusy_r),
+    .o_step       (pstep_r),
+    .o_select_beat(sbeat_r),
+    .o_beat       (pbeat_r),
+    .o_product    (product)
   );
 
   // ===========================================================================
@@ -418,22 +418,22 @@ module chv_mul
   mul_out_t              r_hi;
 
   chv_mul_acc u_acc (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush_mask  (i_flush_mask),
-      .i_beat        (pbeat_r),
-      .i_product     (product),
-      .o_combine_beat(cbeat_r),
-      .o_beat        (abeat_r),
-      .o_acc         (acc_r)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_flush_mask  (i_flush_mask),
+    .i_beat        (pbeat_r),
+    .i_product     (product),
+    .o_combine_beat(cbeat_r),
+    .o_beat        (abeat_r),
+    .o_acc         (acc_r)
   );
 
   chv_mul_round u_round (
-      .i_flush_mask(i_flush_mask),
-      .i_beat      (abeat_r),
-      .i_acc       (acc_r),
-      .o_lo        (r_lo),
-      .o_hi        (r_hi)
+    .i_flush_mask(i_flush_mask),
+    .i_beat      (abeat_r),
+    .i_acc       (acc_r),
+    .o_lo        (r_lo),
+    .o_hi        (r_hi)
   );
 
 
@@ -459,22 +459,22 @@ module chv_mul
   assign div_free  = !div_busy && !(arr_r.valid && arr_r.div);
 
   chv_div u_div (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (arr_div),
-      .i_sew_lg  (arr_r.step.sew_lg),
-      .i_signed  (arr_r.div_signed),
-      .i_rem     (arr_r.rem),
-      .i_active  (arr_r.step.active),
-      .i_dividend(i_rd_data[1]),
-      .i_divisor (word_b),
-      .i_abort   (div_abort),
-      .i_stop    (div_stop),
-      .i_ack     (div_push),
-      .o_busy    (div_busy),
-      .o_done    (div_done),
-      .o_result  (div_result),
-      .o_finished(div_finished)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_start   (arr_div),
+    .i_sew_lg  (arr_r.step.sew_lg),
+    .i_signed  (arr_r.div_signed),
+    .i_rem     (arr_r.rem),
+    .i_active  (arr_r.step.active),
+    .i_dividend(i_rd_data[1]),
+    .i_divisor (word_b),
+    .i_abort   (div_abort),
+    .i_stop    (div_stop),
+    .i_ack     (div_push),
+    .o_busy    (div_busy),
+    .o_done    (div_done),
+    .o_result  (div_result),
+    .o_finished(div_finished)
   );
 
   always_ff @(posedge i_clk) begin
@@ -538,20 +538,20 @@ module chv_mul
   logic     [  OUT_CNT_W:0] in_flight;
 
   chv_mul_queue u_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush_mask(i_flush_mask),
-      .i_div       (div_push ? r_div : mul_out_t'('0)),
-      .i_lo        (r_lo),
-      .i_hi        (r_hi),
-      .i_wr_limit  (i_wr_limit),
-      .i_may_write (i_may_write),
-      .o_wr_req    (o_wr_req),
-      .i_wr_gnt    (i_wr_gnt),
-      .o_head      (head),
-      .o_retire    (retire),
-      .o_used      (queued),
-      .o_holds     (queue_holds)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_flush_mask(i_flush_mask),
+    .i_div       (div_push ? r_div : mul_out_t'('0)),
+    .i_lo        (r_lo),
+    .i_hi        (r_hi),
+    .i_wr_limit  (i_wr_limit),
+    .i_may_write (i_may_write),
+    .o_wr_req    (o_wr_req),
+    .i_wr_gnt    (i_wr_gnt),
+    .o_head      (head),
+    .o_retire    (retire),
+    .o_used      (queued),
+    .o_holds     (queue_holds)
   );
 
   function automatic logic [OUT_CNT_W:0] cost(logic present, logic wide);
@@ -630,93 +630,50 @@ module chv_mul
     end
   end
 
-  always_comb begin
-    o_evt               = '0;
-    o_evt.done          = done_r;
-    o_evt.done_entry    = done_entry_r;
-    o_evt.halted        = halted_r;
-    o_evt.halted_entry  = halted_entry_r;
-    o_evt.halted_wrote  = halted_wrote_r;
-    o_evt.halted_vstart = halted_vstart_r;
-  end
+  chv_unit_events #(
+    .CHECK_VSTART(1'b0),
+    .FLUSH_EXEMPT(1'b0),
+    .READS_SLOT2 (1'b1)
+  ) u_events (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_done         (done_r),
+    .i_done_entry   (done_entry_r),
+    .i_done_result  ('0),
+    .i_halted       (halted_r),
+    .i_halted_entry (halted_entry_r),
+    .i_halted_wrote (halted_wrote_r),
+    .i_halted_vstart(halted_vstart_r),
+    .o_evt          (o_evt),
+    .i_disp_valid   (i_disp_valid),
+    .i_disp_ready   (o_disp_ready),
+    .i_disp_entry   (i_disp_entry),
+    .i_disp_uop     (i_disp_uop),
+    .i_rd_limit     (i_rd_limit),
+    .i_wr_limit     (i_wr_limit),
+    .i_may_write    (i_may_write),
+    .i_flush_mask   (i_flush_mask),
+    .i_drop_mask    (i_flush_mask),
+    .i_rd_req       (o_rd_req),
+    .i_rd_gnt       (i_rd_gnt),
+    .i_wr_req       (o_wr_req),
+    .i_wr_gnt       (i_wr_gnt)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_lo;
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_hi;
-  logic [WIN_DEPTH-1:0][     EG_W-1:0] chk_written;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chk_lo      <= '0;
-      chk_hi      <= '0;
-      chk_written <= '0;
-    end else begin
-      if (o_wr_req.valid && i_wr_gnt) begin
-        chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])] <= 1'b1;
-      end
-      if (i_disp_valid && o_disp_ready) begin
-        chk_lo[i_disp_entry]      <= i_disp_uop.dst.lo;
-        chk_hi[i_disp_entry]      <= i_disp_uop.dst.hi;
-        chk_written[i_disp_entry] <= '0;
-      end
-    end
-  end
-
-  chv_mul_wr_may_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> i_may_write[o_wr_req.entry]);
-
-  chv_mul_wr_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
-
-  chv_mul_wr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> (o_wr_req.addr >= chk_lo[o_wr_req.entry]) &&
-                       (o_wr_req.addr <= chk_hi[o_wr_req.entry]));
-
-  chv_mul_wr_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> !chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])]);
-
-  chv_mul_rd_vs1_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && !i_flush_mask[o_rd_req.entry] && o_rd_req.slot_valid[0] |->
-      ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
-
-  chv_mul_rd_vs2_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && !i_flush_mask[o_rd_req.entry] && o_rd_req.slot_valid[1] |->
-      ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
-
-  chv_mul_rd_vs3_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && !i_flush_mask[o_rd_req.entry] && o_rd_req.slot_valid[2] |->
-      ({1'b0, o_rd_req.addr[2]} < i_rd_limit[o_rd_req.entry][OPND_VS3]));
-
   // No bundle reads one bank three times
   chv_mul_rd_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req.valid && (o_rd_req.slot_valid == 3'b111) |->
       !((o_rd_req.addr[0][1:0] == o_rd_req.addr[1][1:0]) &&
         (o_rd_req.addr[1][1:0] == o_rd_req.addr[2][1:0])));
-
-  chv_mul_halt_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(halted_r && done_r && halted_entry_r == done_entry_r));
-
-  chv_mul_ready_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      o_disp_ready
-  ) && !$isunknown(
-      o_rd_req.valid
-  ) && !$isunknown(
-      o_wr_req.valid
-  ));
 `endif
+  // verilator coverage_on
 
 endmodule
