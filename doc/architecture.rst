@@ -104,9 +104,10 @@ instruction is removed without a report, and vl, vtype, vxrm and frm are restore
 ------------------
 
 The stop is run by ``chv_trap_ctrl`` inside the issue unit, which holds the report queue and the saved CSR values.
-The request is registered, and in the next cycle the issue unit closes, reports freeze, and every instruction
-younger than the oldest unacknowledged one (O) is removed, with the CSR effects of the removed instructions undone
-at once. O cannot have been overtaken by a writer, because it is the oldest uncommitted instruction. The sequencer
+The request is registered, and in the next cycle the issue unit closes. Resolved configuration and CSR
+instructions at the head are acknowledged first, one a cycle, and resolves and kills act as usual meanwhile. Then
+reports freeze, and every instruction younger than the oldest unacknowledged one (O) is removed, with the CSR
+effects of the removed instructions undone at once. In that cycle only a resolve or kill of O itself is taken. O cannot have been overtaken by a writer, because it is the oldest uncommitted instruction. The sequencer
 then halts O in its unit or answers for it itself, as listed in the table below.
 
 ===============================================  ==================================================================

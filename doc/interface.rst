@@ -243,6 +243,11 @@ resumes after the last acknowledged instruction. After ``o_stop_done`` nothing i
 instructions again once ``i_stop_req`` has been low for a cycle. A resolve naming an instruction that the stop
 removed is ignored, also in the cycle of ``o_stop_done``.
 
+Resolves and kills keep working during a stop, each taking effect in the cycle after the core sends it. A kill sent
+in the cycle in which ``i_stop_req`` rises, or later, is therefore seen no earlier than the registered request. While
+done configuration and CSR instructions are acknowledged ahead of the stop, a kill removes its instructions as at any
+other time, and a restart candidate killed at any point before ``o_stop_done`` gives ``o_stop_restart`` low.
+
 The latency from ``i_stop_req`` to ``o_stop_done`` is at most 24 cycles when memory grants every request within
 one cycle.
 

@@ -338,13 +338,15 @@ module chv_issue
   end
 
   // Every unresolved slot is younger than a trapping head, so a resolve in a
-  // trap-report cycle names a removed instruction and is dropped. During a
-  // stop only the oldest slot survives, and a resolve in the stop-done cycle
-  // names an instruction removed by it.
+  // trap-report cycle names a removed instruction and is dropped. A stop
+  // removes every slot but the oldest when it is taken, so in that cycle only
+  // a resolve of the oldest counts. Before the take, while done heads are
+  // acknowledged, resolves and kills act as usual, and a resolve in the
+  // stop-done cycle names an instruction removed by it.
   assign resolve_tag_match = resolve_tag == resolve_tag_r;
 
   assign resolve_hit       = resolve_valid_r && resolve_r != tail_r && !trap_report && !stop_done
-                          && (!stop_hold || resolve_r == head_r) && resolve_tag_match;
+                          && (!stop_take || resolve_r == head_r) && resolve_tag_match;
 
   assign resolve_pass     = resolve_hit && !resolve_kill_r;
   assign kill_hit         = resolve_hit && resolve_kill_r;
@@ -476,11 +478,13 @@ module chv_issue
   assign s_valid_nxt = !s_remove && ((s_valid_r && !d_leave) || accept_to_s);
   assign ready_nxt   = !s_valid_nxt && rq_room_next;
 
+  // Ready resets to its idle value, so that an instruction can be accepted in
+  // the first cycle after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       d_valid_r <= 1'b0;
       s_valid_r <= 1'b0;
-      ready_r   <= 1'b0;
+      ready_r   <= 1'b1;
     end else begin
       d_valid_r <= d_valid_nxt;
       s_valid_r <= s_valid_nxt;
