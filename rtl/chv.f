@@ -35,6 +35,7 @@ chv_lsu_write.sv
 chv_lsu_addr.sv
 chv_lsu_data.sv
 chv_lsu.sv
+chv_fpu_out.sv
 chv_fma16.sv
 chv_fpu_cmp.sv
 chv_fpu_cvt.sv

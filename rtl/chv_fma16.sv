@@ -348,38 +348,28 @@ module chv_fma16
     end
   end
 
-  logic                     s3_valid_r;
-  logic     [WIN_IDX_W-1:0] s3_entry_r;
-  fpu_tag_t                 s3_tag_r;
-  logic     [         15:0] s3_result_r;
-  logic     [          4:0] s3_flags_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-      s3_entry_r <= '0;
-    end else if (i_adv) begin
-      s3_valid_r <= s2_r.valid && !i_flush_mask[s2_r.entry];
-      s3_entry_r <= s2_r.entry;
-    end else begin
-      s3_valid_r <= s3_valid_r && !i_flush_mask[s3_entry_r];
-    end
-  end
+  chv_fpu_out #(
+    .WIDTH(16)
+  ) u_out (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_adv       (i_adv),
+    .i_flush_mask(i_flush_mask),
+    .i_valid     (s2_r.valid),
+    .i_entry     (s2_r.entry),
+    .i_tag       (s2_r.tag),
+    .i_result    (rounded),
+    .i_fflags    (round_flags),
+    .o_valid     (o_valid),
+    .o_held      (o_held),
+    .o_entry     (),
+    .o_tag       (o_tag),
+    .o_result    (o_result),
+    .o_fflags    (o_fflags)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (i_adv && s2_r.valid) begin
-      s3_tag_r    <= s2_r.tag;
-      s3_result_r <= rounded;
-      s3_flags_r  <= round_flags;
-    end
-  end
-
-  assign o_valid  = s3_valid_r && i_adv;
-  assign o_tag    = s3_tag_r;
-  assign o_result = s3_result_r;
-  assign o_fflags = s3_flags_r;
-  assign o_held   = s3_valid_r;
-  assign o_busy   = s1_r.valid | s2_r.valid | s3_valid_r;
+  assign o_busy = s1_r.valid | s2_r.valid | o_held;
 
   // ===========================================================================
   // Assertions

@@ -136,50 +136,54 @@ module chv_fpu_cmp
   // Stages 1 and 2: registers
   // ===========================================================================
 
-  logic                     s1_valid_r;
-  logic     [WIN_IDX_W-1:0] s1_entry_r;
-  fpu_tag_t                 s1_tag_r;
-  logic     [         15:0] s1_result_r;
-  logic     [          4:0] s1_flags_r;
-  logic                     s2_valid_r;
-  logic     [WIN_IDX_W-1:0] s2_entry_r;
-  fpu_tag_t                 s2_tag_r;
-  logic     [         15:0] s2_result_r;
-  logic     [          4:0] s2_flags_r;
+  logic                     s1_valid;
+  logic     [WIN_IDX_W-1:0] s1_entry;
+  fpu_tag_t                 s1_tag;
+  logic     [         15:0] s1_result;
+  logic     [          4:0] s1_flags;
+  logic                     s2_valid;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-      s1_entry_r <= '0;
-      s2_valid_r <= 1'b0;
-      s2_entry_r <= '0;
-    end else if (i_adv) begin
-      s1_valid_r <= i_valid && !i_flush_mask[i_entry];
-      s1_entry_r <= i_entry;
-      s2_valid_r <= s1_valid_r && !i_flush_mask[s1_entry_r];
-      s2_entry_r <= s1_entry_r;
-    end else begin
-      s1_valid_r <= s1_valid_r && !i_flush_mask[s1_entry_r];
-      s2_valid_r <= s2_valid_r && !i_flush_mask[s2_entry_r];
-    end
-  end
+  chv_fpu_out #(
+    .WIDTH(16)
+  ) u_stage1 (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_adv       (i_adv),
+    .i_flush_mask(i_flush_mask),
+    .i_valid     (i_valid),
+    .i_entry     (i_entry),
+    .i_tag       (i_tag),
+    .i_result    (result),
+    .i_fflags    (flags),
+    .o_valid     (),
+    .o_held      (s1_valid),
+    .o_entry     (s1_entry),
+    .o_tag       (s1_tag),
+    .o_result    (s1_result),
+    .o_fflags    (s1_flags)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (i_adv) begin
-      s1_tag_r    <= i_tag;
-      s1_result_r <= result;
-      s1_flags_r  <= flags;
-      s2_tag_r    <= s1_tag_r;
-      s2_result_r <= s1_result_r;
-      s2_flags_r  <= s1_flags_r;
-    end
-  end
+  chv_fpu_out #(
+    .WIDTH(16)
+  ) u_stage2 (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_adv       (i_adv),
+    .i_flush_mask(i_flush_mask),
+    .i_valid     (s1_valid),
+    .i_entry     (s1_entry),
+    .i_tag       (s1_tag),
+    .i_result    (s1_result),
+    .i_fflags    (s1_flags),
+    .o_valid     (o_valid),
+    .o_held      (s2_valid),
+    .o_entry     (),
+    .o_tag       (o_tag),
+    .o_result    (o_result),
+    .o_fflags    (o_fflags)
+  );
 
-  assign o_valid  = s2_valid_r && i_adv;
-  assign o_tag    = s2_tag_r;
-  assign o_result = s2_result_r;
-  assign o_fflags = s2_flags_r;
-  assign o_busy   = s1_valid_r | s2_valid_r;
+  assign o_busy = s1_valid | s2_valid;
 
   // ===========================================================================
   // Assertions

@@ -354,37 +354,29 @@ module chv_fpu_cvt
     endcase
   end
 
-  logic                     s2_valid_r;
-  logic     [WIN_IDX_W-1:0] s2_entry_r;
-  fpu_tag_t                 s2_tag_r;
-  logic     [         31:0] s2_result_r;
-  logic     [          4:0] s2_flags_r;
+  logic s2_valid;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-      s2_entry_r <= '0;
-    end else if (i_adv) begin
-      s2_valid_r <= s1_valid_r && !i_flush_mask[s1_entry_r];
-      s2_entry_r <= s1_entry_r;
-    end else begin
-      s2_valid_r <= s2_valid_r && !i_flush_mask[s2_entry_r];
-    end
-  end
+  chv_fpu_out #(
+    .WIDTH(32)
+  ) u_out (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_adv       (i_adv),
+    .i_flush_mask(i_flush_mask),
+    .i_valid     (s1_valid_r),
+    .i_entry     (s1_entry_r),
+    .i_tag       (s1_tag_r),
+    .i_result    (result),
+    .i_fflags    (flags),
+    .o_valid     (o_valid),
+    .o_held      (s2_valid),
+    .o_entry     (),
+    .o_tag       (o_tag),
+    .o_result    (o_result),
+    .o_fflags    (o_fflags)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (i_adv && s1_valid_r) begin
-      s2_tag_r    <= s1_tag_r;
-      s2_result_r <= result;
-      s2_flags_r  <= flags;
-    end
-  end
-
-  assign o_valid  = s2_valid_r && i_adv;
-  assign o_tag    = s2_tag_r;
-  assign o_result = s2_result_r;
-  assign o_fflags = s2_flags_r;
-  assign o_busy   = s1_valid_r | s2_valid_r;
+  assign o_busy = s1_valid_r | s2_valid;
 
   // ===========================================================================
   // Assertions
