@@ -41,13 +41,18 @@ lint-verilator:
 #                      kept so that other geometries elaborate
 #   case-enum-explicit decoders over wide enumerations name the values they handle and leave
 #                      the others to a default
-SLANG_WAIVED := -Wno-unused -Wno-useless-cast -Wno-case-enum-explicit
+#   empty-output-connection
+#                      outputs of a shared module that an instance does not need are left
+#                      open by name, as waived for Verilator in chv.vlt
+SLANG_WAIVED := -Wno-unused -Wno-useless-cast -Wno-case-enum-explicit -Wno-empty-output-connection
 
 lint-slang:
 	$(call check,lint-slang,slang --top $(TOP) --error-limit 50 -Weverything $(SLANG_WAIVED) -F $(RTL_LIST))
 
 # Formatting by Verible with the settings in .verible-format. The check lists
-# every file of the RTL list that the formatter would change.
+# every file of the RTL list that the formatter would change. Assertion
+# sections are bracketed by verilog_format: off and on, because the formatter
+# breaks property expressions apart at their calls.
 FORMAT_FLAGS := .verible-format
 RTL_FILES     = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(shell cat $(RTL_LIST))))
 
