@@ -645,28 +645,41 @@ module chv_alu_exec
   // Assertions only, which synthesis drops
   // verilator coverage_off
 `ifndef SYNTHESIS
-  logic half_settled;
+  localparam int unsigned UPPER_N = EG_BYTES - UPPER_SLICE;
+
+  logic                                half_settled;
+  logic [UPPER_N-1:0][2*SLICE_W+9-1:0] upper_inputs;
 
   assign half_settled = i_half && !(p1_valid_r && !p1_half_r);
 
-  // Slices 2 and 3 do not switch once half width has reached stage 1
+  // Every input of slices 2 and 3
+  always_comb begin
+    for (int unsigned u = 0; u < UPPER_N; u++) begin
+      upper_inputs[u] = {
+        sl_x[UPPER_SLICE+u],
+        sl_y[UPPER_SLICE+u],
+        sl_start[UPPER_SLICE+u],
+        sl_cin_start[UPPER_SLICE+u],
+        sl_cin[UPPER_SLICE+u],
+        sl_eq_in[UPPER_SLICE+u],
+        sl_inv_y[UPPER_SLICE+u],
+        sl_fn_and[UPPER_SLICE+u],
+        sl_fn_or[UPPER_SLICE+u],
+        sl_fn_xor[UPPER_SLICE+u],
+        sl_inv_out[UPPER_SLICE+u]
+      };
+    end
+  end
+
+  // Slices 2 and 3 do not switch once half width has reached stage 1. The
+  // check does not look back across a reset, which may last a single cycle.
   chv_alu_half_upper_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) half_settled && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && half_settled && $past(
       half_settled
   ) |-> $stable(
-      {
-        sl_x[EG_BYTES-1:UPPER_SLICE],
-        sl_y[EG_BYTES-1:UPPER_SLICE],
-        sl_start[EG_BYTES-1:UPPER_SLICE],
-        sl_cin_start[EG_BYTES-1:UPPER_SLICE],
-        sl_cin[EG_BYTES-1:UPPER_SLICE],
-        sl_eq_in[EG_BYTES-1:UPPER_SLICE],
-        sl_inv_y[EG_BYTES-1:UPPER_SLICE],
-        sl_fn_and[EG_BYTES-1:UPPER_SLICE],
-        sl_fn_or[EG_BYTES-1:UPPER_SLICE],
-        sl_fn_xor[EG_BYTES-1:UPPER_SLICE],
-        sl_inv_out[EG_BYTES-1:UPPER_SLICE]
-      }
+      upper_inputs
   ));
 `endif
   // verilator coverage_on

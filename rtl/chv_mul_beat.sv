@@ -304,15 +304,27 @@ module chv_mul_beat
 `ifndef SYNTHESIS
   localparam int unsigned UPPER_SLICE = NUM_SLICES / 2;
 
+  // Cycles since reset, counted to three, so that no check looks back across
+  // a reset, which may last a single cycle
+  logic [1:0] awake_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awake_r <= '0;
+    end else if (awake_r != 2'd3) begin
+      awake_r <= awake_r + 2'd1;
+    end
+  end
+
   // Slices 2 and 3 are not enabled from the first beat after a switch to
   // half width, and their operand and product registers hold
   chv_mul_half_upper_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (awake_r != 2'd0) && $past(
       i_half
   ) |-> (slice_en[NUM_SLICES-1:UPPER_SLICE] == '0));
 
   chv_mul_half_upper_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (awake_r == 2'd3) && $past(
       i_half, 3
   ) |-> $stable(
       o_product[NUM_SLICES-1:UPPER_SLICE]
