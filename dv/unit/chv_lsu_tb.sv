@@ -131,6 +131,7 @@ module chv_lsu_tb;
 
   typedef struct {
     logic [31:0] addr;
+    logic [31:0] rdata;
     int unsigned due;
   } pending_t;
 
@@ -162,7 +163,9 @@ module chv_lsu_tb;
     wr_roll  <= ($urandom_range(99) < vrf_gnt_pct);
   end
 
-  // Memory port: in-order responses from the cycle after the grant
+  // Memory port: in-order responses from the cycle after the grant. Read data
+  // is taken at the grant, so a younger write to the same word granted before
+  // the response does not show in it.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     mem_rvalid <= 1'b0;
@@ -178,8 +181,10 @@ module chv_lsu_tb;
         if (start < cycle) begin
           start = cycle;
         end
-        item.addr = mem_addr;
-        item.due  = start + $urandom_range(lat_max);
+        item.addr  = mem_addr;
+        item.rdata = {mem[{mem_addr[15:2], 2'd3}], mem[{mem_addr[15:2], 2'd2}],
+                      mem[{mem_addr[15:2], 2'd1}], mem[{mem_addr[15:2], 2'd0}]};
+        item.due   = start + $urandom_range(lat_max);
         pending.push_back(item);
         if (mem_we && !err_word[mem_addr[15:2]]) begin
           for (int lane = 0; lane < 4; lane++) begin
@@ -194,8 +199,7 @@ module chv_lsu_tb;
         head = pending.pop_front();
         mem_rvalid <= 1'b1;
         mem_err    <= err_word[head.addr[15:2]];
-        mem_rdata  <= {mem[{head.addr[15:2], 2'd3}], mem[{head.addr[15:2], 2'd2}],
-                       mem[{head.addr[15:2], 2'd1}], mem[{head.addr[15:2], 2'd0}]};
+        mem_rdata  <= head.rdata;
       end
       if (pmp_valid && pmp_len <= 4) begin
         count_element_checks++;
@@ -769,6 +773,16 @@ module chv_lsu_tb;
       end
     end
   endtask
+
+  // Ends a run that has gone wrong instead of letting every later program time out
+  localparam int unsigned MAX_ERRORS = 50;
+
+  always @(posedge clk) begin
+    if (errors >= MAX_ERRORS) begin
+      $error("chv_lsu_tb: stopped after %0d errors in %0d checks", errors, checks);
+      $finish;
+    end
+  end
 
   // ===========================================================================
   // Throughput probe
