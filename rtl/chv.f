@@ -1,4 +1,5 @@
 chv_pkg.sv
+chv_unit_pkg.sv
 chv_mul_pkg.sv
 chv_alu_pkg.sv
 chv_fpu_pkg.sv
@@ -16,6 +17,8 @@ chv_trap_ctrl.sv
 chv_issue_csr.sv
 chv_issue_rq.sv
 chv_issue.sv
+chv_seq_work.sv
+chv_seq_halt.sv
 chv_sequencer.sv
 chv_unit_events.sv
 chv_write_queue.sv

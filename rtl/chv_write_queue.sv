@@ -4,73 +4,45 @@
 
 module chv_write_queue
   import chv_pkg::*;
+  import chv_unit_pkg::*;
 #(
-    parameter int unsigned DEPTH     = 4,
-    parameter int unsigned PAYLOAD_W = 2 * EG_W,
-    parameter int unsigned COUNT_W   = $clog2(DEPTH + 1)
+  parameter int unsigned DEPTH   = 4,
+  parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic [WIN_DEPTH-1:0] i_drop_mask,
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic [WIN_DEPTH-1:0] i_drop_mask,
 
-    // Result of the pipeline
-    input logic                 i_push_valid,
-    input logic                 i_push_wr,
-    input logic                 i_push_done,
-    input logic [WIN_IDX_W-1:0] i_push_entry,
-    input logic [EG_ADDR_W-1:0] i_push_addr,
-    input logic [PAYLOAD_W-1:0] i_push_payload,
+  // Result of the pipeline
+  input unit_out_t i_push,
 
-    // Register file write of the head
-    input  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
-    input  logic [WIN_DEPTH-1:0]                 i_may_write,
-    output logic                                 o_wr_valid,
-    input  logic                                 i_wr_gnt,
+  // Register file write of the head
+  input  logic        [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
+  input  logic        [WIN_DEPTH-1:0]                 i_may_write,
+  output vrf_wr_req_t                                 o_wr_req,
+  input  logic                                        i_wr_gnt,
 
-    // Head and fill
-    output logic                 o_pop,
-    output logic                 o_head_done,
-    output logic [WIN_IDX_W-1:0] o_head_entry,
-    output logic [EG_ADDR_W-1:0] o_head_addr,
-    output logic [PAYLOAD_W-1:0] o_head_payload,
-    output logic [  COUNT_W-1:0] o_count,
-    output logic [WIN_DEPTH-1:0] o_holds
+  // Head and fill
+  output logic                 o_pop,
+  output logic                 o_head_done,
+  output logic [  COUNT_W-1:0] o_count,
+  output logic [WIN_DEPTH-1:0] o_holds
 );
 
-  typedef struct packed {
-    logic                 valid;
-    logic                 wr;
-    logic                 done;
-    logic [WIN_IDX_W-1:0] entry;
-    logic [EG_ADDR_W-1:0] addr;
-    logic [PAYLOAD_W-1:0] payload;
-  } place_t;
-
-  place_t [DEPTH-1:0] queue_r;
-  place_t [DEPTH-1:0] queue_nxt;
-  place_t             push;
-  place_t             head;
-  logic               wr_valid_r;
-  logic               pop;
-  logic               push_placed;
+  unit_out_t [DEPTH-1:0] queue_r;
+  unit_out_t [DEPTH-1:0] queue_nxt;
+  unit_out_t             head;
+  logic                  wr_valid_r;
+  logic                  pop;
+  logic                  push_placed;
 
   assign head = queue_r[0];
-
-  always_comb begin
-    push         = '0;
-    push.valid   = i_push_valid;
-    push.wr      = i_push_wr;
-    push.done    = i_push_done;
-    push.entry   = i_push_entry;
-    push.addr    = i_push_addr;
-    push.payload = i_push_payload;
-  end
 
   // ===========================================================================
   // Shift, drop and place
   // ===========================================================================
 
-  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
+  assign pop  = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
 
   always_comb begin
     queue_nxt = queue_r;
@@ -85,10 +57,10 @@ module chv_write_queue
         queue_nxt[i].valid = 1'b0;
       end
     end
-    push_placed = !push.valid || i_drop_mask[push.entry];
+    push_placed = !i_push.valid || i_drop_mask[i_push.entry];
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (!push_placed && !queue_nxt[i].valid) begin
-        queue_nxt[i] = push;
+        queue_nxt[i] = i_push;
         push_placed  = 1'b1;
       end
     end
@@ -119,7 +91,7 @@ module chv_write_queue
     live_second = queue_r[1].valid && !i_drop_mask[queue_r[1].entry];
     go_first    = may_go(head.valid, head.wr, head.entry, head.addr);
     go_second   = may_go(queue_r[1].valid, queue_r[1].wr, queue_r[1].entry, queue_r[1].addr);
-    go_push     = may_go(push.valid, push.wr, push.entry, push.addr);
+    go_push     = may_go(i_push.valid, i_push.wr, i_push.entry, i_push.addr);
   end
 
   always_comb begin
@@ -155,12 +127,18 @@ module chv_write_queue
     end
   end
 
-  assign o_wr_valid     = wr_valid_r;
-  assign o_pop          = pop;
-  assign o_head_done    = head.done;
-  assign o_head_entry   = head.entry;
-  assign o_head_addr    = head.addr;
-  assign o_head_payload = head.payload;
+  always_comb begin
+    o_wr_req        = '0;
+    o_wr_req.valid  = wr_valid_r;
+    o_wr_req.entry  = head.entry;
+    o_wr_req.addr   = head.addr;
+    o_wr_req.data   = head.data;
+    o_wr_req.bit_en = head.bit_en;
+    o_wr_req.vxsat  = head.vxsat;
+  end
+
+  assign o_pop       = pop;
+  assign o_head_done = head.done;
 
   // ===========================================================================
   // Assertions

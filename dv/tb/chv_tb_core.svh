@@ -140,6 +140,8 @@ class chv_tb_core;
   bit [31:0] stop_due_pc;
   entry_t    check_queue[$];
   bit        stop_hint_used[bit [31:0]];
+  bit        trace;
+  bit        reset_check;
 
   // Trap taken, handled once the state check is done
   bit        trap_pending;
@@ -175,6 +177,7 @@ class chv_tb_core;
     this.image      = image;
     next_tag        = 0;
     pmp_checker     = new(vif);
+    trace           = $test$plusargs("CORE_TRACE");
     deny_slot       = -1;
     for (int r = 1; r >= 0; r--) begin
       if (!cfg.deny_enable[r]) deny_slot = r;
@@ -211,6 +214,7 @@ class chv_tb_core;
     stop_hint_delay   = -1;
     stop_due_pc       = NO_PC;
     check_queue.delete();
+    reset_check       = 0;
     pmp_checker.reset();
     trap_pending      = 0;
     misalign_pc       = NO_PC;
@@ -442,6 +446,7 @@ class chv_tb_core;
     end
 
     // Kill and re-fetch
+    if (trace) $display("tb: cycle %0d kill tag %0d pc %h", cycle, oldest.tag, oldest.pc);
     pmp_checker.removal(cycle);
     meter.count_kills++;
     if (vif.vstore_pending === 1'b1) meter.count_kills_store++;
@@ -582,10 +587,21 @@ class chv_tb_core;
     check_queue.push_back(synthetic({12'h008, 5'd11, 3'b001, 5'd0, OPC_SYSTEM}, 32'(vstart)));
   endfunction
 
+  // The environment's check after a reset runs ahead of the program, like the
+  // check after a stop
+  function void check_after_reset(entry_t entries[$]);
+    check_queue = entries;
+    stop_state  = STOP_CHECK;
+    reset_check = 1;
+  endfunction
+
   function void finish_state_check();
     scoreboard.compare_memory();
     stop_state = STOP_IDLE;
-    if (trap_pending) begin
+    if (reset_check) begin
+      reset_check = 0;
+      meter.count_reset_checks++;
+    end else if (trap_pending) begin
       count_trap_checks++;
       handle_trap();
     end else begin
@@ -794,6 +810,7 @@ class chv_tb_core;
       entry.resolve_due  = cycle + 1 + $urandom_range(cfg.resolve_max);
       window.push_back(entry);
       meter.count_accepts++;
+      if (trace) $display("tb: cycle %0d accept tag %0d pc %h instr %h", cycle, entry.tag, entry.pc, entry.instr);
       if (entry.marked) meter.marked_accept = cycle;
       if (entry.synthetic) begin
         if (phase == PHASE_EPILOGUE) void'(epilogue.pop_front());
@@ -845,6 +862,7 @@ class chv_tb_core;
                                       vif.report_cause, vif.report_tval, vif.report_vstart,
                                       vif.report_result);
     meter.count_acks++;
+    if (trace) $display("tb: cycle %0d acknowledge tag %0d pc %h trap %b", cycle, entry.tag, entry.pc, vif.report_trap);
     pmp_checker.match($sformatf("pc %h instr %h", entry.pc, entry.instr), access, entry.accept_cycle,
                       vif.report_trap === 1'b1);
 
@@ -977,7 +995,8 @@ class chv_tb_core;
   // A hint acts on the load or store behind it once nothing is in flight, so
   // the block and the reference model see the same regions for every access.
   // Faults that would trim a fault-only-first load are left to FAULT_TRIM,
-  // because a trim cannot be repaired.
+  // because a trim cannot be repaired. A region inside the access may start in
+  // the middle of an element, so that the element check must cover every byte.
   function void fault_hint(int code);
     int            kind     = code / 32;
     int unsigned   selector = code % 32;
@@ -1022,7 +1041,8 @@ class chv_tb_core;
       FAULT_DENY_ALL: set_deny(lowest, highest);
       FAULT_DENY_INSIDE: begin
         k = active[1 + selector % (active.size() - 1)];
-        set_deny(access.address[k], access.address[k] + access.width - 1);
+        set_deny(access.address[k] + selector % access.width,
+                 access.address[k] + access.width - 1 + (selector[4] ? 16 : 0));
       end
       FAULT_MISALIGN: begin
         misalign_pc    = pc;
