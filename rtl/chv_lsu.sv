@@ -4,6 +4,7 @@
 
 module chv_lsu
   import chv_pkg::*;
+  import chv_lsu_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
@@ -61,49 +62,53 @@ module chv_lsu
   // Address and PMP stage
   // ===========================================================================
 
-  logic                   release_stream;
-  logic                   stream_valid;
-  logic   [WIN_IDX_W-1:0] stream_entry;
-  logic                   stream_store;
-  logic   [          4:0] stream_vd;
-  logic                   stream_masked;
-  logic   [          1:0] stream_eew;
-  logic   [          1:0] stream_rot;
-  logic   [   ADDR_W-3:0] stream_word_base;
-  logic   [   BYTE_W-1:0] stream_start_byte;
-  logic   [   BYTE_W-1:0] stream_end_byte;
-  logic                   stream_elem;
-  logic                   stream_indexed;
-  logic   [          1:0] stream_index_eew;
-  logic   [          4:0] stream_vs2;
-  logic   [     XLEN-1:0] stream_base;
-  logic   [     XLEN-1:0] stream_stride;
-  logic   [   ADDR_W-1:0] stream_first_addr;
-  logic   [ VSTART_W-1:0] stream_vstart;
-  logic   [     VL_W-1:0] stream_vl;
-  logic                   stream_check_each;
-  logic                   stream_trap_free_due;
-  logic                   elem_pmp_req;
-  logic   [   ADDR_W-1:0] elem_pmp_addr;
-  logic                   pmp_allow_r;
-  logic   [   BYTE_W-1:0] check_byte;
-  logic                   check_final;
-  logic                   check_fault;
-  cause_e                 fault_cause;
-  logic   [     XLEN-1:0] fault_tval;
-  logic   [ VSTART_W-1:0] fault_vstart;
-  logic                   trap_free;
-  logic   [WIN_IDX_W-1:0] trap_free_entry;
-  logic                   ff_vl;
-  logic   [WIN_IDX_W-1:0] ff_vl_entry;
-  logic   [     VL_W-1:0] ff_vl_value;
-  logic                   check_trap_free;
-  logic                   check_ff_vl;
-  logic   [     VL_W-1:0] check_ff_vl_value;
-  logic                   addr_halted;
-  logic   [WIN_IDX_W-1:0] addr_halted_entry;
-  logic   [ VSTART_W-1:0] addr_halted_vstart;
-  logic                   addr_busy;
+  logic                         release_stream;
+  logic                         stream_valid;
+  logic         [WIN_IDX_W-1:0] stream_entry;
+  logic                         stream_store;
+  logic         [          4:0] stream_vd;
+  logic                         stream_masked;
+  logic         [          1:0] stream_eew;
+  logic         [          1:0] stream_rot;
+  logic         [   ADDR_W-3:0] stream_word_base;
+  logic         [   BYTE_W-1:0] stream_start_byte;
+  logic         [   BYTE_W-1:0] stream_end_byte;
+  logic                         stream_elem;
+  logic                         stream_indexed;
+  logic         [          1:0] stream_index_eew;
+  logic         [          4:0] stream_vs2;
+  logic         [     XLEN-1:0] stream_base;
+  logic         [     XLEN-1:0] stream_stride;
+  logic         [   ADDR_W-1:0] stream_first_addr;
+  logic         [ VSTART_W-1:0] stream_vstart;
+  logic         [     VL_W-1:0] stream_vl;
+  logic                         stream_check_each;
+  logic                         stream_trap_free_due;
+  logic                         next_valid;
+  elem_access_t                 next_access;
+  logic                         elem_pmp_req;
+  logic         [   ADDR_W-1:0] elem_pmp_addr;
+  logic         [          1:0] elem_pmp_eew;
+  logic                         elem_pmp_write;
+  logic                         pmp_allow_r;
+  logic         [   BYTE_W-1:0] check_byte;
+  logic                         check_final;
+  logic                         check_fault;
+  cause_e                       fault_cause;
+  logic         [     XLEN-1:0] fault_tval;
+  logic         [ VSTART_W-1:0] fault_vstart;
+  logic                         trap_free;
+  logic         [WIN_IDX_W-1:0] trap_free_entry;
+  logic                         ff_vl;
+  logic         [WIN_IDX_W-1:0] ff_vl_entry;
+  logic         [     VL_W-1:0] ff_vl_value;
+  logic                         check_trap_free;
+  logic                         check_ff_vl;
+  logic         [     VL_W-1:0] check_ff_vl_value;
+  logic                         addr_halted;
+  logic         [WIN_IDX_W-1:0] addr_halted_entry;
+  logic         [ VSTART_W-1:0] addr_halted_vstart;
+  logic                         addr_busy;
 
   chv_lsu_addr u_addr (
     .i_clk                 (i_clk),
@@ -124,6 +129,8 @@ module chv_lsu
     .i_pmp_allow           (i_pmp_allow),
     .i_elem_pmp_req        (elem_pmp_req),
     .i_elem_pmp_addr       (elem_pmp_addr),
+    .i_elem_pmp_eew        (elem_pmp_eew),
+    .i_elem_pmp_write      (elem_pmp_write),
     .o_pmp_allow           (pmp_allow_r),
     .i_release             (release_stream),
     .o_stream_valid        (stream_valid),
@@ -147,6 +154,8 @@ module chv_lsu
     .o_stream_vl           (stream_vl),
     .o_stream_check_each   (stream_check_each),
     .o_stream_trap_free_due(stream_trap_free_due),
+    .o_next_valid          (next_valid),
+    .o_next                (next_access),
     .o_check_byte          (check_byte),
     .o_check_final         (check_final),
     .o_check_fault         (check_fault),
@@ -211,6 +220,8 @@ module chv_lsu
     .i_stream_vl           (stream_vl),
     .i_stream_check_each   (stream_check_each),
     .i_stream_trap_free_due(stream_trap_free_due),
+    .i_next_valid          (next_valid),
+    .i_next                (next_access),
     .i_check_byte          (check_byte),
     .i_check_final         (check_final),
     .i_check_fault         (check_fault),
@@ -227,6 +238,8 @@ module chv_lsu
     .i_v0                  (i_v0),
     .o_elem_pmp_req        (elem_pmp_req),
     .o_elem_pmp_addr       (elem_pmp_addr),
+    .o_elem_pmp_eew        (elem_pmp_eew),
+    .o_elem_pmp_write      (elem_pmp_write),
     .i_pmp_allow           (pmp_allow_r),
     .o_rd_req              (o_rd_req),
     .i_rd_gnt              (i_rd_gnt),

@@ -4,6 +4,7 @@
 
 module chv_lsu_addr
   import chv_pkg::*;
+  import chv_lsu_pkg::*;
 #(
   localparam int unsigned BYTE_W = 10,
   localparam int unsigned ELEM_W = VL_W
@@ -37,6 +38,8 @@ module chv_lsu_addr
   // Element checks of the element walker
   input  logic              i_elem_pmp_req,
   input  logic [ADDR_W-1:0] i_elem_pmp_addr,
+  input  logic [       1:0] i_elem_pmp_eew,
+  input  logic              i_elem_pmp_write,
   output logic              o_pmp_allow,
 
   // Streaming access
@@ -62,6 +65,10 @@ module chv_lsu_addr
   output logic [     VL_W-1:0] o_stream_vl,
   output logic                 o_stream_check_each,
   output logic                 o_stream_trap_free_due,
+
+  // Next strided or indexed access, checked and waiting
+  output logic         o_next_valid,
+  output elem_access_t o_next,
 
   // Check progress of the streaming access
   output logic   [  BYTE_W-1:0] o_check_byte,
@@ -423,8 +430,8 @@ module chv_lsu_addr
       pmp_write_r <= s_store_r;
     end else if (i_elem_pmp_req) begin
       pmp_addr_r  <= i_elem_pmp_addr;
-      pmp_len_r   <= 32'd1 << s_eew_r;
-      pmp_write_r <= s_store_r;
+      pmp_len_r   <= 32'd1 << i_elem_pmp_eew;
+      pmp_write_r <= i_elem_pmp_write;
     end else if (a_pmp_issue) begin
       pmp_addr_r  <= (a_op_r == LSU_STRIDED) ? span_lo_r[ADDR_W-1:0] : a_range_addr_r;
       pmp_len_r   <= (a_op_r == LSU_STRIDED) ? span_len_r : a_range_len_r;
@@ -524,6 +531,27 @@ module chv_lsu_addr
   assign o_stream_vl            = s_vl_r;
   assign o_stream_check_each    = s_check_each_r;
   assign o_stream_trap_free_due = s_trap_free_due_r;
+
+  // ===========================================================================
+  // Next element access
+  // ===========================================================================
+
+  always_comb begin
+    o_next_valid      = (a_state_r == A_READY) && a_elem && !a_flush && !a_halt;
+    o_next.entry      = a_entry_r;
+    o_next.store      = a_store_r;
+    o_next.indexed    = a_elem && (a_op_r != LSU_STRIDED);
+    o_next.masked     = a_masked_r;
+    o_next.eew        = a_eew_r;
+    o_next.index_eew  = a_index_eew_r;
+    o_next.vs2        = a_vs2_r;
+    o_next.base       = a_base_r;
+    o_next.stride     = a_stride_r;
+    o_next.first_addr = span_first_r[ADDR_W-1:0];
+    o_next.vstart     = a_vstart_r;
+    o_next.vl         = a_vl_r;
+    o_next.check_each = a_check_each_r;
+  end
 
   // ===========================================================================
   // Element checker

@@ -11,22 +11,15 @@ module chv_lsu_check
 
   // Walker control
   input logic i_clear,
+  input logic i_release,
   input logic i_start,
   input logic i_run,
 
-  // Streaming access
-  input logic [WIN_IDX_W-1:0] i_entry,
-  input logic                 i_indexed,
-  input logic                 i_masked,
-  input logic [          1:0] i_eew,
-  input logic [          1:0] i_index_eew,
-  input logic [          4:0] i_vs2,
-  input logic [     XLEN-1:0] i_base,
-  input logic [     XLEN-1:0] i_stride,
-  input logic [   ADDR_W-1:0] i_first_addr,
-  input logic [ VSTART_W-1:0] i_vstart,
-  input logic [     VL_W-1:0] i_vl,
-  input logic                 i_check_each,
+  // Streaming access and the next one
+  input elem_access_t i_current,
+  input logic         i_next_valid,
+  input elem_access_t i_next,
+  input logic         i_store_read,
 
   // Sequencer state
   input logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
@@ -34,6 +27,7 @@ module chv_lsu_check
 
   // Index reads on slot 1
   output logic                 o_index_req,
+  output logic [WIN_IDX_W-1:0] o_index_entry,
   output logic [EG_ADDR_W-1:0] o_index_addr,
   input  logic                 i_rd_gnt,
   input  logic [     EG_W-1:0] i_index_data,
@@ -41,6 +35,8 @@ module chv_lsu_check
   // PMP
   output logic              o_pmp_req,
   output logic [ADDR_W-1:0] o_pmp_addr,
+  output logic [       1:0] o_pmp_eew,
+  output logic              o_pmp_write,
   input  logic              i_pmp_allow,
 
   // Checked elements in order
@@ -55,6 +51,32 @@ module chv_lsu_check
   localparam int unsigned INDEX_COUNT_W = $clog2(INDEX_DEPTH + 1);
 
   // ===========================================================================
+  // Access in the pipeline
+  // ===========================================================================
+
+  // Once every element of the streaming access is issued, the pipeline goes on
+  // with the next strided or indexed access while the walker drains. That
+  // access is handed to the streaming slot when the walker releases, and its
+  // elements then follow in the queue. If it leaves the address stage in any
+  // other way, the pipeline holds what it has prepared as junk behind the last
+  // element of the streaming access, until the release clears it.
+  logic         started_r;
+  logic         ahead_r;
+  logic         junk_r;
+  // The start address is taken from the access when it starts
+  /* verilator lint_off UNUSEDSIGNAL */
+  elem_access_t access;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         keep;
+  logic         clear_all;
+
+  always_comb begin
+    access    = ahead_r ? i_next : i_current;
+    keep      = i_release && ahead_r && !junk_r && i_next_valid;
+    clear_all = i_clear && !keep;
+  end
+
+  // ===========================================================================
   // Index reader
   // ===========================================================================
 
@@ -63,6 +85,7 @@ module chv_lsu_check
   logic [  ELEM_BYTE_W-1:0] read_byte_r;
   logic                     index_req_r;
   logic                     index_pend_r;
+  logic [    WIN_IDX_W-1:0] index_entry_r;
   logic [    EG_ADDR_W-1:0] index_addr_r;
   logic [         EG_W-1:0] index_head;
   // The element address stage takes its indices from the head EG alone
@@ -72,6 +95,9 @@ module chv_lsu_check
   logic [INDEX_COUNT_W-1:0] index_count;
   logic                     index_pop;
 
+  logic                     live;
+  logic                     start;
+  logic                     start_next;
   logic                     index_granted;
   logic [  ELEM_BYTE_W-1:0] read_next_byte;
   logic [  ELEM_BYTE_W-1:0] read_end_byte;
@@ -79,19 +105,25 @@ module chv_lsu_check
   logic                     read_room;
   logic                     index_nxt;
 
+  // A read for the next access waits while the walker reads store data, so
+  // that one read bundle never holds two entries
   always_comb begin
+    live = i_run && started_r && !junk_r && (!ahead_r || i_next_valid);
     index_granted = index_req_r && i_rd_gnt;
     read_next_byte = read_byte_r + (index_granted ? ELEM_BYTE_W'(32'd4) : '0);
-    read_end_byte = ELEM_BYTE_W'(i_vl) << i_index_eew;
-    read_next_eg = {i_vs2, 2'b00} + EG_ADDR_W'(read_next_byte >> 2);
+    read_end_byte = ELEM_BYTE_W'(access.vl) << access.index_eew;
+    read_next_eg = {access.vs2, 2'b00} + EG_ADDR_W'(read_next_byte >> 2);
     read_room      = 32'(index_count) + 32'(index_pend_r) + 32'(index_granted)
                      < INDEX_DEPTH + 32'(index_pop);
-    index_nxt      = i_run && i_indexed && read_room && (read_next_byte < read_end_byte)
-                     && (i_rd_limit[i_entry][OPND_VS2] > {1'b0, read_next_eg});
+    index_nxt      = live && !start_next && access.indexed && read_room
+                     && (VL_W'(access.vstart) < access.vl)
+                     && (read_next_byte < read_end_byte)
+                     && (i_rd_limit[access.entry][OPND_VS2] > {1'b0, read_next_eg})
+                     && !(ahead_r && i_store_read);
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_all) begin
       index_req_r  <= 1'b0;
       index_pend_r <= 1'b0;
     end else begin
@@ -101,12 +133,15 @@ module chv_lsu_check
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      read_byte_r <= (ELEM_BYTE_W'(i_vstart) << i_index_eew) & ~ELEM_BYTE_W'(32'd3);
+    if (start) begin
+      read_byte_r <= (ELEM_BYTE_W'(i_current.vstart) << i_current.index_eew) & ~ELEM_BYTE_W'(32'd3);
+    end else if (start_next) begin
+      read_byte_r <= (ELEM_BYTE_W'(i_next.vstart) << i_next.index_eew) & ~ELEM_BYTE_W'(32'd3);
     end else begin
       read_byte_r <= read_next_byte;
     end
-    index_addr_r <= read_next_eg;
+    index_entry_r <= access.entry;
+    index_addr_r  <= read_next_eg;
   end
 
   chv_lsu_queue #(
@@ -115,7 +150,7 @@ module chv_lsu_check
   ) u_index_queue (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_clear    (i_clear),
+    .i_clear    (clear_all),
     .i_push     (index_pend_r),
     .i_push_data(i_index_data),
     .i_pop      (index_pop),
@@ -124,8 +159,9 @@ module chv_lsu_check
     .o_count    (index_count)
   );
 
-  assign o_index_req  = index_req_r;
-  assign o_index_addr = index_addr_r;
+  assign o_index_req   = index_req_r;
+  assign o_index_entry = index_entry_r;
+  assign o_index_addr  = index_addr_r;
 
   // ===========================================================================
   // Element address stage
@@ -146,6 +182,7 @@ module chv_lsu_check
   logic        [CHECK_COUNT_W-1:0] check_count;
   logic                            stop_r;
 
+  logic                            issued_all;
   logic                            known;
   logic                            active;
   logic                            index_ready;
@@ -160,40 +197,68 @@ module chv_lsu_check
   elem_check_t                     checked;
 
   always_comb begin
-    known       = !i_masked || (i_rd_limit[i_entry][OPND_VM] > (elem_r >> 5));
-    active      = !i_masked || i_v0[elem_r[ELEM_IDX_W-1:0]];
-    index_ready = !i_indexed || (index_count != '0);
+    start = i_start && !started_r;
+    issued_all = (elem_r >= access.vl);
+    start_next = live && !ahead_r && issued_all && !stop_r && i_next_valid;
+    known = !access.masked || (i_rd_limit[access.entry][OPND_VM] > (elem_r >> 5));
+    active = !access.masked || i_v0[elem_r[ELEM_IDX_W-1:0]];
+    index_ready = !access.indexed || (index_count != '0);
 
-    // Index of the element in the head EG, zero-extended
-    index_lane  = 2'(elem_r << i_index_eew);
-    index_last  = (({1'b0, index_lane} + (3'd1 << i_index_eew)) == 3'd4);
-    index_word  = index_head >> (8 * int'(index_lane));
-    case (i_index_eew)
+    // Index of the element in the head EG, zero-extended. The head EG is
+    // dropped after its last index or after the last element of the access.
+    index_lane = 2'(elem_r << access.index_eew);
+    index_last  = (({1'b0, index_lane} + (3'd1 << access.index_eew)) == 3'd4)
+                  || (elem_r + VL_W'(32'd1) >= access.vl);
+    index_word = index_head >> (8 * int'(index_lane));
+    case (access.index_eew)
       2'd0:    index_value = XLEN'(index_word[7:0]);
       2'd1:    index_value = XLEN'(index_word[15:0]);
       default: index_value = index_word;
     endcase
 
-    addr = i_indexed ? (i_base + index_value) : addr_r;
-    case (i_eew)
+    addr = access.indexed ? (access.base + index_value) : addr_r;
+    case (access.eew)
       2'd1:    misaligned = addr[0];
       2'd2:    misaligned = |addr[1:0];
       default: misaligned = 1'b0;
     endcase
 
     room = 32'(check_count) + 32'(sent_r.valid) + 32'(answer_r.valid) < CHECK_DEPTH + 32'(i_pop);
-    issue = i_run && !stop_r && (elem_r < i_vl) && known && index_ready && room;
-    o_pmp_req = issue && active && !misaligned && i_check_each;
-    index_pop = issue && i_indexed && index_last;
+    issue = live && !stop_r && !issued_all && known && index_ready && room;
+    o_pmp_req = issue && active && !misaligned && access.check_each;
+    index_pop = issue && access.indexed && index_last;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      elem_r <= VL_W'(i_vstart);
-      addr_r <= i_first_addr;
+    if (start) begin
+      elem_r <= VL_W'(i_current.vstart);
+      addr_r <= i_current.first_addr;
+    end else if (start_next) begin
+      elem_r <= VL_W'(i_next.vstart);
+      addr_r <= i_next.first_addr;
     end else if (issue) begin
       elem_r <= elem_r + VL_W'(32'd1);
-      addr_r <= addr_r + i_stride;
+      addr_r <= addr_r + access.stride;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_all) begin
+      started_r <= 1'b0;
+      ahead_r   <= 1'b0;
+      junk_r    <= 1'b0;
+    end else begin
+      if (start) begin
+        started_r <= 1'b1;
+      end
+      if (keep) begin
+        ahead_r <= 1'b0;
+      end else if (start_next) begin
+        ahead_r <= 1'b1;
+      end
+      if (ahead_r && !i_next_valid && !keep) begin
+        junk_r <= 1'b1;
+      end
     end
   end
 
@@ -204,7 +269,7 @@ module chv_lsu_check
   // The PMP request leaves a flip-flop of the address stage and its answer is
   // registered there, so the answer meets its element two cycles after issue
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_all) begin
       sent_r.valid   <= 1'b0;
       answer_r.valid <= 1'b0;
       stop_r         <= 1'b0;
@@ -237,7 +302,7 @@ module chv_lsu_check
   ) u_check_queue (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_clear    (i_clear),
+    .i_clear    (clear_all),
     .i_push     (answer_r.valid),
     .i_push_data(checked),
     .i_pop      (i_pop),
@@ -246,8 +311,10 @@ module chv_lsu_check
     .o_count    (check_count)
   );
 
-  assign o_pmp_addr = addr;
-  assign o_count    = check_count;
+  assign o_pmp_addr  = addr;
+  assign o_pmp_eew   = access.eew;
+  assign o_pmp_write = access.store;
+  assign o_count     = check_count;
 
   // ===========================================================================
   // Assertions
@@ -258,21 +325,25 @@ module chv_lsu_check
 `ifndef SYNTHESIS
   chv_lsu_check_elem_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_run |-> (elem_r <= i_vl) || (elem_r == VL_W'(i_vstart)));
+    live |-> (elem_r <= access.vl) || (elem_r == VL_W'(access.vstart)));
 
   chv_lsu_check_index_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    index_req_r |-> i_indexed && (i_rd_limit[i_entry][OPND_VS2] > {1'b0, index_addr_r}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_all)
+    index_req_r |-> (i_rd_limit[index_entry_r][OPND_VS2] > {1'b0, index_addr_r}));
 
   chv_lsu_check_index_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_all)
     index_pend_r |-> (32'(index_count) - 32'(index_pop) < INDEX_DEPTH));
 
   chv_lsu_check_answer_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_all)
     (answer_r.valid && !answer_r.elem.allowed) |-> $past(
       o_pmp_req, 2
   ));
+
+  chv_lsu_check_ahead_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_next |-> (index_count == '0) && !index_req_r && !index_pend_r);
 `endif
   // verilator coverage_on
 

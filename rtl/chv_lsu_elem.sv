@@ -28,6 +28,10 @@ module chv_lsu_elem
   input logic                 i_stream_check_each,
   input logic                 i_stream_trap_free_due,
 
+  // Next strided or indexed access, checked and waiting
+  input logic         i_next_valid,
+  input elem_access_t i_next,
+
   // Sequencer state
   input logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
   input logic [WIN_DEPTH-1:0]                              i_may_write,
@@ -51,6 +55,8 @@ module chv_lsu_elem
   // Element PMP checks
   output logic              o_pmp_req,
   output logic [ADDR_W-1:0] o_pmp_addr,
+  output logic [       1:0] o_pmp_eew,
+  output logic              o_pmp_write,
   input  logic              i_pmp_allow,
 
   // Token out
@@ -141,38 +147,55 @@ module chv_lsu_elem
   assign clear = !run || o_release;
   assign pop   = o_advance && !o_tail;
 
+  elem_access_t                 current;
+  logic                         store_nxt;
+  logic         [WIN_IDX_W-1:0] index_entry;
+
+  always_comb begin
+    current.entry      = i_stream_entry;
+    current.store      = i_stream_store;
+    current.indexed    = i_stream_indexed;
+    current.masked     = i_stream_masked;
+    current.eew        = i_stream_eew;
+    current.index_eew  = i_stream_index_eew;
+    current.vs2        = i_stream_vs2;
+    current.base       = i_stream_base;
+    current.stride     = i_stream_stride;
+    current.first_addr = i_stream_first_addr;
+    current.vstart     = i_stream_vstart;
+    current.vl         = i_stream_vl;
+    current.check_each = i_stream_check_each;
+  end
+
   chv_lsu_check u_check (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_clear     (clear),
-    .i_start     (run && !init_r),
-    .i_run       (run && init_r),
-    .i_entry     (i_stream_entry),
-    .i_indexed   (i_stream_indexed),
-    .i_masked    (i_stream_masked),
-    .i_eew       (i_stream_eew),
-    .i_index_eew (i_stream_index_eew),
-    .i_vs2       (i_stream_vs2),
-    .i_base      (i_stream_base),
-    .i_stride    (i_stream_stride),
-    .i_first_addr(i_stream_first_addr),
-    .i_vstart    (i_stream_vstart),
-    .i_vl        (i_stream_vl),
-    .i_check_each(i_stream_check_each),
-    .i_rd_limit  (i_rd_limit),
-    .i_v0        (i_v0),
-    .o_index_req (index_req),
-    .o_index_addr(index_addr),
-    .i_rd_gnt    (i_rd_gnt),
-    .i_index_data(i_index_data),
-    .o_pmp_req   (o_pmp_req),
-    .o_pmp_addr  (o_pmp_addr),
-    .i_pmp_allow (i_pmp_allow),
-    .i_pop       (pop),
-    .o_head      (head),
-    .o_next      (next),
-    .o_count     (check_count)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_clear      (clear),
+    .i_release    (o_release),
+    .i_start      (run && !init_r),
+    .i_run        (run),
+    .i_current    (current),
+    .i_next_valid (i_next_valid),
+    .i_next       (i_next),
+    .i_store_read (store_nxt),
+    .i_rd_limit   (i_rd_limit),
+    .i_v0         (i_v0),
+    .o_index_req  (index_req),
+    .o_index_entry(index_entry),
+    .o_index_addr (index_addr),
+    .i_rd_gnt     (i_rd_gnt),
+    .i_index_data (i_index_data),
+    .o_pmp_req    (o_pmp_req),
+    .o_pmp_addr   (o_pmp_addr),
+    .o_pmp_eew    (o_pmp_eew),
+    .o_pmp_write  (o_pmp_write),
+    .i_pmp_allow  (i_pmp_allow),
+    .i_pop        (pop),
+    .o_head       (head),
+    .o_next       (next),
+    .o_count      (check_count)
   );
+
 
   // ===========================================================================
   // Step decision
@@ -238,7 +261,6 @@ module chv_lsu_elem
   logic                      store_after_read;
   logic                      store_after_step;
   logic                      request_stop;
-  logic                      store_nxt;
 
   always_comb begin
     for (int unsigned ahead = 0; ahead < 2; ahead++) begin
@@ -250,8 +272,10 @@ module chv_lsu_elem
       ahead_data_eg[ahead] = {i_stream_vd, 2'b00} + EG_ADDR_W'(ahead_data_byte >> 2);
       ahead_limit[ahead]   = (i_rd_limit[i_stream_entry][OPND_VS3] > {1'b0, ahead_data_eg[ahead]});
     end
-    ahead_base[0] = head_valid && head.active && !head_bad;
-    ahead_base[1] = (32'(check_count) > 1) && next.active && !next_bad;
+    // The queue may hold elements of the next access behind the last one
+    ahead_base[0] = !at_end && head_valid && head.active && !head_bad;
+    ahead_base[1] = (elem_r + VL_W'(32'd1) < i_stream_vl) && (32'(check_count) > 1) && next.active
+                    && !next_bad;
 
     now_needs = i_stream_store && !(store_valid_r && (store_eg_r == ahead_data_eg[0]));
     next_needs_after_read = i_stream_store && (data_eg != ahead_data_eg[1]);
@@ -291,7 +315,7 @@ module chv_lsu_elem
   always_comb begin
     o_rd_req               = '0;
     o_rd_req.valid         = index_req || store_req_r;
-    o_rd_req.entry         = i_stream_entry;
+    o_rd_req.entry         = index_req ? index_entry : i_stream_entry;
     o_rd_req.slot_valid[1] = index_req;
     o_rd_req.slot_valid[2] = store_req_r;
     o_rd_req.addr[1]       = index_addr;
@@ -359,6 +383,10 @@ module chv_lsu_elem
   chv_lsu_elem_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (run && init_r) |-> (elem_r <= i_stream_vl) || (elem_r == VL_W'(i_stream_vstart)));
+
+  chv_lsu_elem_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (index_req && store_req_r) |-> (index_entry == i_stream_entry));
 
   chv_lsu_elem_step_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid);

@@ -35,6 +35,23 @@ package chv_lsu_pkg;
     logic [LSU_WORD_W-1:0] word_addr;
   } step_token_t;
 
+  // Fields of a strided or indexed access that its element addresses need
+  typedef struct packed {
+    logic [WIN_IDX_W-1:0] entry;
+    logic                 store;
+    logic                 indexed;
+    logic                 masked;
+    logic [1:0]           eew;
+    logic [1:0]           index_eew;
+    logic [4:0]           vs2;
+    logic [XLEN-1:0]      base;
+    logic [XLEN-1:0]      stride;
+    logic [ADDR_W-1:0]    first_addr;
+    logic [VSTART_W-1:0]  vstart;
+    logic [VL_W-1:0]      vl;
+    logic                 check_each;
+  } elem_access_t;
+
   // Element of a strided or indexed access, with its check answered
   typedef struct packed {
     logic              active;
