@@ -43,7 +43,8 @@ module chv_lsu_check
   input  logic                            i_pop,
   output elem_check_t                     o_head,
   output elem_check_t                     o_next,
-  output logic        [CHECK_COUNT_W-1:0] o_count
+  output logic        [CHECK_COUNT_W-1:0] o_count,
+  output logic                            o_checked
 );
 
   localparam int unsigned ELEM_BYTE_W = VL_W + 2;
@@ -183,6 +184,7 @@ module chv_lsu_check
   logic                            stop_r;
 
   logic                            issued_all;
+  logic                            all_checked;
   logic                            known;
   logic                            active;
   logic                            index_ready;
@@ -199,7 +201,8 @@ module chv_lsu_check
   always_comb begin
     start = i_start && !started_r;
     issued_all = (elem_r >= access.vl);
-    start_next = live && !ahead_r && issued_all && !stop_r && i_next_valid;
+    all_checked = live && (ahead_r || (issued_all && !stop_r && !sent_r.valid && !answer_r.valid));
+    start_next = all_checked && !ahead_r && i_next_valid;
     known = !access.masked || (i_rd_limit[access.entry][OPND_VM] > (elem_r >> 5));
     active = !access.masked || i_v0[elem_r[ELEM_IDX_W-1:0]];
     index_ready = !access.indexed || (index_count != '0);
@@ -315,6 +318,7 @@ module chv_lsu_check
   assign o_pmp_eew   = access.eew;
   assign o_pmp_write = access.store;
   assign o_count     = check_count;
+  assign o_checked   = all_checked;
 
   // ===========================================================================
   // Assertions

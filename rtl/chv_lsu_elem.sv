@@ -142,6 +142,8 @@ module chv_lsu_elem
   // ===========================================================================
 
   logic                 index_req;
+  logic                 checked;
+  logic                 trap_free_sent_r;
   logic [EG_ADDR_W-1:0] index_addr;
 
   assign clear = !run || o_release;
@@ -193,7 +195,8 @@ module chv_lsu_elem
     .i_pop        (pop),
     .o_head       (head),
     .o_next       (next),
-    .o_count      (check_count)
+    .o_count      (check_count),
+    .o_checked    (checked)
   );
 
 
@@ -209,7 +212,6 @@ module chv_lsu_elem
     o_requested = 1'b0;
     o_read      = 1'b0;
     store_read  = 1'b0;
-    o_trap_free = 1'b0;
 
     if (halting) begin
       if (!i_close_wait && i_credit && (i_may_write[i_stream_entry] || !wrote_r)) begin
@@ -219,9 +221,8 @@ module chv_lsu_elem
       end
     end else if (at_end) begin
       if (go) begin
-        o_advance   = 1'b1;
-        o_tail      = 1'b1;
-        o_trap_free = i_stream_trap_free_due;
+        o_advance = 1'b1;
+        o_tail    = 1'b1;
       end
     end else if (run && init_r && head_valid) begin
       if (!head.active) begin
@@ -242,7 +243,11 @@ module chv_lsu_elem
     end
   end
 
-  assign o_release = o_advance && o_tail;
+  // An access checked element by element is trap-free once every element has
+  // passed, which is before the walker steps the last ones
+  assign o_trap_free = run && init_r && i_stream_trap_free_due && checked && !trap_free_sent_r;
+
+  assign o_release   = o_advance && o_tail;
 
   // ===========================================================================
   // Store data reads
@@ -328,11 +333,15 @@ module chv_lsu_elem
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
-      init_r        <= 1'b0;
-      store_valid_r <= 1'b0;
-      wrote_r       <= 1'b0;
+      init_r           <= 1'b0;
+      store_valid_r    <= 1'b0;
+      wrote_r          <= 1'b0;
+      trap_free_sent_r <= 1'b0;
     end else begin
       init_r <= 1'b1;
+      if (o_trap_free) begin
+        trap_free_sent_r <= 1'b1;
+      end
       if (store_read && i_rd_gnt) begin
         store_valid_r <= 1'b1;
       end
