@@ -302,16 +302,28 @@ the cycle before it is needed. Masked-off elements pass through the pipeline wit
 at an active element that is misaligned or whose check fails, so at most the two elements behind it have been
 checked when the walker traps.
 
-The timing of the checks is listed in the table below, with every grant in the request cycle and one-cycle memory.
+An access that is checked element by element is trap-free once every active element has passed its check and no
+answer is outstanding, which is a few cycles before the walker steps its last elements. The check pipeline then
+starts on the next access if that is a strided or indexed access waiting in the address stage, while the walker
+drains the queue. Its elements follow in the queue, and the access is handed to the walker when the current one
+releases the streaming slot. A read of the next access's index EGs is held in a cycle in which the walker reads
+store data, because a read bundle carries one entry. If the next access leaves the address stage in any other way,
+what the pipeline has prepared for it is discarded when the current access releases the slot.
 
-==========================================================  =================
-Event                                                       Cycles
-==========================================================  =================
-Range check on the PMP port after dispatch, unit-stride     3
-Range check on the PMP port after dispatch, strided         6
-Element checks of one access, checked element by element    1 per element
-Memory requests of an indexed or strided access             1 per element
-==========================================================  =================
+Back-to-back element accesses are also limited by the commit rule, because a load or store sends no request before
+it may write. The timing of the checks and the element rates are listed in the table below, with every grant in the
+request cycle and one-cycle memory. The last row is the rate of the strided stream test, whose accesses are
+described in the verification document.
+
+==============================================================  =================
+Event                                                           Cycles
+==============================================================  =================
+Range check on the PMP port after dispatch, unit-stride         3
+Range check on the PMP port after dispatch, strided             6
+Element checks of one access, checked element by element        1 per element
+Memory requests of one indexed or strided access                1 per element
+Strided stream, 16 accesses of eight elements back to back      1.61 per element
+==============================================================  =================
 
 5.3 Multiplier and divider
 --------------------------
