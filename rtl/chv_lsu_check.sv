@@ -171,8 +171,11 @@ module chv_lsu_check
   // One element a cycle, active or not, while the checked queue has room for
   // it behind the two elements whose answers are on the way. Issue stops at an
   // active element that is misaligned or denied, because the walker traps there.
+  // The next access starts once the last element of the streaming one is
+  // issued, so the faults of the two accesses are kept apart.
   typedef struct packed {
     logic        valid;
+    logic        ahead;
     elem_check_t elem;
   } flight_t;
 
@@ -181,7 +184,11 @@ module chv_lsu_check
   flight_t                         sent_r;
   flight_t                         answer_r;
   logic        [CHECK_COUNT_W-1:0] check_count;
-  logic                            stop_r;
+  logic                            fault_r;
+  logic                            ahead_fault_r;
+  logic                            bad_issue;
+  logic                            bad_answer;
+  logic                            pending;
 
   logic                            issued_all;
   logic                            all_checked;
@@ -201,8 +208,9 @@ module chv_lsu_check
   always_comb begin
     start = i_start && !started_r;
     issued_all = (elem_r >= access.vl);
-    all_checked = live && (ahead_r || (issued_all && !stop_r && !sent_r.valid && !answer_r.valid));
-    start_next = all_checked && !ahead_r && i_next_valid;
+    pending = (sent_r.valid && !sent_r.ahead) || (answer_r.valid && !answer_r.ahead);
+    all_checked = live && (ahead_r || issued_all) && !fault_r && !pending;
+    start_next = live && !ahead_r && issued_all && !fault_r && i_next_valid;
     known = !access.masked || (i_rd_limit[access.entry][OPND_VM] > (elem_r >> 5));
     active = !access.masked || i_v0[elem_r[ELEM_IDX_W-1:0]];
     index_ready = !access.indexed || (index_count != '0);
@@ -227,7 +235,8 @@ module chv_lsu_check
     endcase
 
     room = 32'(check_count) + 32'(sent_r.valid) + 32'(answer_r.valid) < CHECK_DEPTH + 32'(i_pop);
-    issue = live && !stop_r && !issued_all && known && index_ready && room;
+    issue = live && !(ahead_r ? ahead_fault_r : fault_r) && !issued_all && known && index_ready
+            && room;
     o_pmp_req = issue && active && !misaligned && access.check_each;
     index_pop = issue && access.indexed && index_last;
   end
@@ -271,22 +280,38 @@ module chv_lsu_check
 
   // The PMP request leaves a flip-flop of the address stage and its answer is
   // registered there, so the answer meets its element two cycles after issue
+  always_comb begin
+    bad_issue  = issue && active && misaligned;
+    bad_answer = answer_r.valid && answer_r.elem.active && !checked.allowed;
+  end
+
+  // Elements on the way belong to the streaming access from the hand-over on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear_all) begin
       sent_r.valid   <= 1'b0;
       answer_r.valid <= 1'b0;
-      stop_r         <= 1'b0;
+      fault_r        <= 1'b0;
+      ahead_fault_r  <= 1'b0;
     end else begin
       sent_r.valid   <= issue;
       answer_r.valid <= sent_r.valid;
-      if ((issue && active && misaligned)
-          || (answer_r.valid && answer_r.elem.active && !checked.allowed)) begin
-        stop_r <= 1'b1;
+      if (keep) begin
+        fault_r       <= ahead_fault_r || (bad_issue && ahead_r) || (bad_answer && answer_r.ahead);
+        ahead_fault_r <= 1'b0;
+      end else begin
+        if ((bad_issue && !ahead_r) || (bad_answer && !answer_r.ahead)) begin
+          fault_r <= 1'b1;
+        end
+        if ((bad_issue && ahead_r) || (bad_answer && answer_r.ahead)) begin
+          ahead_fault_r <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    sent_r.ahead           <= ahead_r && !keep;
+    answer_r.ahead         <= sent_r.ahead && !keep;
     sent_r.elem.active     <= active;
     sent_r.elem.misaligned <= misaligned;
     sent_r.elem.allowed    <= !o_pmp_req;
