@@ -44,7 +44,8 @@ module chv_lsu_check
   output elem_check_t                     o_head,
   output elem_check_t                     o_next,
   output logic        [CHECK_COUNT_W-1:0] o_count,
-  output logic                            o_checked
+  output logic                            o_checked,
+  output logic                            o_keep
 );
 
   localparam int unsigned ELEM_BYTE_W = VL_W + 2;
@@ -344,6 +345,7 @@ module chv_lsu_check
   assign o_pmp_write = access.store;
   assign o_count     = check_count;
   assign o_checked   = all_checked;
+  assign o_keep      = keep;
 
   // ===========================================================================
   // Assertions

@@ -143,6 +143,7 @@ module chv_lsu_elem
 
   logic                 index_req;
   logic                 checked;
+  logic                 keep;
   logic                 trap_free_sent_r;
   logic [EG_ADDR_W-1:0] index_addr;
 
@@ -196,7 +197,8 @@ module chv_lsu_elem
     .o_head       (head),
     .o_next       (next),
     .o_count      (check_count),
-    .o_checked    (checked)
+    .o_checked    (checked),
+    .o_keep       (keep)
   );
 
 
@@ -333,7 +335,7 @@ module chv_lsu_elem
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
-      init_r           <= 1'b0;
+      init_r           <= i_rst_n && keep;
       store_valid_r    <= 1'b0;
       wrote_r          <= 1'b0;
       trap_free_sent_r <= 1'b0;
@@ -352,7 +354,9 @@ module chv_lsu_elem
   end
 
   always_ff @(posedge i_clk) begin
-    if (run && !init_r) begin
+    if (keep) begin
+      elem_r <= VL_W'(i_next.vstart);
+    end else if (run && !init_r) begin
       elem_r <= VL_W'(i_stream_vstart);
     end else if (pop) begin
       elem_r <= elem_r + VL_W'(32'd1);
