@@ -322,7 +322,7 @@ Range check on the PMP port after dispatch, unit-stride         3
 Range check on the PMP port after dispatch, strided             6
 Element checks of one access, checked element by element        1 per element
 Memory requests of one indexed or strided access                1 per element
-Strided stream, 16 accesses of eight elements back to back      1.61 per element
+Strided stream, 16 accesses of eight elements back to back      1.55 per element
 ==============================================================  =================
 
 5.3 Multiplier and divider
