@@ -37,6 +37,7 @@ progress: depth 24
 reach: mode cover
 reach: depth 14
 timeout 420
+progress: timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -14,6 +14,8 @@ module chv_seq_work
   input logic [WIN_DEPTH-1:0][ WIN_DEPTH-1:0]                 i_overlap,
   input uop_t [WIN_DEPTH-1:0]                                 i_uop,
   input logic [WIN_DEPTH-1:0]                                 i_done,
+  input logic [WIN_DEPTH-1:0]                                 i_trap_free,
+  input logic [WIN_DEPTH-1:0]                                 i_may_write,
   input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_ptr,
   input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_ptr,
 
@@ -30,6 +32,13 @@ module chv_seq_work
   localparam int unsigned PORT_LOSS = 3;
   localparam int unsigned LSU_LAT = 2;
 
+  // A unit-stride load that streams has its memory latency behind it. One
+  // word more for a base that is not word aligned, one cycle to report done.
+  localparam int unsigned LSU_STREAM = 2;
+
+  // Cycles by which the bound trails the write pointers
+  localparam int unsigned BOUND_LAG = 2;
+
   // Pipeline depth per unit, from operand grant to write grant
   localparam int unsigned DEPTH_ALU = 5;
   localparam int unsigned DEPTH_MUL = 7;
@@ -43,6 +52,8 @@ module chv_seq_work
   logic [WIN_DEPTH-1:0][BOUND_W-1:0] own_work_r, own_work_nxt;
   logic [WIN_DEPTH-1:0][BOUND_W-1:0] bound_r, bound_nxt;
   logic [WIN_DEPTH-1:0] ready_r, ready_nxt;
+  logic [WIN_DEPTH-1:0] started;
+  logic [WIN_DEPTH-1:0] may_write_prev_r;
 
   function automatic logic [EG_LIMIT_W-1:0] eg_left(logic [EG_ADDR_W-1:0] hi,
                                                     logic [EG_LIMIT_W-1:0] ptr);
@@ -95,9 +106,17 @@ module chv_seq_work
   // Own remaining work
   // ===========================================================================
 
+  // An entry has started once its first EG is written
+  always_comb begin
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      started[e] = i_uop[e].dst.valid && (i_wr_ptr[e] != {1'b0, i_uop[e].dst.lo});
+    end
+  end
+
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       logic [EG_LIMIT_W-1:0] left;
+      logic                  streams;
       left = '0;
       if (i_uop[e].dst.valid) begin
         left = eg_left(i_uop[e].dst.hi, i_wr_ptr[e]);
@@ -107,11 +126,15 @@ module chv_seq_work
           left = eg_left(i_uop[e].src[k].hi, i_rd_ptr[e][k]);
         end
       end
+      streams = (i_uop[e].unit == UNIT_LSU) && (lsu_op_e'(i_uop[e].op) == LSU_UNIT)
+             && !i_uop[e].mem_store && i_trap_free[e] && started[e];
 
       if (!i_live[e] || is_divide(i_uop[e].unit, i_uop[e].op)) begin
         own_work_nxt[e] = BOUND_W'(BOUND_MAX);
       end else if (i_done[e]) begin
         own_work_nxt[e] = '0;
+      end else if (streams) begin
+        own_work_nxt[e] = saturate(WORK_W'(left) + WORK_W'(LSU_STREAM));
       end else begin
         own_work_nxt[e] = saturate(
           WORK_W'(left) * WORK_W'(beats_per_eg(
@@ -127,16 +150,24 @@ module chv_seq_work
   // Finish time
   // ===========================================================================
 
-  // Own work behind every older entry this one waits on
+  // Own work behind every older entry this one waits on. Ports are granted
+  // oldest first, so the port allowance is added only while an older entry is
+  // unfinished. An entry that has not started keeps it as well, to cover its
+  // dispatch and first access, which the fixed cycles do not count in full.
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       logic [BOUND_W-1:0] wait_on;
+      logic               shared;
       wait_on = '0;
+      shared  = !started[e];
       for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
         logic linked;
         linked = (i_uop[o].unit == i_uop[e].unit) || i_overlap[e][o];
-        if (i_older[e][o] && !i_done[o] && linked && (bound_r[o] > wait_on)) begin
-          wait_on = bound_r[o];
+        if (i_older[e][o] && !i_done[o]) begin
+          shared = 1'b1;
+          if (linked && (bound_r[o] > wait_on)) begin
+            wait_on = bound_r[o];
+          end
         end
       end
 
@@ -145,7 +176,8 @@ module chv_seq_work
       end else if (i_done[e]) begin
         bound_nxt[e] = '0;
       end else begin
-        bound_nxt[e] = saturate(WORK_W'(own_work_r[e]) + WORK_W'(wait_on) + WORK_W'(PORT_LOSS));
+        bound_nxt[e] = saturate(
+            WORK_W'(own_work_r[e]) + WORK_W'(wait_on) + (shared ? WORK_W'(PORT_LOSS) : '0));
       end
     end
   end
@@ -154,23 +186,30 @@ module chv_seq_work
   // Commit readiness
   // ===========================================================================
 
-  // The limit is compared ahead of the register, so that the commit path to
-  // the write permission starts at a flip-flop.
+  // The bound is taken from pointers BOUND_LAG cycles old. An entry that was
+  // allowed to write in each of those cycles has been running since, so it
+  // may commit with a bound of that much over the limit. The limit is compared
+  // ahead of the register, so that the commit path to the write permission
+  // starts at a flip-flop.
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      ready_nxt[e] = bound_nxt[e] <= BOUND_W'(COMMIT_BOUND);
+      ready_nxt[e] = (bound_nxt[e] <= BOUND_W'(COMMIT_BOUND))
+                  || (i_may_write[e] && may_write_prev_r[e]
+                      && (bound_nxt[e] <= BOUND_W'(COMMIT_BOUND + BOUND_LAG)));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      own_work_r <= '1;
-      bound_r    <= '1;
-      ready_r    <= '0;
+      own_work_r       <= '1;
+      bound_r          <= '1;
+      ready_r          <= '0;
+      may_write_prev_r <= '0;
     end else begin
-      own_work_r <= own_work_nxt;
-      bound_r    <= bound_nxt;
-      ready_r    <= ready_nxt;
+      own_work_r       <= own_work_nxt;
+      bound_r          <= bound_nxt;
+      ready_r          <= ready_nxt;
+      may_write_prev_r <= i_may_write;
     end
   end
 

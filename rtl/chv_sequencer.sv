@@ -535,16 +535,18 @@ module chv_sequencer
   end
 
   chv_seq_work u_work (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_live   (live),
-    .i_older  (older),
-    .i_overlap(overlap),
-    .i_uop    (uop_r),
-    .i_done   (done_r),
-    .i_rd_ptr (rd_ptr_r),
-    .i_wr_ptr (wr_ptr_r),
-    .o_ready  (bound_ready)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_live     (live),
+    .i_older    (older),
+    .i_overlap  (overlap),
+    .i_uop      (uop_r),
+    .i_done     (done_r),
+    .i_trap_free(trap_free_r),
+    .i_may_write(may_write_r),
+    .i_rd_ptr   (rd_ptr_r),
+    .i_wr_ptr   (wr_ptr_r),
+    .o_ready    (bound_ready)
   );
 
   // ===========================================================================

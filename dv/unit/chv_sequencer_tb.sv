@@ -129,6 +129,8 @@ module chv_sequencer_tb;
   int   m_wr_ptr     [W];
   int   m_own        [W];
   int   m_bound      [W];
+  bit   m_mw_prev    [W];
+  bit   m_mw_prev2   [W];
   int   m_rd_limit   [W][NUM_SRC];
   int   m_wr_limit   [W];
   bit   m_ff_valid;
@@ -243,6 +245,11 @@ module chv_sequencer_tb;
     endcase
   endfunction
 
+  // The first EG of the destination has been written
+  function automatic bit started(int e);
+    return m_uop[e].dst.valid && (m_wr_ptr[e] != int'(m_uop[e].dst.lo));
+  endfunction
+
   function automatic int exp_own(int e);
     int left = 0;
     if (!m_live[e]) return BMAX;
@@ -254,11 +261,16 @@ module chv_sequencer_tb;
     for (int k = 0; k < RD_SLOTS; k++) begin
       if (m_uop[e].src[k].valid) left = max_int(left, int'(m_uop[e].src[k].hi) + 1 - m_rd_ptr[e][k]);
     end
+    // A unit-stride load that is trap-free and streaming: latency paid
+    if (m_uop[e].unit == UNIT_LSU && m_uop[e].op == OP_W'(LSU_UNIT) && !m_uop[e].mem_store
+        && m_trap_free[e] && started(e))
+      return min_int(BMAX, left + 2);
     return min_int(BMAX, left * beats(m_uop[e]) + fixed_cost(m_uop[e]));
   endfunction
 
   function automatic int exp_bound(int e);
     int dep = 0;
+    bit ports = !started(e);
     if (!m_live[e]) return BMAX;
     if (m_done[e]) return 0;
     for (int o = 0; o < W; o++) begin
@@ -267,14 +279,18 @@ module chv_sequencer_tb;
       for (int k = 0; k < NUM_SRC; k++) begin
         linked |= meet(m_uop[o].dst, m_uop[e].src[k]) || meet(m_uop[o].src[k], m_uop[e].dst);
       end
+      if (is_older(o, e) && !m_done[o]) ports = 1;
       if (is_older(o, e) && !m_done[o] && linked) dep = max_int(dep, m_bound[o]);
     end
-    return min_int(BMAX, m_own[e] + dep + 3);
+    return min_int(BMAX, m_own[e] + dep + (ports ? 3 : 0));
   endfunction
 
+  // Two cycles of write permission behind the bound's pointers allow two
+  // cycles over the limit
   function automatic bit exp_commit_ok(int e);
+    int limit = (m_mw_prev[e] && m_mw_prev2[e]) ? COMMIT_BOUND + 2 : COMMIT_BOUND;
     return m_live[e] && m_resolved[e] && m_trap_free[e] && !m_trapped[e]
-        && (m_bound[e] <= COMMIT_BOUND) && (!m_uop[e].scalar_dst || m_done[e]);
+        && (m_bound[e] <= limit) && (!m_uop[e].scalar_dst || m_done[e]);
   endfunction
 
   function automatic bit exp_halt();
@@ -644,6 +660,7 @@ module chv_sequencer_tb;
     int   fdepth;
     int   nxt_own   [W];
     int   nxt_bound [W];
+    bit   nxt_mw    [W];
     int   nxt_rd    [W][NUM_SRC];
     int   nxt_wr    [W];
     bit   gone      [W];
@@ -714,6 +731,7 @@ module chv_sequencer_tb;
     for (int e = 0; e < W; e++) begin
       nxt_own[e]   = exp_own(e);
       nxt_bound[e] = exp_bound(e);
+      nxt_mw[e]    = exp_may_write(e);
       gone[e]      = !m_live[e] || (s_flush && age_of(e) >= fdepth)
                   || (e == (m_head & (W - 1)) && m_done[e] && m_committed[e]);
       nxt_wr[e]    = gone[e] ? 0 : exp_wr_limit(e);
@@ -849,6 +867,8 @@ module chv_sequencer_tb;
     for (int e = 0; e < W; e++) begin
       m_own[e]      = nxt_own[e];
       m_bound[e]    = nxt_bound[e];
+      m_mw_prev2[e] = m_mw_prev[e];
+      m_mw_prev[e]  = nxt_mw[e];
       m_wr_limit[e] = nxt_wr[e];
       for (int k = 0; k < NUM_SRC; k++) m_rd_limit[e][k] = nxt_rd[e][k];
     end
@@ -870,6 +890,8 @@ module chv_sequencer_tb;
       m_live[e]     = 0;
       m_own[e]      = BMAX;
       m_bound[e]    = BMAX;
+      m_mw_prev[e]  = 0;
+      m_mw_prev2[e] = 0;
       m_wr_limit[e] = 0;
       for (int k = 0; k < NUM_SRC; k++) m_rd_limit[e][k] = 0;
     end
