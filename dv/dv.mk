@@ -63,6 +63,7 @@ TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              reset_traffic fault_unit_stride trap_younger add_basic_random_state \
              fcsr_flags resolve_removed resolve_removed_kill work_war kill_store fof_trim \
              stop_masked stop_reduce stop_indexed stop_vxsat fir decimate gemm_fwd gemm_bwd \
+             gemm_fwd_stop gemm_bwd_half \
              pmp_vstart setvl_flags decode_forms whole_move_vstart
 
 TOP_SEEDS ?= 1 2
@@ -109,6 +110,15 @@ GEMM_REF                          = python3 dv/model/fp16/gemm_ref.py $(1) $(DV_
                                     $(DV_BUILD)/gemm_$(1).hex $(2)
 TEST_IMAGE_CHECK_gemm_fwd         = $(call GEMM_REF,fwd,$(1))
 TEST_IMAGE_CHECK_gemm_bwd         = $(call GEMM_REF,bwd,$(1))
+
+# The same kernels with stops while rows stream, and with the width toggling,
+# for the progress check and the stop latency under the work bound
+TEST_PROG_gemm_fwd_stop           := gemm_fwd
+TEST_ARGS_gemm_fwd_stop           := $(ONE_CYCLE_MEMORY) +STOP_PCT=4
+TEST_IMAGE_CHECK_gemm_fwd_stop     = $(call GEMM_REF,fwd,$(1))
+TEST_PROG_gemm_bwd_half           := gemm_bwd
+TEST_ARGS_gemm_bwd_half           := $(ONE_CYCLE_MEMORY) +HALF=2
+TEST_IMAGE_CHECK_gemm_bwd_half     = $(call GEMM_REF,bwd,$(1))
 
 top_prog = $(if $(TEST_PROG_$(1)),$(TEST_PROG_$(1)),$(1))
 top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1)).hex \

@@ -26,9 +26,11 @@ GEN_NEED_RUN = $(if $(value TB_RUN),,$(error the simulator include defines no TB
 # =============================================================================
 
 # Stops after 4 % of the accepted instructions, with the default memory and
-# with one-cycle memory for the latency bound
+# with one-cycle memory for the latency bound, where the progress check of the
+# work bound runs as well
 GEN_STOP_ARGS   := +STOP_PCT=4
-GEN_ONE_CYCLE   := +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1
+GEN_ONE_CYCLE   := +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1 \
+                   +define+CHV_SEQ_PROGRESS
 
 # Stops and faults get programs of 1000 vector instructions, so the legal
 # reference runs ask for the same length
