@@ -17,8 +17,8 @@ Unit                            Modules                              Job
 ==============================  ===================================  ==================================================
 Issue and CSR                   ``chv_decode``, ``chv_issue``,       Issue handshake, decode and legality, vsetvl
                                 ``chv_issue_csr``, ``chv_issue_rq``  family, CSRs, snapshots, report queue
-Sequencer                       ``chv_sequencer``                    Four-entry window, EG hazards, dispatch, commit
-                                                                     inputs and work bound
+Sequencer                       ``chv_sequencer``,                   Four-entry window, EG hazards, dispatch, commit
+                                ``chv_seq_work``, ``chv_seq_halt``   inputs, work bound and halt answer
 Register file                   ``chv_vrf``, ``chv_vrf_bank``,       Four banks of two reads and one write,
                                 ``chv_ram_2r1w``                     oldest-first arbitration, v0 shadow
 Integer and fixed point         ``chv_alu``, ``chv_alu_slice``       Integer, fixed-point, mask-logical and reduction
@@ -173,21 +173,23 @@ reads a source EG before it writes the destination EG that overlaps it.
 3.3 Work bound
 --------------
 
-The work bound of an entry is kept in two registers. The own work is computed from the registered pointers, and the
-bound from the registered own work and the registered bounds of older entries, so both lag by a cycle and err on the
-safe side. Values saturate at 255.
+The work bound of an entry is computed in ``chv_seq_work`` and kept in two registers. The own work is computed from
+the registered pointers, and the bound from the registered own work and the registered bounds of older entries, so
+the bound trails the pointers by two cycles. Values saturate at 255.
 
 .. code-block:: text
 
    left  = max over the valid ranges r of {dst, vs1, vs2, vs3} of (hi_r + 1 - ptr_r)
-   own   = 0 when done, 255 for a divide, else min(255, left x beats + fixed)
-   bound = 0 when done, else min(255, own + max(bound of linked entries) + 3)
+   own   = 0 when done, 255 for a divide, left + 2 for a streaming unit-stride load,
+           else min(255, left x beats + fixed)
+   ports = 3 while an older entry is live and not done, or while the entry has not written its first EG, else 0
+   bound = 0 when done, else min(255, own + max(bound of linked entries) + ports)
 
 An older entry is linked when it is live and not done and it runs in the same unit, or its destination overlaps a
 source or the destination of the entry, or one of its sources overlaps the destination of the entry. The last case
-covers an instruction that must wait for an older reader before it can write. The three cycles are the allowance for
-register-file ports that older instructions can take. The rates are at half width, so that a later switch to half
-width cannot stretch a committed instruction past the stop budget, and are listed in the table below.
+covers an instruction that must wait for an older reader before it can write. The rates are at half width, so that a
+later switch to half width cannot stretch a committed instruction past the stop budget, and are listed in the table
+below.
 
 =======================  =================================  ==========================================
 Unit                     Beats per EG                       Fixed cycles
@@ -200,6 +202,40 @@ Permutation              2, or 7 for gathers                5
 =======================  =================================  ==========================================
 
 A divide has no per-EG rate that fits the bound, so it commits only once it is done.
+
+The three port cycles are the allowance for register-file ports that older instructions can take. Ports are granted
+oldest first, so the allowance is dropped once every older entry is done. It is kept until the entry has written its
+first EG, because it also covers the dispatch and the first access, which the fixed cycles do not count in full (a
+unit-stride load takes left + 6 cycles from its write permission to done). A unit-stride load that is trap-free and
+has written its first EG streams one word per cycle with its memory latency already paid, so its own work is left +
+2, one cycle for the extra word of a base that is not word-aligned and one to report done. A load whose range check
+failed is not trap-free until its last element is checked, so the streaming rate never applies to it.
+
+The commit check is registered. An entry is ready to commit when its bound is at most 16. Because the bound trails
+the pointers by two cycles, an entry that was allowed to write in both of those cycles has been running since the
+pointers were sampled, and it is ready with a bound of at most 18. Its remaining work is still at most 16 cycles, so
+the commit rule and the stop budget of section 2.5 hold unchanged.
+
+3.4 Row loads behind multiply-adds
+----------------------------------
+
+The GEMM kernels load each LMUL-4 row with one ``vle16.v`` of 16 EGs between the multiply-adds of the previous row.
+The multiply-add after the load may write only once the load is committed. With the bound as first built, the
+multiply-add ahead of the load committed with about two EGs left, the load wrote its first EG five cycles after its
+write permission and committed only after seven writes, and the FP16 unit idled 14 cycles per row. The port
+allowance that ends with the older entries, the streaming rate of a unit-stride load and the credit for the bound's
+two cycles of lag let the multiply-add ahead commit with about four EGs left and the load commit three cycles after
+its first write, which leaves 7 idle cycles per row.
+
+The remaining cycles are the start-up of the load, which sends no memory request before its write permission. The
+FMA rates measured with one-cycle memory are listed in the table below.
+
+==========  =============================  ================================
+Kernel      Bound as first built           Current bound
+==========  =============================  ================================
+gemm_fwd    1.429 (17198 cycles)           1.557 (15783 cycles)
+gemm_bwd    1.493 (16460 cycles)           1.631 (15064 cycles)
+==========  =============================  ================================
 
 4. Register file
 ================

@@ -135,3 +135,55 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - A resolved configuration or CSR instruction has done all its work, so it counts as committed. The stop
        acknowledges such instructions at the head of the report queue before it picks the restart candidate.
      - ``random-stop-36``, ``random-stop-53`` (``test-random``)
+   * - DR-16
+     - The GEMM kernels at LMUL 4 load each row with one ``vle16.v`` of 16 EGs behind a ``vfmacc.vf``. The multiply-add
+       commits with two EGs left, the load writes its first EG five cycles later and commits only after seven
+       writes, so the next multiply-add waits 14 cycles per row: 1.43 FMAs per cycle forward, 1.49 backward.
+     - medium
+     - The port allowance ends once every older entry is done and the entry has written its first EG, a streaming
+       unit-stride load counts left + 2, and an entry that could write through the two cycles of the bound's lag
+       commits at a bound of 18 (architecture specification, sections 3.3 and 3.4). The forward kernel stays below
+       1.6 (see the known failures).
+     - ``gemm_fwd``, ``gemm_bwd`` (FMAs per cycle), ``test-unit-seq``
+
+2. Review of the work bound change
+==================================
+
+The change of DR-16 was reviewed before it was built, by working four cases through the proposal: a stop in the
+middle of a row load, a width switch in the middle of a row load, a kill while the load streams, and a fault found
+by the element checks after the range check failed. No fault could be shown with a failing case. The conditions that
+the build must meet are listed in the table below, with the test that shows each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 44
+
+   * - ID
+     - Condition
+     - Shown by
+   * - WB-1
+     - The credit of two cycles applies exactly when the entry could write in the two cycles between the sampled
+       pointers and the commit check, and a committed entry is done within 16 cycles of its commit.
+     - Progress assertion ``chv_seq_progress`` in every one-cycle-memory test, among them ``gemm_fwd``,
+       ``gemm_bwd``, ``stop_vxsat`` (width toggling) and the ``random-latency-N`` runs of ``test-random``, and the
+       bounded proof ``formal-progress``. ``test-unit-seq`` checks the credit against its own model.
+   * - WB-2
+     - The streaming rate of a unit-stride load holds on the load-store unit as merged, and the stop latency stays
+       within 24 cycles with one-cycle grants.
+     - The same progress assertion and the stop latency figure of ``test-random``, rerun after the load-store unit's
+       element checker and strided range check were merged.
+   * - WB-3
+     - A stop that arrives while a committed row load streams is taken within 24 cycles.
+     - ``gemm_fwd_stop`` (the forward kernel with stops after 4 % of the accepted instructions, one-cycle memory,
+       outputs compared with the SoftFloat reference)
+   * - WB-4
+     - The credit does not depend on the width, and the kernels stay bit-exact with the width toggling.
+     - ``gemm_bwd_half`` (the backward kernel with random width changes, progress assertion on, outputs compared
+       with the SoftFloat reference)
+   * - WB-5
+     - A load that holds its write permission is resolved, so a kill cannot reach it while it streams.
+     - ``kill_store``, random kills in ``test-random``
+   * - WB-6
+     - A load whose range check failed is not trap-free before its last element is checked, so the streaming rate
+       never applies to it and nothing younger writes before it.
+     - ``fault_unit_stride``, ``pmp_vstart``, the ``random-trap-N`` runs of ``test-random``

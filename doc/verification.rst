@@ -252,6 +252,10 @@ Test                        Checks                                              
 ``decimate``                Polyphase decimation by two, splitting sample pairs with vnsra               default
 ``gemm_fwd``                FP16 forward GEMM of a 24 to 32 layer on a batch of 32, with bias (figure)   one-cycle memory
 ``gemm_bwd``                FP16 transposed backward GEMM of the same layer (figure)                     one-cycle memory
+``gemm_fwd_stop``           ``gemm_fwd`` with stops after 4 % of the accepted instructions, some of      one-cycle memory
+                            them while a committed row load streams
+``gemm_bwd_half``           ``gemm_bwd`` with the width toggling under the progress check                one-cycle memory,
+                                                                                                         width toggling
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
@@ -348,7 +352,7 @@ Stream      128 read grants in 128 cycles, longest run 128 words
 Work        9 cycles
 Stop        13 cycles in ``stop_masked``, 17 cycles over the ``random-latency-N`` runs (32 cycles in
             ``stop_indexed`` with long delays)
-FMA         1.606 per cycle in ``gemm_fwd`` (24576 in 15302 cycles), 1.688 in ``gemm_bwd`` (24576 in 14559 cycles)
+FMA         1.557 per cycle in ``gemm_fwd`` (24576 in 15783 cycles), 1.631 in ``gemm_bwd`` (24576 in 15064 cycles)
 ==========  ====================================================================================================
 
 5. Cover points
