@@ -136,6 +136,16 @@ programs in ``dv/tests/cases`` unless stated otherwise.
        acknowledges such instructions at the head of the report queue before it picks the restart candidate.
      - ``random-stop-36``, ``random-stop-53`` (``test-random``)
    * - DR-16
+     - The integer unit runs a ``vsub.vv`` and then a ``vand.vv`` at half width. Slices 2 and 3 see constant
+       operands, but their subtract and logic controls and the carry and equality chained from slice 1 change from
+       step to step, so their outputs switch. When stage 1 empties after a step issued at full width, the register
+       file's read data still reaches all four slices although the unit is at half width.
+     - medium
+     - Every input of slices 2 and 3 is held from the first step issued at half width, and whenever stage 1 is
+       empty at half width.
+     - ``test-unit-alu`` with random width changes, assertion ``chv_alu_half_upper_held``; for the multiplier
+       ``chv_mul_half_upper_off`` and ``chv_mul_half_upper_held`` in ``test-unit-mul``
+   * - DR-17
      - The GEMM kernels at LMUL 4 load each row with one ``vle16.v`` of 16 EGs behind a ``vfmacc.vf``. The multiply-add
        commits with two EGs left, the load writes its first EG five cycles later and commits only after seven
        writes, so the next multiply-add waits 14 cycles per row: 1.43 FMAs per cycle forward, 1.49 backward.
@@ -149,7 +159,7 @@ programs in ``dv/tests/cases`` unless stated otherwise.
 2. Review of the work bound change
 ==================================
 
-The change of DR-16 was reviewed before it was built, by working four cases through the proposal: a stop in the
+The change of DR-17 was reviewed before it was built, by working four cases through the proposal: a stop in the
 middle of a row load, a width switch in the middle of a row load, a kill while the load streams, and a fault found
 by the element checks after the range check failed. No fault could be shown with a failing case. The conditions that
 the build must meet are listed in the table below, with the test that shows each.

@@ -10,13 +10,13 @@ package chv_permute_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned LANES     = 4;
-  localparam int unsigned STEP_W    = 5;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned STEP_W = 5;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned ELEM_W    = ELEM_IDX_W + 1;
-  localparam int unsigned OFFSET_W  = 10;
-  localparam int unsigned COUNT_W   = 8;
+  localparam int unsigned ELEM_W = ELEM_IDX_W + 1;
+  localparam int unsigned OFFSET_W = 10;
+  localparam int unsigned COUNT_W = 8;
 
   // ===========================================================================
   // Instruction kinds and sequencer phases
@@ -109,17 +109,6 @@ package chv_permute_pkg;
     logic [EG_W-1:0]      sword;
   } perm_step_t;
 
-  // Write-back queue entry. A no-write entry carries the scalar result.
-  typedef struct packed {
-    logic                 valid;
-    logic                 wr;
-    logic                 done;
-    logic [WIN_IDX_W-1:0] entry;
-    logic [EG_ADDR_W-1:0] addr;
-    logic [EG_W-1:0]      data;
-    logic [EG_W-1:0]      bit_en;
-  } perm_out_t;
-
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -136,15 +125,6 @@ package chv_permute_pkg;
       endcase
     end
     return bits;
-  endfunction
-
-  // Low SEW bits of a value copied to every lane
-  function automatic logic [EG_W-1:0] replicate(logic [EG_W-1:0] value, logic [1:0] sew_lg);
-    case (sew_lg)
-      2'd0:    return {4{value[7:0]}};
-      2'd1:    return {2{value[15:0]}};
-      default: return value;
-    endcase
   endfunction
 
   // Lane j of a word, zero-extended
