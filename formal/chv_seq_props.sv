@@ -446,6 +446,7 @@ module chv_seq_props
   logic younger_ok;
   logic halt_ok;
   logic halted_ok;
+  logic quiet_ok;
 
   // Conditions under which the halt answer may be given for the requested
   // entry: the sequencer answers for an entry no unit holds, a unit answers
@@ -481,6 +482,9 @@ module chv_seq_props
                                  && model_dispatched_r[i_halt_entry]
                                  && !model_done_r[i_halt_entry]);
   assign halted_ok = !o_halted || (halt_req_prev_r && (halted_prev_r || answer_prev_r));
+
+  // Once answered, the target writes nothing more while the request is held
+  assign quiet_ok  = !(i_halt_req && o_halted && write_seen[i_halt_entry]);
 
   // ===========================================================================
   // Progress
@@ -570,6 +574,7 @@ module chv_seq_props
       if (GROUPS[4]) assert (younger_ok);
       if (GROUPS[4]) assert (halt_ok);
       if (GROUPS[4]) assert (halted_ok);
+      if (GROUPS[4]) assert (quiet_ok);
       if (GROUPS[5]) assert (agree_ok);
       if (GROUPS[6]) assert (progress_ok);
     end
@@ -594,6 +599,7 @@ module chv_seq_props
   chv_seq_halt_younger : assert property (@(posedge i_clk) disable iff (!i_rst_n) younger_ok);
   chv_seq_halt_target : assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_ok);
   chv_seq_halted_answer : assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_ok);
+  chv_seq_halted_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_ok);
 
   chv_seq_model_agree : assert property (@(posedge i_clk) disable iff (!i_rst_n) agree_ok);
 
