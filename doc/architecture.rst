@@ -233,8 +233,8 @@ FMA rates measured with one-cycle memory are listed in the table below.
 ==========  =============================  ================================
 Kernel      Bound as first built           Current bound
 ==========  =============================  ================================
-gemm_fwd    1.429 (17198 cycles)           1.557 (15783 cycles)
-gemm_bwd    1.493 (16460 cycles)           1.631 (15064 cycles)
+gemm_fwd    1.429 (17198 cycles)           1.557 (15782 cycles)
+gemm_bwd    1.493 (16460 cycles)           1.632 (15063 cycles)
 ==========  =============================  ================================
 
 4. Register file

@@ -403,7 +403,7 @@ Stream      128 read grants in 128 cycles, longest run 128 words
 Work        9 cycles
 Stop        13 cycles in ``stop_masked``, 17 cycles over the ``random-latency-N`` runs (32 cycles in
             ``stop_indexed`` with long delays)
-FMA         1.557 per cycle in ``gemm_fwd`` (24576 in 15783 cycles), 1.631 in ``gemm_bwd`` (24576 in 15064 cycles)
+FMA         1.557 per cycle in ``gemm_fwd`` (24576 in 15782 cycles), 1.632 in ``gemm_bwd`` (24576 in 15063 cycles)
 ==========  ====================================================================================================
 
 5. Cover points
