@@ -36,8 +36,10 @@ progress: mode bmc
 progress: depth 24
 reach: mode cover
 reach: depth 14
+# The bounded progress proof has the longest last steps, so it gets a longer
+# limit of its own
 timeout 420
-progress: timeout 900
+progress: timeout 1800
 
 [engines]
 smtbmc bitwuzla
