@@ -52,8 +52,9 @@ GEN_LONG        := +GEN_VECTORS=1000
 GEN_STOP_ARGS   := +STOP_PCT=4
 
 # Stops after 25 % of the accepted instructions with one-cycle memory, for the
-# latency bound
-GEN_LATENCY_ARGS := +STOP_PCT=25 +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1
+# latency bound, where the progress check of the work bound runs as well
+GEN_LATENCY_ARGS := +STOP_PCT=25 +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_PCT=100 +LAT_MIN=1 +LAT_MAX=1 \
+                    +define+CHV_SEQ_PROGRESS
 
 # Memory faults that the core model's handler repairs, whose final memory must
 # equal that of the same program with the fault hints off. Trims and error
