@@ -223,12 +223,19 @@ function chv_ref_access chv_ref_model::access_of(bit [31:0] instr, bit [31:0] rs
     element_checks = highest > 33'h1_0000_0000 || in_deny(lowest[31:0], 32'(highest - lowest));
   end
 
+  // Element checks up to the first failing element. The active elements after
+  // it may be checked as well, and their answers are ignored.
   if (element_checks) begin
+    bit failed = 1'b0;
     foreach (access.address[k]) begin
       if (!access.active[k]) continue;
+      if (failed) begin
+        access.extra_addr.push_back(access.address[k]);
+        continue;
+      end
       access.check_addr.push_back(access.address[k]);
       access.check_len.push_back(access.width);
-      if (access.address[k] % access.width != 0 || in_deny(access.address[k], access.width)) break;
+      failed = access.address[k] % access.width != 0 || in_deny(access.address[k], access.width);
     end
   end
 

@@ -18,6 +18,9 @@ class chv_ref_access;
   bit [31:0]   check_addr[$];
   bit [31:0]   check_len[$];
   bit          checks_optional;
+
+  // Later active elements, which may be checked after a failing one
+  bit [31:0]   extra_addr[$];
   bit          has_range;
 
   function int first_active();

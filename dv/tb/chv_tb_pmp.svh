@@ -63,6 +63,7 @@ class chv_tb_pmp_checker;
     chv_ref_access access;
     int            accept;
     int            position;
+    int            extra;
   } open_t;
 
   virtual chv_tb_if vif;
@@ -104,7 +105,8 @@ class chv_tb_pmp_checker;
                check.len, check.addr, vif.pmp_allow);
     end
     foreach (open_loads[k]) advance(open_loads[k]);
-    while (open_loads.size() > 0 && open_loads[0].position >= open_loads[0].access.check_addr.size()) begin
+    while (open_loads.size() > 0 && open_loads[0].position >= open_loads[0].access.check_addr.size() &&
+           (open_loads[0].extra >= open_loads[0].access.extra_addr.size() || open_loads.size() > 8)) begin
       void'(open_loads.pop_front());
     end
   endfunction
@@ -120,13 +122,31 @@ class chv_tb_pmp_checker;
            check.write == access.write;
   endfunction
 
+  // A check of a later element after the failing one
+  static function int extra_of(check_t check, chv_ref_access access, int from);
+    if (check.write != access.write || check.len != access.width) return -1;
+    for (int e = from; e < access.extra_addr.size(); e++) begin
+      if (check.addr == access.extra_addr[e]) return e;
+    end
+    return -1;
+  endfunction
+
   // Takes the checks of one access off the log, in order
   function void advance(ref open_t item);
     int k = 0;
-    while (k < log.size() && item.position < item.access.check_addr.size()) begin
-      if (log[k].cycle > item.accept && same(log[k], item.access, item.position)) begin
+    int e;
+    while (k < log.size() && (item.position < item.access.check_addr.size() ||
+                              item.extra < item.access.extra_addr.size())) begin
+      e = (item.position > 0) ? extra_of(log[k], item.access, item.extra) : -1;
+      if (log[k].cycle <= item.accept) begin
+        k++;
+      end else if (item.position < item.access.check_addr.size() && same(log[k], item.access, item.position)) begin
         log.delete(k);
         item.position++;
+        matched++;
+      end else if (item.position == item.access.check_addr.size() && e >= 0) begin
+        log.delete(k);
+        item.extra = e + 1;
         matched++;
       end else begin
         k++;
@@ -144,10 +164,12 @@ class chv_tb_pmp_checker;
     item.access   = access;
     item.accept   = accept;
     item.position = 0;
+    item.extra    = 0;
     if (access.valid) begin
       needed = access.checks_optional ? 0 : access.check_addr.size();
       advance(item);
-      if (access.fault_first && !trapped && item.position < access.check_addr.size()) begin
+      if (access.fault_first && !trapped && (item.position < access.check_addr.size() ||
+                                             item.extra < access.extra_addr.size())) begin
         open_loads.push_back(item);
       end else if (item.position < needed) begin
         fail($sformatf("%s: check %0d of %0d bytes at %h for a %s not seen", where, item.position,
