@@ -5,160 +5,132 @@
 module chv_sequencer
   import chv_pkg::*;
 (
-  input  logic                                              i_clk,
-  input  logic                                              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Allocation
-  input  logic                                              i_alloc_valid,
-  input  uop_t                                              i_alloc_uop,
-  output logic                                              o_alloc_ready,
-  output logic [WIN_PTR_W-1:0]                              o_alloc_ptr,
+  input  logic                 i_alloc_valid,
+  input  uop_t                 i_alloc_uop,
+  output logic                 o_alloc_ready,
+  output logic [WIN_PTR_W-1:0] o_alloc_ptr,
 
   // Resolve, commit and flush
-  input  logic                                              i_resolve_ok,
-  input  logic [WIN_IDX_W-1:0]                              i_resolve_entry,
-  input  logic                                              i_commit,
-  input  logic [WIN_IDX_W-1:0]                              i_commit_entry,
-  input  logic                                              i_flush,
-  input  logic [WIN_PTR_W-1:0]                              i_flush_ptr,
+  input logic                 i_resolve_ok,
+  input logic [WIN_IDX_W-1:0] i_resolve_entry,
+  input logic                 i_commit,
+  input logic [WIN_IDX_W-1:0] i_commit_entry,
+  input logic                 i_flush,
+  input logic [WIN_PTR_W-1:0] i_flush_ptr,
 
   // Interrupt stop
-  input  logic                                              i_halt_req,
-  input  logic [WIN_IDX_W-1:0]                              i_halt_entry,
-  output logic                                              o_halt,
-  output logic [WIN_IDX_W-1:0]                              o_halt_entry,
-  output logic                                              o_halted,
-  output logic                                              o_halted_wrote,
-  output logic [VSTART_W-1:0]                               o_halted_vstart,
-  output logic                                              o_halted_done,
+  input  logic                 i_halt_req,
+  input  logic [WIN_IDX_W-1:0] i_halt_entry,
+  output logic                 o_halt,
+  output logic [WIN_IDX_W-1:0] o_halt_entry,
+  output logic                 o_halted,
+  output logic                 o_halted_wrote,
+  output logic [ VSTART_W-1:0] o_halted_vstart,
+  output logic                 o_halted_done,
 
   // Entry status
-  output logic [WIN_DEPTH-1:0]                              o_commit_ok,
-  output logic [WIN_DEPTH-1:0]                              o_trapped,
-  output cause_e [WIN_DEPTH-1:0]                            o_trap_cause,
-  output logic [WIN_DEPTH-1:0][XLEN-1:0]                    o_trap_tval,
-  output logic [WIN_DEPTH-1:0][VSTART_W-1:0]                o_trap_vstart,
-  output logic [WIN_DEPTH-1:0][XLEN-1:0]                    o_result,
-  output logic                                              o_ff_vl_valid,
-  output logic [WIN_IDX_W-1:0]                              o_ff_vl_entry,
-  output logic [VL_W-1:0]                                   o_ff_vl_value,
-  output logic                                              o_empty,
-  output logic                                              o_store_pending,
-  output logic                                              o_access_pending,
+  output logic   [WIN_DEPTH-1:0]               o_commit_ok,
+  output logic   [WIN_DEPTH-1:0]               o_trapped,
+  output cause_e [WIN_DEPTH-1:0]               o_trap_cause,
+  output logic   [WIN_DEPTH-1:0][    XLEN-1:0] o_trap_tval,
+  output logic   [WIN_DEPTH-1:0][VSTART_W-1:0] o_trap_vstart,
+  output logic   [WIN_DEPTH-1:0][    XLEN-1:0] o_result,
+  output logic                                 o_ff_vl_valid,
+  output logic   [WIN_IDX_W-1:0]               o_ff_vl_entry,
+  output logic   [     VL_W-1:0]               o_ff_vl_value,
+  output logic                                 o_empty,
+  output logic                                 o_store_pending,
+  output logic                                 o_access_pending,
 
   // Dispatch and unit events
-  output logic [NUM_UNITS-1:0]                              o_disp_valid,
-  output logic [NUM_UNITS-1:0][WIN_IDX_W-1:0]               o_disp_entry,
-  output uop_t [NUM_UNITS-1:0]                              o_disp_uop,
-  input  logic [NUM_UNITS-1:0]                              i_disp_ready,
-  input  unit_evt_t [NUM_UNITS-1:0]                         i_unit_evt,
-  input  vrf_rd_req_t [NUM_UNITS-1:0]                       i_rd_evt,
-  input  vrf_wr_req_t [NUM_UNITS-1:0]                       i_wr_evt,
+  output logic        [NUM_UNITS-1:0]                o_disp_valid,
+  output logic        [NUM_UNITS-1:0][WIN_IDX_W-1:0] o_disp_entry,
+  output uop_t        [NUM_UNITS-1:0]                o_disp_uop,
+  input  logic        [NUM_UNITS-1:0]                i_disp_ready,
+  input  unit_evt_t   [NUM_UNITS-1:0]                i_unit_evt,
+  input  vrf_rd_req_t [NUM_UNITS-1:0]                i_rd_evt,
+  input  vrf_wr_req_t [NUM_UNITS-1:0]                i_wr_evt,
 
   // Chaining
-  output logic [WIN_IDX_W-1:0]                              o_head,
-  output logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] o_rd_limit,
-  output logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              o_wr_limit,
-  output logic [WIN_DEPTH-1:0]                              o_may_write,
-  output logic [WIN_DEPTH-1:0]                              o_flush_mask
+  output logic [WIN_IDX_W-1:0]                                 o_head,
+  output logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] o_rd_limit,
+  output logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 o_wr_limit,
+  output logic [WIN_DEPTH-1:0]                                 o_may_write,
+  output logic [WIN_DEPTH-1:0]                                 o_flush_mask
 );
 
   // ===========================================================================
   // Window pointers
   // ===========================================================================
 
-  logic [WIN_PTR_W-1:0]                 head_ptr_r;
-  logic [WIN_PTR_W-1:0]                 head_ptr_nxt;
-  logic [WIN_PTR_W-1:0]                 tail_ptr_r;
-  logic [WIN_PTR_W-1:0]                 tail_ptr_nxt;
-  logic [WIN_PTR_W-1:0]                 count;
-  logic [WIN_PTR_W-1:0]                 count_nxt;
-  logic [WIN_PTR_W-1:0]                 flush_depth;
-  logic [WIN_IDX_W-1:0]                 head_idx;
-  logic [WIN_IDX_W-1:0]                 head_idx_nxt;
-  logic [WIN_IDX_W-1:0]                 tail_idx;
-  logic                                 alloc_fire;
-  logic                                 free_head;
+  logic [WIN_PTR_W-1:0] head_ptr_r, head_ptr_nxt;
+  logic [WIN_PTR_W-1:0] tail_ptr_r, tail_ptr_nxt;
+  logic [WIN_PTR_W-1:0] count, count_nxt;
+  logic [WIN_PTR_W-1:0] flush_depth;
+  logic [WIN_IDX_W-1:0] head_idx, head_idx_nxt;
+  logic [WIN_IDX_W-1:0] tail_idx;
+  logic                 alloc_fire;
+  logic                 free_head;
 
-  logic [WIN_DEPTH-1:0]                 live;
-  logic [WIN_DEPTH-1:0]                 live_nxt;
-  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]  older;
-  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0]  older_nxt;
+  logic [WIN_DEPTH-1:0] live, live_nxt;
+  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0] older, older_nxt;
 
   // ===========================================================================
   // Entry state
   // ===========================================================================
 
-  uop_t [WIN_DEPTH-1:0]                               uop_r;
-  logic [WIN_DEPTH-1:0]                               resolved_r;
-  logic [WIN_DEPTH-1:0]                               committed_r;
-  logic [WIN_DEPTH-1:0]                               dispatched_r;
-  logic [WIN_DEPTH-1:0]                               done_r;
-  logic [WIN_DEPTH-1:0]                               trap_free_r;
-  logic [WIN_DEPTH-1:0]                               trapped_r;
-  cause_e [WIN_DEPTH-1:0]                             cause_r;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     tval_r;
-  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 trap_vstart_r;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     result_r;
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_r;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_r;
-
-  uop_t [WIN_DEPTH-1:0]                               uop_nxt;
-  logic [WIN_DEPTH-1:0]                               resolved_nxt;
-  logic [WIN_DEPTH-1:0]                               committed_nxt;
-  logic [WIN_DEPTH-1:0]                               dispatched_nxt;
-  logic [WIN_DEPTH-1:0]                               done_nxt;
-  logic [WIN_DEPTH-1:0]                               trap_free_nxt;
-  logic [WIN_DEPTH-1:0]                               trapped_nxt;
-  cause_e [WIN_DEPTH-1:0]                             cause_nxt;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     tval_nxt;
-  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 trap_vstart_nxt;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     result_nxt;
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_nxt;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_nxt;
+  uop_t [WIN_DEPTH-1:0] uop_r, uop_nxt;
+  logic [WIN_DEPTH-1:0] resolved_r, resolved_nxt;
+  logic [WIN_DEPTH-1:0] committed_r, committed_nxt;
+  logic [WIN_DEPTH-1:0] dispatched_r, dispatched_nxt;
+  logic [WIN_DEPTH-1:0] done_r, done_nxt;
+  logic [WIN_DEPTH-1:0] trap_free_r, trap_free_nxt;
+  logic [WIN_DEPTH-1:0] trapped_r, trapped_nxt;
+  cause_e [WIN_DEPTH-1:0] cause_r, cause_nxt;
+  logic [WIN_DEPTH-1:0][XLEN-1:0] tval_r, tval_nxt;
+  logic [WIN_DEPTH-1:0][VSTART_W-1:0] trap_vstart_r, trap_vstart_nxt;
+  logic [WIN_DEPTH-1:0][XLEN-1:0] result_r, result_nxt;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_ptr_r, rd_ptr_nxt;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] wr_ptr_r, wr_ptr_nxt;
 
   // Events routed to entries
-  logic [WIN_DEPTH-1:0]                               evt_done;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     evt_result;
-  logic [WIN_DEPTH-1:0]                               evt_trap_free;
-  logic [WIN_DEPTH-1:0]                               evt_trap;
-  cause_e [WIN_DEPTH-1:0]                             evt_cause;
-  logic [WIN_DEPTH-1:0][XLEN-1:0]                     evt_tval;
-  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 evt_vstart;
-  logic [WIN_DEPTH-1:0][RD_SLOTS-1:0]                 evt_rd;
-  logic [WIN_DEPTH-1:0][RD_SLOTS-1:0][EG_ADDR_W-1:0]  evt_rd_addr;
-  logic [WIN_DEPTH-1:0]                               evt_wr;
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0]                evt_wr_addr;
-  logic [WIN_DEPTH-1:0]                               disp_fire;
-  logic [WIN_DEPTH-1:0]                               evt_halted;
-  logic [WIN_DEPTH-1:0]                               evt_halted_wrote;
-  logic [WIN_DEPTH-1:0][VSTART_W-1:0]                 evt_halted_vstart;
+  logic   [WIN_DEPTH-1:0]                               evt_done;
+  logic   [WIN_DEPTH-1:0][     XLEN-1:0]                evt_result;
+  logic   [WIN_DEPTH-1:0]                               evt_trap_free;
+  logic   [WIN_DEPTH-1:0]                               evt_trap;
+  cause_e [WIN_DEPTH-1:0]                               evt_cause;
+  logic   [WIN_DEPTH-1:0][     XLEN-1:0]                evt_tval;
+  logic   [WIN_DEPTH-1:0][ VSTART_W-1:0]                evt_vstart;
+  logic   [WIN_DEPTH-1:0][ RD_SLOTS-1:0]                evt_rd;
+  logic   [WIN_DEPTH-1:0][ RD_SLOTS-1:0][EG_ADDR_W-1:0] evt_rd_addr;
+  logic   [WIN_DEPTH-1:0]                               evt_wr;
+  logic   [WIN_DEPTH-1:0][EG_ADDR_W-1:0]                evt_wr_addr;
+  logic   [WIN_DEPTH-1:0]                               disp_fire;
+  logic   [WIN_DEPTH-1:0]                               evt_halted;
+  logic   [WIN_DEPTH-1:0]                               evt_halted_wrote;
+  logic   [WIN_DEPTH-1:0][ VSTART_W-1:0]                evt_halted_vstart;
 
   // Chaining and commit state
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_r;
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_limit_nxt;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_r;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_limit_nxt;
+  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit_r, rd_limit_nxt;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] wr_limit_r, wr_limit_nxt;
 
   localparam int unsigned TERMS_PER_ENTRY = NUM_SRC + 1;
-  localparam int unsigned NUM_PTRS        = WIN_DEPTH * TERMS_PER_ENTRY;
-  localparam int unsigned NUM_TERMS       = NUM_PTRS + 1;
+  localparam int unsigned NUM_PTRS = WIN_DEPTH * TERMS_PER_ENTRY;
+  localparam int unsigned NUM_TERMS = NUM_PTRS + 1;
 
-  logic [NUM_TERMS-1:0][EG_LIMIT_W-1:0]               term_ptr;
-  logic [NUM_TERMS-1:0][NUM_TERMS-1:0]                term_first;
-  logic [WIN_DEPTH-1:0]                               may_write_r;
-  logic [WIN_DEPTH-1:0]                               may_write_nxt;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  own_work_r;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  own_work_nxt;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  bound_r;
-  logic [WIN_DEPTH-1:0][BOUND_W-1:0]                  bound_nxt;
+  logic [NUM_TERMS-1:0][EG_LIMIT_W-1:0] term_ptr;
+  logic [NUM_TERMS-1:0][ NUM_TERMS-1:0] term_first;
+  logic [WIN_DEPTH-1:0] may_write_r, may_write_nxt;
+  logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0] overlap;
+  logic [WIN_DEPTH-1:0]                bound_ready;
 
-  logic                                               ff_vl_valid_r;
-  logic [WIN_IDX_W-1:0]                               ff_vl_entry_r;
-  logic [VL_W-1:0]                                    ff_vl_value_r;
-  logic                                               ff_vl_valid_nxt;
-  logic [WIN_IDX_W-1:0]                               ff_vl_entry_nxt;
-  logic [VL_W-1:0]                                    ff_vl_value_nxt;
+  logic ff_vl_valid_r, ff_vl_valid_nxt;
+  logic [WIN_IDX_W-1:0] ff_vl_entry_r, ff_vl_entry_nxt;
+  logic [VL_W-1:0] ff_vl_value_r, ff_vl_value_nxt;
 
   // ===========================================================================
   // Helpers
@@ -171,6 +143,26 @@ module chv_sequencer
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Entries from the head up to the count are live
+  function automatic logic [WIN_DEPTH-1:0] live_mask(logic [WIN_IDX_W-1:0] head,
+                                                     logic [WIN_PTR_W-1:0] fill);
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      logic [WIN_IDX_W-1:0] age;
+      age          = WIN_IDX_W'(e) - head;
+      live_mask[e] = {1'b0, age} < fill;
+    end
+  endfunction
+
+  // Bit [e][o] is set when live entry o is older than live entry e
+  function automatic logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0] age_order(logic [WIN_IDX_W-1:0] head,
+                                                                    logic [WIN_DEPTH-1:0] valid);
+    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
+        age_order[e][o] = valid[e] && valid[o] && ((WIN_IDX_W'(o) - head) < (WIN_IDX_W'(e) - head));
+      end
+    end
+  endfunction
+
   function automatic logic [EG_LIMIT_W-1:0] limit_min(logic [EG_LIMIT_W-1:0] a,
                                                       logic [EG_LIMIT_W-1:0] b);
     return (a < b) ? a : b;
@@ -178,11 +170,6 @@ module chv_sequencer
 
   function automatic logic [EG_LIMIT_W-1:0] eg_next(logic [EG_ADDR_W-1:0] addr);
     return {1'b0, addr} + EG_LIMIT_W'(1'b1);
-  endfunction
-
-  function automatic logic [EG_LIMIT_W-1:0] eg_left(logic [EG_ADDR_W-1:0] hi,
-                                                    logic [EG_LIMIT_W-1:0] ptr);
-    return eg_next(hi) - ptr;
   endfunction
 
   // ===========================================================================
@@ -204,23 +191,11 @@ module chv_sequencer
     end
   end
 
-  always_comb begin
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic [WIN_IDX_W-1:0] age;
-      age     = WIN_IDX_W'(e) - head_idx;
-      live[e] = {1'b0, age} < count;
-    end
+  assign live         = live_mask(head_idx, count);
+  assign older        = age_order(head_idx, live);
 
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-        older[e][o] = live[e] && live[o]
-                   && ((WIN_IDX_W'(o) - head_idx) < (WIN_IDX_W'(e) - head_idx));
-      end
-    end
-  end
-
-  assign free_head  = live[head_idx] && done_r[head_idx] && committed_r[head_idx];
-  assign alloc_fire = i_alloc_valid && o_alloc_ready && !i_flush;
+  assign free_head    = live[head_idx] && done_r[head_idx] && committed_r[head_idx];
+  assign alloc_fire   = i_alloc_valid && o_alloc_ready && !i_flush;
 
   // A flush pulls the tail back to the flush pointer and drops any allocation
   // offered in the same cycle, because that instruction is younger still.
@@ -229,20 +204,8 @@ module chv_sequencer
   assign count_nxt    = tail_ptr_nxt - head_ptr_nxt;
   assign head_idx_nxt = head_ptr_nxt[WIN_IDX_W-1:0];
 
-  always_comb begin
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic [WIN_IDX_W-1:0] age_nxt;
-      age_nxt     = WIN_IDX_W'(e) - head_idx_nxt;
-      live_nxt[e] = {1'b0, age_nxt} < count_nxt;
-    end
-
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-        older_nxt[e][o] = live_nxt[e] && live_nxt[o]
-                       && ((WIN_IDX_W'(o) - head_idx_nxt) < (WIN_IDX_W'(e) - head_idx_nxt));
-      end
-    end
-  end
+  assign live_nxt     = live_mask(head_idx_nxt, count_nxt);
+  assign older_nxt    = age_order(head_idx_nxt, live_nxt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -299,17 +262,17 @@ module chv_sequencer
   // An event counts only if it names a live entry owned by the sending unit.
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      evt_done[e]      = 1'b0;
-      evt_result[e]    = '0;
-      evt_trap_free[e] = 1'b0;
-      evt_trap[e]      = 1'b0;
-      evt_cause[e]     = CAUSE_ILLEGAL_INSTR;
-      evt_tval[e]      = '0;
-      evt_vstart[e]    = '0;
-      evt_rd[e]        = '0;
-      evt_rd_addr[e]   = '0;
-      evt_wr[e]        = 1'b0;
-      evt_wr_addr[e]   = '0;
+      evt_done[e]          = 1'b0;
+      evt_result[e]        = '0;
+      evt_trap_free[e]     = 1'b0;
+      evt_trap[e]          = 1'b0;
+      evt_cause[e]         = CAUSE_ILLEGAL_INSTR;
+      evt_tval[e]          = '0;
+      evt_vstart[e]        = '0;
+      evt_rd[e]            = '0;
+      evt_rd_addr[e]       = '0;
+      evt_wr[e]            = 1'b0;
+      evt_wr_addr[e]       = '0;
       evt_halted[e]        = 1'b0;
       evt_halted_wrote[e]  = 1'b0;
       evt_halted_vstart[e] = '0;
@@ -395,8 +358,9 @@ module chv_sequencer
 
       // Progress pointers
       for (int unsigned k = 0; k < RD_SLOTS; k++) begin
-        if (evt_rd[e][k] && !uop_r[e].src[k].whole
-            && (eg_next(evt_rd_addr[e][k]) > rd_ptr_r[e][k])) begin
+        if (evt_rd[e][k] && !uop_r[e].src[k].whole && (eg_next(
+                evt_rd_addr[e][k]
+            ) > rd_ptr_r[e][k])) begin
           rd_ptr_nxt[e][k] = eg_next(evt_rd_addr[e][k]);
         end
       end
@@ -480,9 +444,9 @@ module chv_sequencer
   always_comb begin
     for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
       for (int unsigned k = 0; k < NUM_SRC; k++) begin
-        term_ptr[o*TERMS_PER_ENTRY + k] = rd_ptr_r[o][k];
+        term_ptr[o*TERMS_PER_ENTRY+k] = rd_ptr_r[o][k];
       end
-      term_ptr[o*TERMS_PER_ENTRY + NUM_SRC] = wr_ptr_r[o];
+      term_ptr[o*TERMS_PER_ENTRY+NUM_SRC] = wr_ptr_r[o];
     end
     term_ptr[NUM_PTRS] = EG_LIMIT_W'(NUM_EGS);
 
@@ -499,10 +463,10 @@ module chv_sequencer
   // cycle after its first full cycle in the window.
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic                                   keep;
-      logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]   per_older;
-      logic [NUM_TERMS-1:0]                   wr_hit;
-      logic [EG_LIMIT_W-1:0]                  wr_min;
+      logic                                  keep;
+      logic [ WIN_DEPTH-1:0][EG_LIMIT_W-1:0] per_older;
+      logic [ NUM_TERMS-1:0]                 wr_hit;
+      logic [EG_LIMIT_W-1:0]                 wr_min;
       keep = live[e] && !o_flush_mask[e] && !(free_head && (head_idx == WIN_IDX_W'(e)));
 
       // Read after write
@@ -514,8 +478,7 @@ module chv_sequencer
           end
         end
         rd_limit_nxt[e][k] = keep ? limit_min(limit_min(per_older[0], per_older[1]),
-                                              limit_min(per_older[2], per_older[3]))
-                                  : '0;
+                                              limit_min(per_older[2], per_older[3])) : '0;
       end
 
       // Write after write and write after read
@@ -523,14 +486,14 @@ module chv_sequencer
       for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
         if (older[e][o] && !done_r[o]) begin
           for (int unsigned k = 0; k < NUM_SRC; k++) begin
-            wr_hit[o*TERMS_PER_ENTRY + k] = ranges_meet(uop_r[o].src[k], uop_r[e].dst);
+            wr_hit[o*TERMS_PER_ENTRY+k] = ranges_meet(uop_r[o].src[k], uop_r[e].dst);
           end
-          wr_hit[o*TERMS_PER_ENTRY + NUM_SRC] = ranges_meet(uop_r[o].dst, uop_r[e].dst);
+          wr_hit[o*TERMS_PER_ENTRY+NUM_SRC] = ranges_meet(uop_r[o].dst, uop_r[e].dst);
         end
       end
       wr_hit[NUM_PTRS] = !(&wr_hit[NUM_PTRS-1:0]);
 
-      wr_min = '0;
+      wr_min           = '0;
       for (int unsigned t = 0; t < NUM_TERMS; t++) begin
         if (wr_hit[t] && &(~wr_hit | term_first[t])) wr_min |= term_ptr[t];
       end
@@ -557,116 +520,32 @@ module chv_sequencer
   // Work bound
   // ===========================================================================
 
-  localparam int unsigned WORK_W    = BOUND_W + 4;
-  localparam int unsigned BOUND_MAX = (1 << BOUND_W) - 1;
-  localparam int unsigned PORT_LOSS = 3;
-  localparam int unsigned LSU_LAT   = 2;
-
-  // Pipeline depth per unit, from operand grant to write grant
-  localparam int unsigned DEPTH_ALU  = 5;
-  localparam int unsigned DEPTH_MUL  = 7;
-  localparam int unsigned DEPTH_FPU  = 5;
-  localparam int unsigned DEPTH_LSU  = 2;
-  localparam int unsigned DEPTH_PERM = 5;
-
-  localparam int unsigned RED_FOLD_ALU = 4;
-  localparam int unsigned RED_TREE_FPU = 16;
-
-  // Beats per EG at half width. An ordered FP reduction waits one FMA
-  // latency per element, two elements per EG.
-  function automatic logic [3:0] beats_per_eg(unit_e unit, logic [OP_W-1:0] op, sew_e sew);
-    if (unit == UNIT_MUL) begin
-      return (sew == SEW_8) ? 4'd2 : (sew == SEW_16) ? 4'd4 : 4'd8;
-    end else if (unit == UNIT_FPU) begin
-      return (fpu_op_e'(op) == FPU_REDOSUM) ? 4'd6 : 4'd2;
-    end else if (unit == UNIT_LSU) begin
-      return (lsu_op_e'(op) inside {LSU_STRIDED, LSU_INDEXED_UNORD, LSU_INDEXED_ORD}) ? 4'd4 : 4'd1;
-    end else if (unit == UNIT_PERM) begin
-      // A gather reads one source element per cycle and waits a cycle for
-      // its index, up to seven cycles per destination EG
-      return (perm_op_e'(op) inside {PERM_RGATHER, PERM_RGATHEREI16}) ? 4'd7 : 4'd2;
-    end
-    return 4'd2;
-  endfunction
-
-  // Pipeline depth, plus the closing steps of reductions: three folds in the
-  // integer unit, the fixed addition tree of the unordered FP sum
-  function automatic logic [WORK_W-1:0] fixed_work(unit_e unit, logic [OP_W-1:0] op);
-    if (unit == UNIT_MUL) return WORK_W'(DEPTH_MUL);
-    if (unit == UNIT_FPU) begin
-      return (fpu_op_e'(op) inside {FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX}) ? WORK_W'(DEPTH_FPU + RED_TREE_FPU)
-                                                                          : WORK_W'(DEPTH_FPU);
-    end
-    if (unit == UNIT_LSU) return WORK_W'(DEPTH_LSU + LSU_LAT);
-    if (unit == UNIT_PERM) return WORK_W'(DEPTH_PERM);
-    return (alu_op_e'(op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU, ALU_REDMIN,
-                                  ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU, ALU_WREDSUM})
-           ? WORK_W'(DEPTH_ALU + RED_FOLD_ALU) : WORK_W'(DEPTH_ALU);
-  endfunction
-
-  // The iterative divider has no per-EG rate that fits the bound, so a divide
-  // reads as saturated until it is done and never commits early.
-  function automatic logic is_divide(unit_e unit, logic [OP_W-1:0] op);
-    return (unit == UNIT_MUL) && (mul_op_e'(op) inside {MUL_DIVU, MUL_DIV, MUL_REMU, MUL_REM});
-  endfunction
-
-  function automatic logic [BOUND_W-1:0] saturate(logic [WORK_W-1:0] value);
-    return (value > WORK_W'(BOUND_MAX)) ? BOUND_W'(BOUND_MAX) : value[BOUND_W-1:0];
-  endfunction
-
-  // Own remaining work
+  // Any range of an older entry o that meets a range of entry e it must not
+  // pass: RAW, WAR and WAW alike
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic [EG_LIMIT_W-1:0] left;
-      left = '0;
-      if (uop_r[e].dst.valid) begin
-        left = eg_left(uop_r[e].dst.hi, wr_ptr_r[e]);
-      end
-      for (int unsigned k = 0; k < RD_SLOTS; k++) begin
-        if (uop_r[e].src[k].valid && (eg_left(uop_r[e].src[k].hi, rd_ptr_r[e][k]) > left)) begin
-          left = eg_left(uop_r[e].src[k].hi, rd_ptr_r[e][k]);
-        end
-      end
-
-      if (!live[e] || is_divide(uop_r[e].unit, uop_r[e].op)) begin
-        own_work_nxt[e] = BOUND_W'(BOUND_MAX);
-      end else if (done_r[e]) begin
-        own_work_nxt[e] = '0;
-      end else begin
-        own_work_nxt[e] = saturate(WORK_W'(left) * WORK_W'(beats_per_eg(uop_r[e].unit, uop_r[e].op, uop_r[e].vtype.vsew))
-                                   + fixed_work(uop_r[e].unit, uop_r[e].op));
-      end
-    end
-  end
-
-  // Finish time, including every older entry this one waits on
-  always_comb begin
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic [BOUND_W-1:0] wait_on;
-      wait_on = '0;
       for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-        logic linked;
-        linked = (uop_r[o].unit == uop_r[e].unit)
-              || ranges_meet(uop_r[o].dst, uop_r[e].dst);
+        overlap[e][o] = ranges_meet(uop_r[o].dst, uop_r[e].dst);
         for (int unsigned k = 0; k < NUM_SRC; k++) begin
-          linked = linked
-                || ranges_meet(uop_r[o].dst, uop_r[e].src[k])
-                || ranges_meet(uop_r[o].src[k], uop_r[e].dst);
+          overlap[e][o] = overlap[e][o] || ranges_meet(uop_r[o].dst, uop_r[e].src[k]) ||
+              ranges_meet(uop_r[o].src[k], uop_r[e].dst);
         end
-        if (older[e][o] && !done_r[o] && linked && (bound_r[o] > wait_on)) begin
-          wait_on = bound_r[o];
-        end
-      end
-
-      if (!live[e]) begin
-        bound_nxt[e] = BOUND_W'(BOUND_MAX);
-      end else if (done_r[e]) begin
-        bound_nxt[e] = '0;
-      end else begin
-        bound_nxt[e] = saturate(WORK_W'(own_work_r[e]) + WORK_W'(wait_on) + WORK_W'(PORT_LOSS));
       end
     end
   end
+
+  chv_seq_work u_work (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_live   (live),
+    .i_older  (older),
+    .i_overlap(overlap),
+    .i_uop    (uop_r),
+    .i_done   (done_r),
+    .i_rd_ptr (rd_ptr_r),
+    .i_wr_ptr (wr_ptr_r),
+    .o_ready  (bound_ready)
+  );
 
   // ===========================================================================
   // First-fault vl
@@ -697,8 +576,6 @@ module chv_sequencer
       rd_limit_r    <= '0;
       wr_limit_r    <= '0;
       may_write_r   <= '0;
-      own_work_r    <= '1;
-      bound_r       <= '1;
       ff_vl_valid_r <= 1'b0;
       ff_vl_entry_r <= '0;
       ff_vl_value_r <= '0;
@@ -706,8 +583,6 @@ module chv_sequencer
       rd_limit_r    <= rd_limit_nxt;
       wr_limit_r    <= wr_limit_nxt;
       may_write_r   <= may_write_nxt;
-      own_work_r    <= own_work_nxt;
-      bound_r       <= bound_nxt;
       ff_vl_valid_r <= ff_vl_valid_nxt;
       ff_vl_entry_r <= ff_vl_entry_nxt;
       ff_vl_value_r <= ff_vl_value_nxt;
@@ -718,117 +593,29 @@ module chv_sequencer
   // Halt
   // ===========================================================================
 
-  // Instructions that must restart from element zero
-  function automatic logic restarts_from_zero(unit_e unit, logic [OP_W-1:0] op);
-    if (unit == UNIT_ALU) begin
-      return alu_op_e'(op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU,
-                                       ALU_REDMIN, ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU,
-                                       ALU_WREDSUM};
-    end else if (unit == UNIT_FPU) begin
-      return fpu_op_e'(op) inside {FPU_REDOSUM, FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX};
-    end else if (unit == UNIT_PERM) begin
-      return perm_op_e'(op) inside {PERM_COMPRESS, PERM_IOTA, PERM_MSBF, PERM_MSIF, PERM_MSOF,
-                                        PERM_CPOP, PERM_FIRST};
-    end
-    return 1'b0;
-  endfunction
+  chv_seq_halt u_halt (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_halt_req         (i_halt_req),
+    .i_halt_entry       (i_halt_entry),
+    .i_live             (live),
+    .i_uop              (uop_r),
+    .i_resolved         (resolved_r),
+    .i_dispatched       (dispatched_r),
+    .i_done             (done_r),
+    .i_trapped          (trapped_r),
+    .i_trap_vstart      (trap_vstart_r),
+    .i_evt_halted       (evt_halted),
+    .i_evt_halted_wrote (evt_halted_wrote),
+    .i_evt_halted_vstart(evt_halted_vstart),
+    .o_halt             (o_halt),
+    .o_halted           (o_halted),
+    .o_halted_wrote     (o_halted_wrote),
+    .o_halted_vstart    (o_halted_vstart),
+    .o_halted_done      (o_halted_done)
+  );
 
-  // Restart point of a finished instruction: its element count, or its own
-  // vstart if that is higher. Whole-register accesses ignore vl. vstart holds
-  // at most VLEN-1, so an instruction that finished VLEN elements reports
-  // VLEN-1 and repeats its last element on restart.
-  function automatic logic [VSTART_W-1:0] finished_vstart(unit_e unit, logic [VL_W-1:0] vl,
-                                                          logic [VSTART_W-1:0] vstart,
-                                                          logic [3:0] nregs, logic [1:0] eew_log2);
-    logic [VL_W+3:0] length;
-    length = (VL_W + 4)'(vl);
-    if ((unit == UNIT_LSU) && (nregs != '0)) begin
-      length = ((VL_W + 4)'(nregs) * (VL_W + 4)'(VLENB)) >> eew_log2;
-    end
-    if (length < (VL_W + 4)'(vstart)) begin
-      length = (VL_W + 4)'(vstart);
-    end
-    return (length > (VL_W + 4)'(VLEN - 1)) ? VSTART_W'(VLEN - 1) : VSTART_W'(length);
-  endfunction
-
-  logic                   halt_ack_r;
-  logic                   halt_wrote_r;
-  logic [VSTART_W-1:0]    halt_vstart_r;
-  logic                   halt_done_r;
-  logic                   halt_done_nxt;
-  logic                   halt_answer;
-  logic                   halt_wrote_nxt;
-  logic [VSTART_W-1:0]    halt_vstart_nxt;
-  logic                   halt_in_unit;
-  unit_e                  halt_unit;
-  logic [OP_W-1:0]        halt_op;
-  logic [VL_W-1:0]        halt_vl;
-  logic [VSTART_W-1:0]    halt_issue_vstart;
-  logic [3:0]             halt_nregs;
-  logic [1:0]             halt_eew_log2;
-
-  assign halt_unit         = uop_r[i_halt_entry].unit;
-  assign halt_op           = uop_r[i_halt_entry].op;
-  assign halt_vl           = uop_r[i_halt_entry].vl;
-  assign halt_issue_vstart = uop_r[i_halt_entry].vstart;
-  assign halt_nregs        = uop_r[i_halt_entry].mem_nregs;
-  assign halt_eew_log2     = uop_r[i_halt_entry].eew[1:0];
-  assign halt_in_unit = live[i_halt_entry] && resolved_r[i_halt_entry]
-                     && dispatched_r[i_halt_entry] && !done_r[i_halt_entry]
-                     && !trapped_r[i_halt_entry];
-
-  // The sequencer answers for an entry that no unit can have written: not
-  // live, unresolved or not dispatched. A finished or trapped entry answers
-  // from its own state. Otherwise the owning unit reports.
-  always_comb begin
-    halt_answer     = 1'b0;
-    halt_wrote_nxt  = 1'b0;
-    halt_done_nxt   = 1'b0;
-    halt_vstart_nxt = halt_issue_vstart;
-    if (i_halt_req && !halt_ack_r) begin
-      if (!live[i_halt_entry] || !resolved_r[i_halt_entry] || !dispatched_r[i_halt_entry]) begin
-        halt_answer = 1'b1;
-      end else if (evt_halted[i_halt_entry]) begin
-        halt_answer     = 1'b1;
-        halt_wrote_nxt  = evt_halted_wrote[i_halt_entry];
-        halt_vstart_nxt = evt_halted_vstart[i_halt_entry];
-      end else if (trapped_r[i_halt_entry]) begin
-        halt_answer     = 1'b1;
-        halt_wrote_nxt  = 1'b1;
-        halt_vstart_nxt = trap_vstart_r[i_halt_entry];
-      end else if (done_r[i_halt_entry]) begin
-        halt_answer   = 1'b1;
-        halt_done_nxt = 1'b1;
-        if (!restarts_from_zero(halt_unit, halt_op)) begin
-          halt_wrote_nxt  = 1'b1;
-          halt_vstart_nxt = finished_vstart(halt_unit, halt_vl, halt_issue_vstart, halt_nregs,
-                                            halt_eew_log2);
-        end
-      end
-    end
-  end
-
-  // Level answer, held until the request drops
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_halt_req) begin
-      halt_ack_r    <= 1'b0;
-      halt_wrote_r  <= 1'b0;
-      halt_vstart_r <= '0;
-      halt_done_r   <= 1'b0;
-    end else if (halt_answer) begin
-      halt_ack_r    <= 1'b1;
-      halt_wrote_r  <= halt_wrote_nxt;
-      halt_vstart_r <= halt_vstart_nxt;
-      halt_done_r   <= halt_done_nxt;
-    end
-  end
-
-  assign o_halt          = i_halt_req && !halt_ack_r && halt_in_unit;
-  assign o_halt_entry    = i_halt_entry;
-  assign o_halted        = halt_ack_r;
-  assign o_halted_wrote  = halt_wrote_r;
-  assign o_halted_vstart = halt_vstart_r;
-  assign o_halted_done   = halt_done_r;
+  assign o_halt_entry = i_halt_entry;
 
   // ===========================================================================
   // Outputs
@@ -839,7 +626,7 @@ module chv_sequencer
     o_access_pending = 1'b0;
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       o_commit_ok[e] = live[e] && resolved_r[e] && trap_free_r[e] && !trapped_r[e]
-                    && (bound_r[e] <= BOUND_W'(COMMIT_BOUND))
+                    && bound_ready[e]
                     && (!uop_r[e].scalar_dst || done_r[e]);
 
       if (live[e] && !done_r[e] && (uop_r[e].unit == UNIT_LSU)) begin
@@ -865,34 +652,53 @@ module chv_sequencer
   // Assertions
   // ===========================================================================
 
+  // Assertions are checked in simulation, not counted as design coverage
+  // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_seq_no_alloc_when_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_no_alloc_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alloc_ready |-> (count < WIN_PTR_W'(WIN_DEPTH)));
 
-  chv_seq_no_alloc_in_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_no_alloc_in_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush |-> !(i_alloc_valid && o_alloc_ready));
 
-  chv_seq_count_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count <= WIN_PTR_W'(WIN_DEPTH));
+  chv_seq_count_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= WIN_PTR_W'(WIN_DEPTH));
 
-  chv_seq_flush_ptr_in_window : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flush |-> (flush_depth <= count));
+  chv_seq_flush_ptr_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> (flush_depth <= count));
 
-  chv_seq_flush_keeps_committed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_flush_keeps_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush |-> ((o_flush_mask & committed_r) == '0));
 
-  chv_seq_commit_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_commit_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit |-> o_commit_ok[i_commit_entry]);
 
-  chv_seq_resolve_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_resolve_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_resolve_ok |-> (live[i_resolve_entry] || (alloc_fire && (i_resolve_entry == tail_idx))));
 
-  chv_seq_one_writer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(may_write_r & ~committed_r & live));
+  chv_seq_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      may_write_r & ~committed_r & live
+  ));
 
-  chv_seq_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_alloc_ready, o_disp_valid, o_commit_ok, o_trapped, o_may_write,
-                 o_flush_mask, o_ff_vl_valid, o_empty}));
+  chv_seq_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {
+        o_alloc_ready,
+        o_disp_valid,
+        o_commit_ok,
+        o_trapped,
+        o_may_write,
+        o_flush_mask,
+        o_ff_vl_valid,
+        o_empty
+      }
+  ));
 
   // Entries whose unit has reported a halt
   logic [WIN_DEPTH-1:0] halted_r;
@@ -911,37 +717,37 @@ module chv_sequencer
     end
   end
 
-  chv_seq_halt_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_halt_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_halt |-> live[o_halt_entry] && resolved_r[o_halt_entry] && dispatched_r[o_halt_entry]);
 
-  chv_seq_halt_uncommitted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chv_seq_halt_uncommitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_halt_req |-> !committed_r[i_halt_entry] && !(i_commit && (i_commit_entry == i_halt_entry)));
 
-  chv_seq_halt_no_alloc : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_halt_req |-> !alloc_fire);
-
-  chv_seq_halted_vstart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_halt_req && evt_halted[i_halt_entry] && evt_halted_wrote[i_halt_entry])
-    |-> (evt_halted_vstart[i_halt_entry] >= halt_issue_vstart));
-
-  chv_seq_halted_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_halt, o_halted}));
+  chv_seq_halt_no_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_halt_req |-> !alloc_fire);
 
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit_checks
-    chv_seq_disp_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_disp_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_disp_valid[u] |-> (live[o_disp_entry[u]] && !dispatched_r[o_disp_entry[u]]));
 
-    chv_seq_no_write_after_halt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_no_write_after_halt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_evt[u].valid |-> !halted_r[i_wr_evt[u].entry]);
 
-    chv_seq_write_permitted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_write_permitted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_evt[u].valid |-> o_may_write[i_wr_evt[u].entry]);
 
-    chv_seq_write_in_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_write_in_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_evt[u].valid |-> ({1'b0, i_wr_evt[u].addr} < o_wr_limit[i_wr_evt[u].entry]));
 
     for (genvar k = 0; k < RD_SLOTS; k++) begin : g_slot
-      chv_seq_read_in_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chv_seq_read_in_limit :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_rd_evt[u].valid && i_rd_evt[u].slot_valid[k])
         |-> ({1'b0, i_rd_evt[u].addr[k]} < o_rd_limit[i_rd_evt[u].entry][k]));
     end
@@ -949,10 +755,10 @@ module chv_sequencer
 
   // Shadow copies for the monotonic checks. Verilator samples a combinational
   // antecedent after the edge, so the checks compare registers only.
-  logic [WIN_DEPTH-1:0]                               stayed_r;
-  logic [WIN_DEPTH-1:0]                               committed_prev_r;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]               wr_ptr_prev_r;
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]  rd_ptr_prev_r;
+  logic [WIN_DEPTH-1:0]                                 stayed_r;
+  logic [WIN_DEPTH-1:0]                                 committed_prev_r;
+  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 wr_ptr_prev_r;
+  logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_ptr_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -971,29 +777,40 @@ module chv_sequencer
   end
 
   for (genvar e = 0; e < WIN_DEPTH; e++) begin : g_entry_checks
-    chv_seq_committed_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_committed_monotonic :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (stayed_r[e] && committed_prev_r[e]) |-> committed_r[e]);
 
-    chv_seq_commit_needs_resolve : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_commit_needs_resolve :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (live[e] && committed_r[e]) |-> resolved_r[e]);
 
-    chv_seq_wr_ptr_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_wr_ptr_monotonic :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stayed_r[e] |-> (wr_ptr_r[e] >= wr_ptr_prev_r[e]));
 
-    chv_seq_wr_ptr_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chv_seq_wr_ptr_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (live[e] && uop_r[e].dst.valid)
-      |-> ((wr_ptr_r[e] >= {1'b0, uop_r[e].dst.lo}) && (wr_ptr_r[e] <= eg_next(uop_r[e].dst.hi))));
+      |-> ((wr_ptr_r[e] >= {1'b0, uop_r[e].dst.lo}) && (wr_ptr_r[e] <= eg_next(
+        uop_r[e].dst.hi
+    ))));
 
     for (genvar k = 0; k < NUM_SRC; k++) begin : g_operand
-      chv_seq_rd_ptr_monotonic : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chv_seq_rd_ptr_monotonic :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         stayed_r[e] |-> (rd_ptr_r[e][k] >= rd_ptr_prev_r[e][k]));
 
-      chv_seq_rd_ptr_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      chv_seq_rd_ptr_in_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (live[e] && uop_r[e].src[k].valid)
         |-> ((rd_ptr_r[e][k] >= {1'b0, uop_r[e].src[k].lo})
-             && (rd_ptr_r[e][k] <= eg_next(uop_r[e].src[k].hi))));
+             && (rd_ptr_r[e][k] <= eg_next(
+          uop_r[e].src[k].hi
+      ))));
     end
   end
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -141,6 +141,7 @@ class chv_tb_core;
   entry_t    check_queue[$];
   bit        stop_hint_used[bit [31:0]];
   bit        trace;
+  bit        reset_check;
 
   // Trap taken, handled once the state check is done
   bit        trap_pending;
@@ -213,6 +214,7 @@ class chv_tb_core;
     stop_hint_delay   = -1;
     stop_due_pc       = NO_PC;
     check_queue.delete();
+    reset_check       = 0;
     pmp_checker.reset();
     trap_pending      = 0;
     misalign_pc       = NO_PC;
@@ -585,10 +587,21 @@ class chv_tb_core;
     check_queue.push_back(synthetic({12'h008, 5'd11, 3'b001, 5'd0, OPC_SYSTEM}, 32'(vstart)));
   endfunction
 
+  // The environment's check after a reset runs ahead of the program, like the
+  // check after a stop
+  function void check_after_reset(entry_t entries[$]);
+    check_queue = entries;
+    stop_state  = STOP_CHECK;
+    reset_check = 1;
+  endfunction
+
   function void finish_state_check();
     scoreboard.compare_memory();
     stop_state = STOP_IDLE;
-    if (trap_pending) begin
+    if (reset_check) begin
+      reset_check = 0;
+      meter.count_reset_checks++;
+    end else if (trap_pending) begin
       count_trap_checks++;
       handle_trap();
     end else begin
