@@ -344,14 +344,16 @@ class chv_rand_prog;
   endfunction
 
   // The handler steps over a trapping instruction, so illegal ones only cost a
-  // trap. mtvec is formed with auipc to keep the code position independent.
+  // trap. It clears vstart, which a memory fault leaves at the faulting
+  // element, so that the next instruction starts at element 0. mtvec is formed
+  // with auipc to keep the code position independent.
   protected function void prologue();
     emit(enc_jal(0, 24));
     emit(enc_csr(3'b010, REG_TRAP, 12'h341, 0));
     emit(enc_addi(REG_TRAP, REG_TRAP, 4));
     emit(enc_csr(3'b001, 0, 12'h341, REG_TRAP));
+    emit(enc_csr(3'b101, 0, 12'h008, 0));
     emit(32'h3020_0073);
-    emit(enc_addi(0, 0, 0));
     emit(enc_auipc(REG_TRAP, 0));
     emit(enc_addi(REG_TRAP, REG_TRAP, -20));
     emit(enc_csr(3'b001, 0, 12'h305, REG_TRAP));

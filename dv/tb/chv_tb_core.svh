@@ -568,7 +568,8 @@ class chv_tb_core;
 
     stop_state = STOP_IDLE;
     if (cfg.stop_check || trap_pending) begin
-      build_state_check(restart ? vif.stop_vstart : 7'(scoreboard.model.vstart));
+      build_state_check(restart ? vif.stop_vstart : (trap_pending && skips(trap_cause)) ? 7'd0 :
+                        7'(scoreboard.model.vstart));
       stop_state = STOP_CHECK;
     end
   endfunction
@@ -921,7 +922,7 @@ class chv_tb_core;
     trap_cause   = vif.report_cause;
     trap_tval    = vif.report_tval;
     if (stop_state == STOP_IDLE) begin
-      build_state_check(vif.report_vstart);
+      build_state_check(skips(trap_cause) ? 7'd0 : vif.report_vstart);
       stop_state = STOP_CHECK;
     end
   endfunction
@@ -952,6 +953,12 @@ class chv_tb_core;
     fail($sformatf("pc %h: fault cause %0d tval %h was not set by a hint", trap_entry.pc, trap_cause,
                    trap_tval));
     pc = trap_entry.pc + 4;
+  endfunction
+
+  // The core model's handler steps over an illegal instruction and, like the
+  // program's handler, clears vstart, which the check writes last
+  function bit skips(bit [3:0] cause);
+    return cfg.tb_handler && cause == 4'(CAUSE_ILLEGAL);
   endfunction
 
   function bit repair(entry_t entry, bit [3:0] cause, bit [31:0] tval);
