@@ -323,7 +323,8 @@ k     Share                 Fault
 4     ``GEN_BUS_ERR``       Error-response region over the words of one active element
 ====  ====================  ====================================================================================
 
-The shares are percentages of the loads and stores (``GEN_TRIMS`` of the fault-only-first loads). Kinds 0 to 2
+The shares are percentages of the loads and stores (``GEN_TRIMS`` of the fault-only-first loads). Kind 2 is half
+of the ``GEN_FAULTS`` faults of accesses with wider elements, and kinds 0 and 1 share the rest. Kinds 0 to 2
 fault a fault-only-first load only on element 0, because a later fault trims vl, which no handler can undo. Every
 access mode is drawn: unit-stride, strided, indexed (ordered and unordered), fault-only-first, masked,
 whole-register and mask accesses.

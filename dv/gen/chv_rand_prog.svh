@@ -1001,7 +1001,11 @@ class chv_rand_prog;
     if (fault_percent + trim_percent + bus_err_percent > 0) begin
       pick = $urandom_range(99);
       if (pick < fault_percent) begin
-        kind = $urandom_range(FAULT_MISALIGN, FAULT_DENY_ALL);
+        // Half of the faults of wider elements are misaligned bases, because
+        // an element of one byte cannot be misaligned
+        kind = $urandom_range(3);
+        if (kind == 3) kind = (word[14:12] == 3'b000) ? FAULT_DENY_ALL : FAULT_MISALIGN;
+        else if (kind == 2 && word[14:12] == 3'b000) kind = FAULT_DENY_INSIDE;
       end else if (pick < fault_percent + trim_percent && fault_first) begin
         kind = FAULT_TRIM;
       end else if (pick >= fault_percent + trim_percent && pick < fault_percent + trim_percent + bus_err_percent) begin
