@@ -175,9 +175,9 @@ reference simulator runs the same image with the code moved to 0x80000000 and ``
 the pc. For the same reason ``trap_skip`` logs mepc as an offset from the start of the program.
 
 With ``+GEN_SEED=n`` the testbench builds a random program in place of ``+PROG=`` (``chv_rand_prog`` in
-``dv/gen``). The program has a trap handler that steps over a trapping instruction and clears vstart, loads the vector registers
-like the start-up code, and draws vsetvl changes, integer and fixed-point arithmetic, unit-stride, whole-register
-and mask accesses, vstart writes and CSR accesses. ``+GEN_ILLEGAL=n`` makes n % of the arithmetic instructions
+``dv/gen``). The program has a trap handler that steps over a trapping instruction and clears vstart, loads the
+vector registers like the start-up code, and draws vsetvl changes, integer and fixed-point arithmetic,
+unit-stride, whole-register and mask accesses, vstart writes and CSR accesses. ``+GEN_ILLEGAL=n`` makes n % of the arithmetic instructions
 illegal in a way every RVV implementation rejects, and ``+GEN_LENGTH=n`` cuts the program after n instructions
 with the same prefix, which narrows a failure down to one instruction. ``+GEN_VECTORS=n`` sets the length in vector
 instructions instead, 1000 by default when memory faults or stops are on, and the same seed gives the same program
