@@ -92,8 +92,8 @@ N            Name                         Effect
 The core model raises ``i_stop_req`` after a random delay of 0 to ``STOP_DELAY`` cycles behind a ``STOP_PCT`` %
 share of the accepted instructions, or at the cycle that a ``TB_STOP`` hint names, and holds it until
 ``o_stop_done``. While the request is high it fetches nothing new, keeps presenting the instruction it presents,
-and sends resolves, and a kill only in the cycle in which the request rises. At the stop done the core model
-checks the outcome in the order below.
+and sends resolves, and a kill only in the cycle in which the request rises (never with ``+STOP_KILL=0``). At the
+stop done the core model checks the outcome in the order below.
 
 1. From the cycle after the request, only the restart candidate (the oldest unacknowledged instruction) may be
    acknowledged, and only when it finished before it could be halted.
@@ -468,6 +468,7 @@ Plusarg                                Meaning
                                        loads with a trim
 ``+GEN_BUS_ERR=n``, ``+FAULTS_OFF``    Share of loads and stores with an error region, fault hints as no-ops
 ``+TB_HANDLER``                        The core model handles every trap (on with any fault share)
+``+STOP_KILL=0``                       No kill in the cycle in which a stop request rises
 ``+PMP_TRACE``                         Print every PMP check
 ``+CORE_TRACE``                        Print every accept, acknowledge and kill of the core model
 ``+COMMIT_LOG=file``                   Commit log and start image for the Spike comparison

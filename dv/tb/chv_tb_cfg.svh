@@ -61,6 +61,7 @@ class chv_tb_cfg;
   int unsigned bus_err_percent = 0;
   bit          faults_off      = 0;
   bit          tb_handler      = 0;
+  bit          stop_kill       = 1;
 
   // Deny and error regions that the fault hints set
   bit          fault_error_en  = 0;
@@ -120,6 +121,7 @@ class chv_tb_cfg;
     void'($value$plusargs("GEN_TRIMS=%d", trim_percent));
     void'($value$plusargs("GEN_BUS_ERR=%d", bus_err_percent));
     faults_off = $test$plusargs("FAULTS_OFF");
+    void'($value$plusargs("STOP_KILL=%d", stop_kill));
     tb_handler = $test$plusargs("TB_HANDLER") || fault_percent > 0 || trim_percent > 0 || bus_err_percent > 0;
   endfunction
 

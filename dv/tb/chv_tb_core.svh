@@ -431,7 +431,7 @@ class chv_tb_core;
     // settled window
     if (stop_state == STOP_WAIT && oldest.wrong_path) return 0;
     kill = oldest.wrong_path ||
-           (phase == PHASE_RUN && stop_state != STOP_WAIT && !oldest.synthetic &&
+           (phase == PHASE_RUN && stop_state != STOP_WAIT && !oldest.synthetic && !stop_rises(cycle) &&
             cfg.kill_percent > 0 && $urandom_range(99) < cfg.kill_percent);
     vif.resolve_valid = 1;
     vif.resolve_tag   = oldest.tag;
@@ -496,6 +496,12 @@ class chv_tb_core;
       if (stop_due_pc != NO_PC) stop_hint_used[stop_due_pc] = 1;
     end
     vif.stop_req = stop_state == STOP_WAIT;
+  endfunction
+
+  // The request goes up in this cycle, and +STOP_KILL=0 keeps a random kill
+  // out of it
+  function bit stop_rises(int cycle);
+    return !cfg.stop_kill && stop_state == STOP_IDLE && phase == PHASE_RUN && stop_due >= 0 && cycle >= stop_due;
   endfunction
 
   function void arm_stop(int cycle);
