@@ -127,12 +127,12 @@ Every PMP check is also matched against the checks that section 8 of the interfa
 access, which the reference model lists when it executes the instruction: one check from the lower to the higher
 end of the body (vstart to the last element, masked-off elements included) for unit-stride, strided,
 whole-register and mask accesses, and, when that check fails and for every indexed access, checks of EEW bytes for
-the active elements in order up to the first one that fails, which later active elements may follow. Address,
-length and access type must be equal. The checks of one access must come in that order, but checks of a younger
-access may come between them. An access whose first faulting element is misaligned may trap before any check. A
-fault-only-first load may be acknowledged once element 0 is past, so its later checks are matched as they come. A
-check that matches no access fails the test, except a check made before or within two cycles after a kill, trap or
-stop, which may belong to a removed instruction.
+the active elements in order up to the first one that fails, which checks of later active elements may follow
+within eight cycles. Address, length and access type must be equal. The checks of one access must come in that
+order, but checks of a younger access may come between them. An access whose first faulting element is misaligned
+may trap before any check. A fault-only-first load may be acknowledged once element 0 is past, so its later checks
+are matched as they come. A check that matches no access fails the test, except a check made before or within two
+cycles after a kill, trap or stop, which may belong to a removed instruction.
 
 1.6 Reset
 ---------

@@ -50,6 +50,9 @@ class chv_tb_pmp_checker;
 
   localparam int REMOVAL_SLACK = 2;
 
+  // Checks of later elements follow the failing one within a few cycles
+  localparam int EXTRA_WINDOW  = 8;
+
   typedef struct {
     int        cycle;
     bit [31:0] addr;
@@ -64,6 +67,7 @@ class chv_tb_pmp_checker;
     int            accept;
     int            position;
     int            extra;
+    int            last;
   } open_t;
 
   virtual chv_tb_if vif;
@@ -106,7 +110,8 @@ class chv_tb_pmp_checker;
     end
     foreach (open_loads[k]) advance(open_loads[k]);
     while (open_loads.size() > 0 && open_loads[0].position >= open_loads[0].access.check_addr.size() &&
-           (open_loads[0].extra >= open_loads[0].access.extra_addr.size() || open_loads.size() > 8)) begin
+           (open_loads[0].extra >= open_loads[0].access.extra_addr.size() ||
+            cycle > open_loads[0].last + EXTRA_WINDOW)) begin
       void'(open_loads.pop_front());
     end
   endfunction
@@ -141,10 +146,12 @@ class chv_tb_pmp_checker;
       if (log[k].cycle <= item.accept) begin
         k++;
       end else if (item.position < item.access.check_addr.size() && same(log[k], item.access, item.position)) begin
+        item.last = log[k].cycle;
         log.delete(k);
         item.position++;
         matched++;
-      end else if (item.position == item.access.check_addr.size() && e >= 0) begin
+      end else if (item.position == item.access.check_addr.size() && e >= 0 &&
+                   log[k].cycle <= item.last + EXTRA_WINDOW) begin
         log.delete(k);
         item.extra = e + 1;
         matched++;
@@ -165,6 +172,7 @@ class chv_tb_pmp_checker;
     item.accept   = accept;
     item.position = 0;
     item.extra    = 0;
+    item.last     = accept;
     if (access.valid) begin
       needed = access.checks_optional ? 0 : access.check_addr.size();
       advance(item);
