@@ -441,7 +441,8 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. At present it holds the random fault seeds whose kill meets a rising stop request.
+run. Among others it holds the random fault seeds whose kill meets a rising stop request and those of FP16 sum
+reductions without an active element.
 
 7. Running
 ==========
