@@ -995,7 +995,10 @@ class chv_tb_core;
   endfunction
 
   function void set_deny(bit [31:0] lo, bit [31:0] hi);
-    if (deny_slot < 0) return;
+    if (deny_slot < 0) begin
+      fail("a fault hint needs a PMP deny region, and both are taken by plusargs");
+      return;
+    end
     deny_active                  = 1;
     deny_lo                      = lo;
     deny_hi                      = hi;
