@@ -92,8 +92,8 @@ N            Name                         Effect
 The core model raises ``i_stop_req`` after a random delay of 0 to ``STOP_DELAY`` cycles behind a ``STOP_PCT`` %
 share of the accepted instructions, or at the cycle that a ``TB_STOP`` hint names, and holds it until
 ``o_stop_done``. While the request is high it fetches nothing new, keeps presenting the instruction it presents,
-and sends resolves, and a kill only in the cycle in which the request rises. At the stop done the core model
-checks the outcome in the order below.
+and sends resolves, and a kill only in the cycle in which the request rises (never with ``+STOP_KILL=0``). At the
+stop done the core model checks the outcome in the order below.
 
 1. From the cycle after the request, only the restart candidate (the oldest unacknowledged instruction) may be
    acknowledged, and only when it finished before it could be halted.
@@ -127,12 +127,12 @@ Every PMP check is also matched against the checks that section 8 of the interfa
 access, which the reference model lists when it executes the instruction: one check from the lower to the higher
 end of the body (vstart to the last element, masked-off elements included) for unit-stride, strided,
 whole-register and mask accesses, and, when that check fails and for every indexed access, checks of EEW bytes for
-the active elements in order up to the first one that fails. Address, length and access type must be equal. The
-checks of one access must come in that order, but checks of a younger access may come between them. An access
-whose first faulting element is misaligned may trap before any check. A fault-only-first load may be acknowledged
-once element 0 is past, so its later checks are matched as they come. A check that matches no access fails the
-test, except a check made before or within two cycles after a kill, trap or stop, which may belong to a removed
-instruction.
+the active elements in order up to the first one that fails, which checks of later active elements may follow
+within eight cycles. Address, length and access type must be equal. The checks of one access must come in that
+order, but checks of a younger access may come between them. An access whose first faulting element is misaligned
+may trap before any check. A fault-only-first load may be acknowledged once element 0 is past, so its later checks
+are matched as they come. A check that matches no access fails the test, except a check made before or within two
+cycles after a kill, trap or stop, which may belong to a removed instruction.
 
 1.6 Reset
 ---------
@@ -175,9 +175,9 @@ reference simulator runs the same image with the code moved to 0x80000000 and ``
 the pc. For the same reason ``trap_skip`` logs mepc as an offset from the start of the program.
 
 With ``+GEN_SEED=n`` the testbench builds a random program in place of ``+PROG=`` (``chv_rand_prog`` in
-``dv/gen``). The program has a trap handler that steps over a trapping instruction, loads the vector registers
-like the start-up code, and draws vsetvl changes, integer and fixed-point arithmetic, unit-stride, whole-register
-and mask accesses, vstart writes and CSR accesses. ``+GEN_ILLEGAL=n`` makes n % of the arithmetic instructions
+``dv/gen``). The program has a trap handler that steps over a trapping instruction and clears vstart, loads the
+vector registers like the start-up code, and draws vsetvl changes, integer and fixed-point arithmetic,
+unit-stride, whole-register and mask accesses, vstart writes and CSR accesses. ``+GEN_ILLEGAL=n`` makes n % of the arithmetic instructions
 illegal in a way every RVV implementation rejects, and ``+GEN_LENGTH=n`` cuts the program after n instructions
 with the same prefix, which narrows a failure down to one instruction. ``+GEN_VECTORS=n`` sets the length in vector
 instructions instead, 1000 by default when memory faults or stops are on, and the same seed gives the same program
@@ -327,7 +327,8 @@ k     Share                 Fault
 4     ``GEN_BUS_ERR``       Error-response region over the words of one active element
 ====  ====================  ====================================================================================
 
-The shares are percentages of the loads and stores (``GEN_TRIMS`` of the fault-only-first loads). Kinds 0 to 2
+The shares are percentages of the loads and stores (``GEN_TRIMS`` of the fault-only-first loads). Kind 2 is half
+of the ``GEN_FAULTS`` faults of accesses with wider elements, and kinds 0 and 1 share the rest. Kinds 0 to 2
 fault a fault-only-first load only on element 0, because a later fault trims vl, which no handler can undo. Every
 access mode is drawn: unit-stride, strided, indexed (ordered and unordered), fault-only-first, masked,
 whole-register and mask accesses.
@@ -444,7 +445,8 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. At present it holds the random fault seeds whose kill meets a rising stop request.
+run. Among others it holds the random fault seeds whose kill meets a rising stop request and those of FP16 sum
+reductions without an active element.
 
 7. Running
 ==========
@@ -471,6 +473,7 @@ Plusarg                                Meaning
                                        loads with a trim
 ``+GEN_BUS_ERR=n``, ``+FAULTS_OFF``    Share of loads and stores with an error region, fault hints as no-ops
 ``+TB_HANDLER``                        The core model handles every trap (on with any fault share)
+``+STOP_KILL=0``                       No kill in the cycle in which a stop request rises
 ``+PMP_TRACE``                         Print every PMP check
 ``+CORE_TRACE``                        Print every accept, acknowledge and kill of the core model
 ``+COMMIT_LOG=file``                   Commit log and start image for the Spike comparison
