@@ -9,7 +9,7 @@ class chv_tb_env;
   localparam int        RESET_CYCLES = 5;
 
   // Random resets wait this long for their traffic state, then take any
-  localparam int        RESET_WAIT_MAX = 2000;
+  localparam int        RESET_WAIT_MAX = 10000;
   localparam int        TRIM_WINDOW    = 8;
 
   // vl8re32.v v0, (x10), the access in the first cycle after a reset
@@ -54,6 +54,7 @@ class chv_tb_env;
   int unsigned accepts_since_reset;
   int unsigned accesses_since_reset;
   int          errors_env;
+  int          noise_seed;
 
   function new(virtual chv_tb_if vif);
     this.vif  = vif;
@@ -132,6 +133,7 @@ class chv_tb_env;
              core.stop_state == chv_tb_core::STOP_WAIT ? ", stop requested" : "",
              half_toggle_cycle >= 0 ? ", width switch" : "", trim_in_progress() ? ", fof trim" : "");
 
+    if (!mid_reset) noise_seed = int'($urandom);
     reset_hold        = length;
     reset_low         = 0;
     mid_reset         = 1;
@@ -219,24 +221,25 @@ class chv_tb_env;
   endfunction
 
   // Every input toggles at random while the block is held in reset, and the
-  // block must ignore all of it
+  // block must ignore all of it. The noise has a random stream of its own,
+  // seeded at the first reset, so that it leaves the stimulus stream alone.
   function void drive_noise();
-    vif.issue_valid   = 1'($urandom);
-    vif.issue_tag     = 5'($urandom);
-    vif.issue_instr   = $urandom;
-    vif.issue_rs1     = $urandom;
-    vif.issue_rs2     = $urandom;
-    vif.issue_frs1    = $urandom;
-    vif.resolve_valid = 1'($urandom);
-    vif.resolve_tag   = 5'($urandom);
-    vif.resolve_kill  = 1'($urandom);
-    vif.stop_req      = 1'($urandom);
-    vif.fflags_valid  = 1'($urandom);
-    vif.fflags        = 5'($urandom);
-    vif.mem_gnt       = 1'($urandom);
-    vif.mem_rvalid    = 1'($urandom);
-    vif.mem_rdata     = $urandom;
-    vif.mem_err       = 1'($urandom);
+    vif.issue_valid   = 1'($random(noise_seed));
+    vif.issue_tag     = 5'($random(noise_seed));
+    vif.issue_instr   = $random(noise_seed);
+    vif.issue_rs1     = $random(noise_seed);
+    vif.issue_rs2     = $random(noise_seed);
+    vif.issue_frs1    = $random(noise_seed);
+    vif.resolve_valid = 1'($random(noise_seed));
+    vif.resolve_tag   = 5'($random(noise_seed));
+    vif.resolve_kill  = 1'($random(noise_seed));
+    vif.stop_req      = 1'($random(noise_seed));
+    vif.fflags_valid  = 1'($random(noise_seed));
+    vif.fflags        = 5'($random(noise_seed));
+    vif.mem_gnt       = 1'($random(noise_seed));
+    vif.mem_rvalid    = 1'($random(noise_seed));
+    vif.mem_rdata     = $random(noise_seed);
+    vif.mem_err       = 1'($random(noise_seed));
   endfunction
 
   // ===========================================================================
@@ -330,7 +333,7 @@ class chv_tb_env;
         was_reset = 1;
         core.idle_outputs();
         mem.reset();
-        if (reset_low > 0 && cfg.reset_noise) drive_noise();
+        if (mid_reset && reset_low > 0 && cfg.reset_noise) drive_noise();
         reset_low++;
       end else begin
         vif.rst_n = 1;
