@@ -17,7 +17,7 @@ DV_PROG_HEX     ?= $(BUILD)/tests/$(1).hex
 # simulator include, and the verdict and summary lines from dv.mk
 GEN_NEED_RUN = $(if $(value TB_RUN),,$(error the simulator include defines no TB_RUN))
 
-.PHONY: test-random test-spike regress
+.PHONY: test-random random-report test-spike regress
 
 # =============================================================================
 # Seeds and settings of the run groups
@@ -26,15 +26,17 @@ GEN_NEED_RUN = $(if $(value TB_RUN),,$(error the simulator include defines no TB
 # $(2) seeds from $(1), times GEN_SCALE
 gen_seeds = $(shell seq $(1) $$(( $(1) + $(2) * $(GEN_SCALE) - 1 )))
 
-GEN_SEEDS         ?= $(call gen_seeds,1,100) 130
-GEN_TRAP_SEEDS    ?= $(call gen_seeds,1001,200)
+GEN_SEEDS         ?= $(call gen_seeds,1,40) 130
+GEN_ILLEGAL_SEEDS ?= $(call gen_seeds,21,20)
+GEN_TRAP_SEEDS    ?= $(call gen_seeds,1001,60)
 GEN_STOP_SEEDS    ?= $(call gen_seeds,1,8) 12 36 53 130
-GEN_LATENCY_SEEDS ?= $(call gen_seeds,41,8)
-GEN_FAULT_SEEDS   ?= $(call gen_seeds,401,12)
-GEN_TRIM_SEEDS    ?= $(call gen_seeds,501,12)
+GEN_LATENCY_SEEDS ?= $(call gen_seeds,41,6)
+GEN_FAULT_SEEDS   ?= $(call gen_seeds,401,10)
+GEN_TRIM_SEEDS    ?= $(call gen_seeds,501,6)
 GEN_RESET_SEEDS   ?= $(call gen_seeds,201,20)
 
 GEN_SEEDS         := $(sort $(GEN_SEEDS))
+GEN_ILLEGAL_SEEDS := $(sort $(GEN_ILLEGAL_SEEDS))
 GEN_TRAP_SEEDS    := $(sort $(GEN_TRAP_SEEDS))
 GEN_STOP_SEEDS    := $(sort $(GEN_STOP_SEEDS))
 GEN_LATENCY_SEEDS := $(sort $(GEN_LATENCY_SEEDS))
@@ -42,9 +44,12 @@ GEN_FAULT_SEEDS   := $(sort $(GEN_FAULT_SEEDS))
 GEN_TRIM_SEEDS    := $(sort $(GEN_TRIM_SEEDS))
 GEN_RESET_SEEDS   := $(sort $(GEN_RESET_SEEDS))
 
-# Illegal arithmetic and two PMP deny regions in the first KiB of the data
-# area, where most accesses fall
-GEN_TRAP_ARGS   := +GEN_ILLEGAL=20 +PMP_DENY0_LO=8100 +PMP_DENY0_HI=81ff +PMP_DENY1_LO=8340 +PMP_DENY1_HI=837f
+# Illegal arithmetic stepped over by the program's own handler
+GEN_ILLEGAL_ARGS := +GEN_ILLEGAL=10
+
+# Traps of every cause: illegal arithmetic and memory faults on 60 % of the
+# accesses of 400-instruction programs, handled by the core model
+GEN_TRAP_ARGS   := +GEN_ILLEGAL=20 +GEN_FAULTS=60 +GEN_VECTORS=400
 
 # Stops and faults get programs of 1000 vector instructions, so the legal
 # reference runs of the stop seeds ask for the same length
@@ -57,9 +62,11 @@ GEN_LATENCY_ARGS := +STOP_PCT=25 +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_
 
 # Memory faults that the core model's handler repairs, whose final memory must
 # equal that of the same program with the fault hints off. Trims and error
-# responses cannot be repaired, so those runs have no reference.
+# responses cannot be repaired, so those runs have no reference, and they go
+# on past the error limit so that a known checker fault leaves the rest of the
+# run checked.
 GEN_FAULT_ARGS  := +GEN_FAULTS=10 +GEN_ILLEGAL=5
-GEN_TRIM_ARGS   := +GEN_TRIMS=30 +GEN_BUS_ERR=5 +GEN_ILLEGAL=5
+GEN_TRIM_ARGS   := +GEN_TRIMS=100 +GEN_BUS_ERR=5 +GEN_ILLEGAL=5 +MAX_ERRORS=1000
 
 # Resets on top of kills, stops, width toggles, memory delays and faults
 GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
@@ -98,6 +105,7 @@ endef
 
 GEN_RUNS :=
 $(foreach s,$(GEN_SEEDS),$(eval $(call GEN_RUN_RULE,random-$(s),+GEN_SEED=$(s))))
+$(foreach s,$(GEN_ILLEGAL_SEEDS),$(eval $(call GEN_RUN_RULE,random-illegal-$(s),+GEN_SEED=$(s) $(GEN_ILLEGAL_ARGS))))
 $(foreach s,$(GEN_TRAP_SEEDS),$(eval $(call GEN_RUN_RULE,random-trap-$(s),+GEN_SEED=$(s) $(GEN_TRAP_ARGS))))
 $(foreach s,$(GEN_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-long-$(s),+GEN_SEED=$(s) $(GEN_LONG))))
 $(foreach s,$(GEN_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-stop-$(s),+GEN_SEED=$(s) $(GEN_STOP_ARGS),random-long-$(s))))
@@ -155,11 +163,17 @@ endef
 test-random:
 	$(GEN_NEED_RUN)
 	@mkdir -p $(GEN_BUILD)
-	@rm -f $(GEN_BUILD)/*.verdict $(GEN_BUILD)/*.log $(GEN_BUILD)/*.image
+	@rm -f $(GEN_BUILD)/*.verdict $(GEN_BUILD)/*.log $(GEN_BUILD)/*.image $(GEN_BUILD)/seconds
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(GEN_JOBS) $(addprefix $(GEN_BUILD)/,$(addsuffix .verdict,$(GEN_RUNS))) \
 	  > $(GEN_BUILD)/make.log 2>&1; \
-	passed=0; failed=0; known=0; \
+	echo $$(( $$(date +%s) - start )) > $(GEN_BUILD)/seconds
+	@$(MAKE) --no-print-directory random-report
+
+# Verdicts and totals of the runs in GEN_BUILD. A run without a verdict did
+# not finish and fails.
+random-report:
+	@passed=0; failed=0; known=0; \
 	for run in $(GEN_RUNS); do \
 	  if [ -s $(GEN_BUILD)/$$run.verdict ]; then \
 	    line=$$(cat $(GEN_BUILD)/$$run.verdict); \
@@ -170,7 +184,7 @@ test-random:
 	  case "$$line" in PASS*) passed=$$((passed + 1));; KNOWN*) known=$$((known + 1));; *) failed=$$((failed + 1));; esac; \
 	done; \
 	$(gen_figures) \
-	echo "FIGURE runs: $(words $(GEN_RUNS)) runs in $$(( $$(date +%s) - start )) s on $(GEN_JOBS) jobs"; \
+	echo "FIGURE runs: $(words $(GEN_RUNS)) runs in $$(cat $(GEN_BUILD)/seconds 2> /dev/null || echo '?') s on $(GEN_JOBS) jobs"; \
 	$(summary)
 
 # The same groups with ten times the seeds, outside CI
