@@ -87,14 +87,15 @@ GEN_TARGET_COMPARED  := 50000
 # =============================================================================
 
 # One run: $(1) name, $(2) plusargs, $(3) run whose final memory it must match.
-# The verdict line goes to a file, so the runs can go in parallel.
+# The outcome (1 passed, 0 failed) goes to a file, so the runs can go in
+# parallel and the report applies the list of known failures afterwards.
 define gen_one
-  log=$(GEN_BUILD)/$(1).log; ok=0; passed=0; failed=0; known=0; \
+  log=$(GEN_BUILD)/$(1).log; ok=0; \
   if $(call TB_RUN,$(2) +IMAGE_OUT=$(GEN_BUILD)/$(1).image) > $$log 2>&1 && \
      grep -q '^TEST PASSED' $$log $(if $(3),&& cmp -s $(GEN_BUILD)/$(1).image $(GEN_BUILD)/$(3).image); then \
     ok=1; \
   fi; \
-  { $(call verdict,$(1)) } > $(GEN_BUILD)/$(1).verdict
+  echo $$ok > $(GEN_BUILD)/$(1).verdict
 endef
 
 define GEN_RUN_RULE
@@ -176,12 +177,11 @@ random-report:
 	@passed=0; failed=0; known=0; \
 	for run in $(GEN_RUNS); do \
 	  if [ -s $(GEN_BUILD)/$$run.verdict ]; then \
-	    line=$$(cat $(GEN_BUILD)/$$run.verdict); \
+	    case "$$(cat $(GEN_BUILD)/$$run.verdict)" in 1|PASS*) ok=1;; *) ok=0;; esac; \
+	    $(call verdict,$$run) \
 	  else \
-	    line="FAIL $$run (no verdict)"; \
+	    echo "FAIL $$run (no verdict)"; failed=$$((failed + 1)); \
 	  fi; \
-	  echo "$$line"; \
-	  case "$$line" in PASS*) passed=$$((passed + 1));; KNOWN*) known=$$((known + 1));; *) failed=$$((failed + 1));; esac; \
 	done; \
 	$(gen_figures) \
 	echo "FIGURE runs: $(words $(GEN_RUNS)) runs in $$(cat $(GEN_BUILD)/seconds 2> /dev/null || echo '?') s on $(GEN_JOBS) jobs"; \
