@@ -24,7 +24,7 @@ Memory responder         ``chv_tb_mem.svh``         Grants, in-order responses, 
 PMP model                ``chv_tb_pmp.svh``         Deny regions
 Scoreboard               ``chv_tb_scoreboard.svh``  Reference-model comparison, memory comparison
 Meter                    ``chv_tb_meter.svh``       Figures and cover counters
-Environment              ``chv_tb_env.svh``         Cycle loop, resets in mid-traffic, watchdog
+Environment              ``chv_tb_env.svh``         Cycle loop, resets in mid-traffic and their checks, watchdog
 =======================  =========================  ==============================================================
 
 1.1 Cycle loop
@@ -137,10 +137,49 @@ instruction.
 1.6 Reset
 ---------
 
-A reset in mid-traffic lowers ``i_rst_n`` for 3 cycles. The memory responder drops its outstanding responses, the
-shared memory and the reference model's memory return to the loaded image, the reference model takes its CSR reset
-values, and the core model restarts the program at address 0. The start-up code begins with a vector instruction,
-so an instruction is presented in the first cycle after every reset.
+A reset in mid-traffic comes from the ``TB_RESET`` hint, once per run, or from ``+RESETS=n``, which asserts n resets
+at random points of one run. A random reset is armed 20 to ``RESET_GAP`` cycles (400 by default) after the previous
+one, aims at one of the traffic states in the table below that the settings of the run make possible, and is
+asserted in the first cycle that shows that state. A reset that has not met its state within 10,000 cycles is
+asserted in the next cycle with any traffic.
+
+The traffic states and the way the testbench recognizes them are listed in the table below.
+
+=========================  ==========================================================================================
+State                      Recognized by
+=========================  ==========================================================================================
+Store outstanding          A granted write request not yet answered
+Load outstanding           A granted read request not yet answered (counted, never aimed at)
+Stop                       ``i_stop_req`` high and no ``o_stop_done`` yet
+Width switch               ``i_half_req`` changed and ``o_half_active`` not yet following, with traffic
+Fault-only-first trim      A fault-only-first load unacknowledged and a denied PMP check within the last 8 cycles
+Any                        An unacknowledged instruction, ``o_idle`` low or a response outstanding
+=========================  ==========================================================================================
+
+A random reset holds ``i_rst_n`` low for 1 to ``RESET_LENGTH`` cycles (3 by default) and a hint reset for
+``RESET_LENGTH`` cycles. From the second reset cycle on, every input of the block toggles at random, and the block
+must ignore it (``+RESET_NOISE=0`` turns this off). The noise has a random stream of its own, so the rest of the
+stimulus of a seed does not change with it. The memory responder drops its outstanding responses, the shared
+memory and the reference model's memory return to the loaded image, the reference model takes its CSR reset values,
+and the core model restarts the program at address 0.
+
+After every reset in mid-traffic the core model runs a state check before the program. It presents ``vl8re32.v`` of
+v0 to v7 from 0xE000 in the first cycle with ``i_rst_n`` high, reads vl, vtype, vstart, vxrm, vxsat, fcsr, vcsr and
+vlenb, which the scoreboard compares with the reset values, stores all 32 registers to the dump area with
+``vs8r.v`` and compares the whole memory. The register file is not reset, so v8 to v31 take the block's values in
+the model at that point. vimpl is not read, because its width bit follows the synchronizer, which settles again
+after the reset.
+
+The testbench reads the reset section of the interface specification with a lag of one cycle at both ends, as the
+port assertion ``chv_tb_reset_quiet`` does at the start. The ports are quiet from the second reset cycle, and the
+instruction presented with the rise of ``i_rst_n`` must be accepted by the second cycle with ``i_rst_n`` high.
+Until an instruction has been accepted after the reset no acknowledge may come, and until a vector load or store has
+been accepted there may be no memory request, no PMP check and no pending access. The width in effect must follow
+the request within 4 cycles of the end of the reset.
+
+Each reset is counted under every state it hits, or as idle when it hits none. The meter prints a ``FIGURE reset``
+line with the resets, those in traffic, the instructions accepted right after a reset and the completed state
+checks, and a ``cover:`` line with the resets per state.
 
 1.7 Port assertions
 -------------------
@@ -267,6 +306,10 @@ Test                        Checks                                              
 ``decimate``                Polyphase decimation by two, splitting sample pairs with vnsra               default
 ``gemm_fwd``                FP16 forward GEMM of a 24 to 32 layer on a batch of 32, with bias (figure)   one-cycle memory
 ``gemm_bwd``                FP16 transposed backward GEMM of the same layer (figure)                     one-cycle memory
+``indexed_stream``          Eight back-to-back LMUL-8 indexed loads and stores at SEW 32, ordered and    one-cycle memory
+                            unordered, with word offsets spread over 1 KiB (figure)
+``strided_stream``          Sixteen back-to-back LMUL-2 strided loads and stores at SEW 32, eight        one-cycle memory
+                            elements each, strides 12, 20, -8 and 36 (figure)
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
@@ -289,21 +332,41 @@ feature-major output gradient with the weights as scalars and starts every block
 ---------------------
 
 ``make test-random`` runs random programs with the default settings and random toggling of ``i_half_req``. The
-runs are listed in the table below.
+run groups are listed in the table below.
 
-=====================  ================================  ======================================================
-Run                    Seeds                             Program and settings
-=====================  ================================  ======================================================
-``random-N``           1 to 20 (``GEN_SEEDS``)           Legal programs
-``random-trap-N``      21 to 30 (``GEN_TRAP_SEEDS``)     10 % illegal arithmetic, so traps fall inside the
-                                                         traffic
-``random-stop-N``      1 to 8 (``GEN_STOP_SEEDS``)       Legal programs with stops (``STOP_PCT=4``), whose final
-                                                         memory must equal that of ``random-N``
-``random-latency-N``   41 to 46 (``GEN_LATENCY_SEEDS``)  Stops with one-cycle memory, latency at most 24 cycles
-=====================  ================================  ======================================================
+=======================  ===============================  =====================================================
+Run                      Seeds                            Program and settings
+=======================  ===============================  =====================================================
+``random-N``             1 to 40, 130 (``GEN_SEEDS``)     Legal programs of the drawn length
+``random-illegal-N``     21 to 40                         10 % illegal arithmetic, stepped over by the
+                         (``GEN_ILLEGAL_SEEDS``)          program's own trap handler
+``random-trap-N``        1001 to 1060                     20 % illegal arithmetic and memory faults on 60 % of
+                         (``GEN_TRAP_SEEDS``)             the accesses (``GEN_FAULTS=60``), 400 vector
+                                                          instructions
+``random-long-N``        1 to 8, 12, 36, 53, 130          Legal programs of 1000 vector instructions
+                         (``GEN_STOP_SEEDS``)
+``random-stop-N``        ``GEN_STOP_SEEDS``               The same programs with stops (``STOP_PCT=4``), whose
+                                                          final memory must equal that of ``random-long-N``
+``random-latency-N``     41 to 46                         Stops after 25 % of the accepted instructions with
+                         (``GEN_LATENCY_SEEDS``)          one-cycle memory, latency at most 24 cycles
+``random-nofault-N``     ``GEN_FAULT_SEEDS`` and          Programs with memory faults on 10 % of the accesses
+                         ``GEN_RESET_SEEDS``              (``GEN_FAULTS=10``) and 5 % illegal arithmetic, with
+                                                          the fault hints off (``FAULTS_OFF``)
+``random-fault-N``       401 to 410                       The same programs with the fault hints on, whose
+                         (``GEN_FAULT_SEEDS``)            final memory must equal that of ``random-nofault-N``
+``random-trim-N``        501 to 506                       Every fault-only-first load trimmed
+                         (``GEN_TRIM_SEEDS``)             (``GEN_TRIMS=100``), 5 % of the accesses with an error
+                                                          response, 5 % illegal arithmetic
+``random-reset-N``       201 to 220                       The fault programs with six random resets and stops
+                         (``GEN_RESET_SEEDS``)            (``RESETS=6``, ``STOP_PCT=4``), whose final memory
+                                                          must equal that of ``random-nofault-N``
+``random-reset-trim-N``  ``GEN_RESET_SEEDS``              The trim programs with six random resets and stops
+=======================  ===============================  =====================================================
 
-The runner prints the worst stop latency of the ``random-latency-N`` runs as a figure. The stop seeds are 1000
-vector instructions long, so their reference is a legal run of the same seed with ``+GEN_VECTORS=1000``.
+Every run uses the default settings of section 3, so kills, resolve delays, issue bubbles, grant delays, response
+latencies and width toggling are on together with the stops, faults and resets of its group, except in the
+latency runs. The trim runs go on past the error limit (``MAX_ERRORS=1000``), so that a listed fault of the
+testbench leaves the rest of the run checked and counted.
 
 Memory faults are placed by the generator as hints (``slti x0, x0, 0x300 + 32 k + s``, no-ops on any core) in
 front of a share of the loads and stores. A hint waits until nothing is in flight and ``o_idle`` is high, so the
@@ -339,6 +402,47 @@ Every run prints one ``TALLY traps:`` line with the traps by cause (``illegal``,
 ``load-fault``, ``store-misaligned``, ``store-fault``), ``bus-error`` strobes, ``fof-trim`` loads, the
 instructions ``compared``, the ``trap-checks`` done, the faults ``repaired`` and the fault ``hints``, as name and
 number pairs for the regression totals.
+
+The runs go through make in parallel (``GEN_JOBS``, by default the number of processors), and the runner prints a
+``PASS``, ``FAIL`` or ``KNOWN`` line per run in the order of the table. It then adds up the totals listed in the
+table below over the logs of every run, prints each as a ``FIGURE`` line and gives each a verdict line of its own,
+so a total below its target fails like a run does.
+
+====================  ===================================================  ===========================================
+Verdict               Total                                                Target
+====================  ===================================================  ===========================================
+``random-traps``      Trap reports by cause, from the ``TALLY`` lines      2,000, and at least 100 for each of the
+                                                                           causes 2, 4, 5, 6 and 7
+``random-stops``      Stops with one-cycle grants, and the worst latency   1,000 stops, latency at most 24 cycles
+                      among them
+``random-resets``     Resets in traffic, by state                          200, each aimed state hit at least once
+``random-compared``   Acknowledges and trap reports of program             50,000
+                      instructions compared with the reference model,
+                      state-check instructions not counted
+====================  ===================================================  ===========================================
+
+A last ``FIGURE`` line gives the number of runs and the wall-clock time. The share of CI planned for the runner is
+about 8 minutes.
+
+``make regress`` runs the same groups with ten times the seeds (``GEN_SCALE=10``) into ``build/regress``. It is not
+part of CI. ``make random-report`` prints the verdicts and totals of the runs already in ``GEN_BUILD`` again, with
+the known-failure list as it is now, and counts a run without an outcome as failed.
+
+The totals measured on the current design are listed in the table below.
+
+====================  ========================================================================================
+Total                 ``make test-random``
+====================  ========================================================================================
+Traps                 6,372: illegal 3,565, load-misaligned 379, load-fault 1,518, store-misaligned 147,
+                      store-fault 763
+Stops                 2,866 with one-cycle grants, worst latency 20 cycles
+Resets in traffic     240: store outstanding 65, load outstanding 50, stop 55, width switch 61, fault-only-first
+                      trim 12
+Compared              152,888 program instructions
+Runs                  237, of which 208 pass and 29 are known failures. 25.7 minutes of wall-clock time on a
+                      shared 8-core machine at a load average near 290, and 21 minutes of processor time. On 8
+                      free cores that would be about 3 minutes, which was not measured.
+====================  ========================================================================================
 
 3.2 Reference-simulator comparison
 ----------------------------------
@@ -385,7 +489,15 @@ Stop        Latency from ``i_stop_req`` to ``o_stop_done``, worst of a run      
                                                                                             one-cycle grants
 FMA         FP16 multiply-adds and multiplies (elements from vstart to vl) acknowledged     At least 1.6 per cycle
             between the span hints, divided by the cycles of the span                       (peak 2)
+Elements    Data-area requests between the span hints, divided by the cycles from the       At least 0.9 per cycle
+            first to the last of them. Every SEW-32 element of the stream tests is one
+            word request.
 ==========  ==============================================================================  ==========================
+
+In the stream tests a scalar store stands before ``TB_SPAN_BEGIN``. It waits until the index load is done, so the
+span holds the measured accesses alone. The element figure of the same programs with unit-stride accesses in place
+of the indexed and strided ones is 0.985 and 0.941 per cycle, which shows that the port and the switch between
+accesses allow the pass condition.
 
 The figures measured on the current design by ``make test-top`` and ``make test-random`` are listed in the table
 below.
@@ -397,9 +509,11 @@ Chain       First consumer read at cycle 198, last producer write at 226, lead 2
 Chain port  Acknowledge 34 cycles after the last load response, first store request 38 cycles after it
 Stream      128 read grants in 128 cycles, longest run 128 words
 Work        9 cycles
-Stop        13 cycles in ``stop_masked``, 17 cycles over the ``random-latency-N`` runs (32 cycles in
-            ``stop_indexed`` with long delays)
+Stop        13 cycles in ``stop_masked``, 20 cycles over the 2866 stops with one-cycle grants of ``make
+            test-random`` (32 cycles in ``stop_indexed`` with long delays)
 FMA         1.606 per cycle in ``gemm_fwd`` (24576 in 15302 cycles), 1.688 in ``gemm_bwd`` (24576 in 14559 cycles)
+Elements    0.810 per cycle in ``indexed_stream`` (256 in 316 cycles), 0.564 in ``strided_stream`` (128 in 227
+            cycles)
 ==========  ====================================================================================================
 
 5. Cover points
@@ -415,6 +529,10 @@ resolve-and-ack                    Resolve of one instruction in the cycle of an
 kills, kills-with-store            Kills, and kills while a vector store is pending
 first-cycle issues                 Instruction presented in the first cycle after a reset
 resets                             Resets in mid-traffic
+reset-store-outstanding,           Resets that hit a granted write or read not yet answered
+reset-load-outstanding
+reset-stop, reset-width-switch,    Resets that hit a stop request, a width switch or a
+reset-fof-trim                     fault-only-first trim (section 1.6)
 zero-delay grants                  Grant in the request cycle
 two-outstanding                    Grant that makes two requests outstanding
 error responses                    Error responses sent
@@ -440,7 +558,23 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. At present it holds the random fault seeds whose kill meets a rising stop request.
+run. At present it holds the groups of entries listed in the table below.
+
+=================================================  ===============================================================
+Entries                                            Reason
+=================================================  ===============================================================
+``random-fault-stop-N``, ``random-lossy-stop-N``   A kill in the cycle in which ``i_stop_req`` rises, and stop
+                                                   done restarts the killed instruction
+``random-reset-210``, ``random-reset-217``         Stop done with restart while nothing is unacknowledged, the
+                                                   same symptom
+``random-reset-203``                               The multiplier's assertion ``chv_mul_half_upper_held`` fires
+                                                   in the cycle after a one-cycle reset
+``indexed_stream``, ``strided_stream``             Element figure below 0.9 per cycle
+``gemm_fwd``, ``gemm_bwd``                         FMA figure below 1.6 per cycle
+``fof_trim``, ``random-trim-N``,                   The testbench's PMP checker rejects checks of elements after
+``random-reset-trim-N``                            a denied one, which section 8 of the interface specification
+                                                   allows
+=================================================  ===============================================================
 
 7. Running
 ==========
@@ -451,7 +585,8 @@ test-random`` and ``make test-spike`` run the regressions of sections 3.1 and 3.
 the directed tests once on the Verilator build (``--binary --timing --assert``), where every test except
 ``add_basic_random_state`` runs and gives the same verdicts as the simulator. The random programs build and run
 there too, but differ from the simulator's for the same seed because the random number streams differ. Logs are
-kept in ``build/dv``, ``build/gen`` and ``build/spike``. The simulator command lines are in ``tools/``.
+kept in ``build/dv``, ``build/gen``, ``build/regress`` and ``build/spike``. One random run is repeated by deleting
+``build/gen/NAME.verdict`` and making that file. The simulator command lines are in ``tools/``.
 
 The plusargs of a run are listed in the table below.
 
@@ -488,6 +623,10 @@ Plusarg                                Meaning
 ``+ERR_LO=h``, ``+ERR_HI=h``           Error region
 ``+PMP_DENY0_LO=h`` and ``_HI``        First PMP deny region (``PMP_DENY1`` for the second)
 ``+RESET_DELAY=n``                     Cycles from ``TB_RESET`` to the reset
+``+RESET_LENGTH=n``                    Reset length, at most n cycles for random resets (3)
+``+RESETS=n``, ``+RESET_GAP=n``        Random resets per run, and the longest arming gap (400)
+``+RESET_NOISE=0``                     Quiet inputs during reset
+``+CHECK_ELEMENTS=n``                  Element figure minimum in hundredths
 ``+CHECK_CHAIN``, ``+CHECK_STREAM=n``  Figure checks
 =====================================  ==================================================================
 
