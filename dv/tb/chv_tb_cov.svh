@@ -82,6 +82,28 @@ class chv_tb_cov;
   localparam int TRAFFIC_STORE   = 3;
   localparam int TRAFFIC_REQUEST = 4;
 
+  // Meter events, each a counter of the meter
+  localparam int EVENT_ZERO_RESOLVE    = 0;
+  localparam int EVENT_RESOLVE_ACK     = 1;
+  localparam int EVENT_FIRST_ISSUE     = 2;
+  localparam int EVENT_ZERO_GRANT      = 3;
+  localparam int EVENT_TWO_OUTSTANDING = 4;
+  localparam int EVENT_ERROR_RESPONSE  = 5;
+  localparam int EVENT_PMP_CHECK       = 6;
+  localparam int EVENT_PMP_DENIED      = 7;
+  localparam int EVENT_LOAD_HELD       = 8;
+  localparam int EVENT_STORE_HELD      = 9;
+  localparam int EVENT_STOP_IDLE       = 10;
+  localparam int EVENT_STOP_FINISHED   = 11;
+  localparam int EVENT_STOP_DISCARDED  = 12;
+  localparam int EVENT_STOP_PARTIAL    = 13;
+  localparam int EVENT_RESTART_VSTART  = 14;
+  localparam int EVENT_STATE_CHECK     = 15;
+  localparam int EVENT_REMOVED_RESOLVE = 16;
+  localparam int EVENT_FLAG_STROBE     = 17;
+  localparam int EVENT_STROBE_ON_WRITE = 18;
+  localparam int EVENTS                = 19;
+
   // ===========================================================================
   // Sampled values
   // ===========================================================================
@@ -97,6 +119,7 @@ class chv_tb_cov;
   int width_unit;
   int kill_store;
   int reset_traffic;
+  int meter_event;
 
   // ===========================================================================
   // Cover groups
@@ -258,12 +281,38 @@ class chv_tb_cov;
     }
   endgroup
 
+  // Events that the meter counts, once per cycle in which its counter moves
+  covergroup cg_meter;
+    cp_meter_event : coverpoint meter_event {
+      bins zero_delay_resolve     = {EVENT_ZERO_RESOLVE};
+      bins resolve_and_ack        = {EVENT_RESOLVE_ACK};
+      bins first_cycle_issue      = {EVENT_FIRST_ISSUE};
+      bins zero_delay_grant       = {EVENT_ZERO_GRANT};
+      bins two_outstanding        = {EVENT_TWO_OUTSTANDING};
+      bins error_response         = {EVENT_ERROR_RESPONSE};
+      bins pmp_check              = {EVENT_PMP_CHECK};
+      bins pmp_denied             = {EVENT_PMP_DENIED};
+      bins scalar_load_held       = {EVENT_LOAD_HELD};
+      bins scalar_store_held      = {EVENT_STORE_HELD};
+      bins stop_idle              = {EVENT_STOP_IDLE};
+      bins stop_finished          = {EVENT_STOP_FINISHED};
+      bins stop_discarded         = {EVENT_STOP_DISCARDED};
+      bins stop_partial           = {EVENT_STOP_PARTIAL};
+      bins restart_vstart_nonzero = {EVENT_RESTART_VSTART};
+      bins state_check            = {EVENT_STATE_CHECK};
+      bins resolve_of_removed     = {EVENT_REMOVED_RESOLVE};
+      bins flag_strobe            = {EVENT_FLAG_STROBE};
+      bins strobe_on_write        = {EVENT_STROBE_ON_WRITE};
+    }
+  endgroup
+
   // ===========================================================================
   // State
   // ===========================================================================
 
   virtual chv_tb_if vif;
   chv_tb_core       core;
+  chv_tb_meter      meter;
   chv_ref_model     model;
 
   int unsigned outstanding;
@@ -278,10 +327,12 @@ class chv_tb_cov;
   bit          last_vstore;
   int unsigned last_outstanding;
   bit          last_busy[BUSY_LSU + 1];
+  int unsigned last_counts[EVENTS];
 
   function new(virtual chv_tb_if vif, chv_tb_core core, chv_ref_model model);
     this.vif   = vif;
     this.core  = core;
+    this.meter = core.meter;
     this.model = model;
     cg_shape       = new();
     cg_fp_shape    = new();
@@ -292,6 +343,7 @@ class chv_tb_cov;
     cg_width       = new();
     cg_kill        = new();
     cg_reset       = new();
+    cg_meter       = new();
   endfunction
 
   // ===========================================================================
@@ -374,6 +426,7 @@ class chv_tb_cov;
   function void sample(int cycle);
     bit busy[BUSY_LSU + 1];
 
+    sample_meter();
     if (vif.rst_n !== 1'b1) begin
       if (last_rst_n) sample_reset();
       last_rst_n    = 0;
@@ -491,6 +544,44 @@ class chv_tb_cov;
     if (!present) return;
     reset_traffic = state;
     cg_reset.sample();
+  endfunction
+
+  // ===========================================================================
+  // Meter events
+  // ===========================================================================
+
+  function void meter_counts(output int unsigned counts[EVENTS]);
+    counts[EVENT_ZERO_RESOLVE]    = meter.count_zero_resolve;
+    counts[EVENT_RESOLVE_ACK]     = meter.count_resolve_ack;
+    counts[EVENT_FIRST_ISSUE]     = meter.count_first_issue;
+    counts[EVENT_ZERO_GRANT]      = meter.count_zero_grant;
+    counts[EVENT_TWO_OUTSTANDING] = meter.count_two_out;
+    counts[EVENT_ERROR_RESPONSE]  = meter.count_errors;
+    counts[EVENT_PMP_CHECK]       = meter.count_pmp_checks;
+    counts[EVENT_PMP_DENIED]      = meter.count_pmp_denied;
+    counts[EVENT_LOAD_HELD]       = meter.count_load_held;
+    counts[EVENT_STORE_HELD]      = meter.count_store_held;
+    counts[EVENT_STOP_IDLE]       = meter.count_stop_idle;
+    counts[EVENT_STOP_FINISHED]   = meter.count_stop_finished;
+    counts[EVENT_STOP_DISCARDED]  = meter.count_stop_discard;
+    counts[EVENT_STOP_PARTIAL]    = meter.count_stop_partial;
+    counts[EVENT_RESTART_VSTART]  = meter.count_stop_vstart;
+    counts[EVENT_STATE_CHECK]     = meter.count_stop_checks;
+    counts[EVENT_REMOVED_RESOLVE] = meter.count_removed;
+    counts[EVENT_FLAG_STROBE]     = meter.count_strobes;
+    counts[EVENT_STROBE_ON_WRITE] = meter.count_strobe_write;
+  endfunction
+
+  function void sample_meter();
+    int unsigned counts[EVENTS];
+    meter_counts(counts);
+    foreach (counts[index]) begin
+      if (counts[index] != last_counts[index]) begin
+        meter_event = index;
+        cg_meter.sample();
+      end
+    end
+    last_counts = counts;
   endfunction
 
 endclass
