@@ -10,8 +10,6 @@ COV_BUILD   := $(BUILD)/coverage
 COV_DATA    := $(COV_BUILD)/data
 COV_LOGS    := $(COV_BUILD)/logs
 COV_MERGED  := $(COV_BUILD)/merged.dat
-COV_WAIVERS := dv/coverage_waivers.txt
-COV_REPORT  := python3 dv/coverage_report.py
 COV_VERDICT := python3 dv/coverage_verdict.py
 COV_INFO    := $(COV_BUILD)/all.info
 COV_RTL     := $(COV_BUILD)/rtl.info
@@ -20,7 +18,8 @@ COV_GOAL    ?= 90
 COV_JOBS    ?= 8
 
 # Line coverage gives a point per procedural block and per decision arm
-# (if, else, case item, ?:), which the report counts as lines and branches
+# (if, else, case item, ?:), which lcov reads as lines and branches, and user
+# coverage the covergroup bins
 COV_OPTIONS := --coverage-line --coverage-user
 
 # =============================================================================
@@ -53,13 +52,6 @@ COV_UNIT_SEEDS ?= 1 2 3 4
 COV_FP16_VECTORS := $(COV_BUILD)/fp16_vectors.txt
 
 COV_UNIT_ARGS_fpu := +VECTORS=$(COV_FP16_VECTORS)
-
-# Cover points of the test plan, as the meter prints them with spaces
-# written as underscores
-COV_POINTS := zero-delay_resolves resolve-and-ack kills kills-with-store first-cycle_issues resets \
-              zero-delay two-outstanding error_responses PMP_checks denied scalar_loads_held \
-              scalar_stores_held width_changes traps_illegal load-misaligned load-fault \
-              store-misaligned store-fault
 
 # =============================================================================
 # Builds
@@ -151,9 +143,6 @@ coverage:
 
 coverage-runs: $(COV_STATUS)
 
-# Line and branch totals held to the goal come from the waiver script until
-# the RTL carries its coverage pragmas. The lcov totals are printed beside
-# them, and every cover bin must be hit.
 coverage-report:
 	@for status in $(COV_LOGS)/*.status; do \
 	  if [ "$$(cat $$status)" != pass ]; then echo "run did not pass: $$(basename $$status .status)"; fi; \
@@ -166,13 +155,9 @@ coverage-report:
 	   $(COV_LCOV) --summary $(COV_RTL) > $(COV_BUILD)/summary.txt 2>&1 && \
 	   verilator_coverage --filter-type covergroup --report hier $(COV_MERGED) > $(COV_BUILD)/bins.txt; \
 	 } > $(COV_BUILD)/lcov.log 2>&1 || { tail -n 20 $(COV_BUILD)/lcov.log; echo "FAIL coverage"; exit 1; }
-	@$(COV_REPORT) --data $(COV_MERGED) --rtl $(dir $(RTL_LIST)) --waivers $(COV_WAIVERS) --goal $(COV_GOAL) \
-	  --missed $(COV_BUILD)/missed.txt $(addprefix --point ,$(COV_POINTS)) $(COV_LOGS)/top-*.log \
-	  > $(COV_BUILD)/report.txt; \
-	status=$$?; cat $(COV_BUILD)/report.txt; \
-	$(COV_VERDICT) --summary $(COV_BUILD)/summary.txt --bins $(COV_BUILD)/bins.txt --goal $(COV_GOAL) \
-	  --missed $(COV_BUILD)/missed-bins.txt --figures-only --name cover-bins || status=1; \
-	exit $$status
+	@cat $(COV_BUILD)/files.txt
+	@$(COV_VERDICT) --summary $(COV_BUILD)/summary.txt --bins $(COV_BUILD)/bins.txt --goal $(COV_GOAL) \
+	  --missed $(COV_BUILD)/missed-bins.txt
 
 # Annotated sources with the count of every point, for finding the gaps
 coverage-annotate:

@@ -65,9 +65,6 @@ def main():
     parser.add_argument("--bins", required=True, help="output of verilator_coverage --report hier on covergroups")
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--missed", help="file for the list of missed bins")
-    parser.add_argument("--name", default="coverage", help="check name of the verdict line")
-    parser.add_argument("--figures-only", action="store_true",
-                        help="print the line and branch figures without holding them to the goal")
     args = parser.parse_args()
 
     failed = False
@@ -95,10 +92,9 @@ def main():
         if kind in figures:
             value = percent(*figures[kind])
             text.append(f"{kind} {value:.1f} % ({figures[kind][0]} of {figures[kind][1]})")
-            failed = failed or (value < args.goal and not args.figures_only)
+            failed = failed or value < args.goal
     verdict = "FAIL" if failed else "PASS"
-    goal = "not held to the goal" if args.figures_only else f"goal {args.goal:.0f} %"
-    print(f"{verdict} {args.name} ({', '.join(text) or 'no figures'}, {goal})")
+    print(f"{verdict} coverage ({', '.join(text) or 'no figures'}, goal {args.goal:.0f} %)")
     return 1 if failed else 0
 
 
