@@ -132,7 +132,10 @@ class chv_rand_prog;
     illegal_percent = 0;
     spike           = $test$plusargs("GEN_SPIKE");
     arith_vstart    = !spike;
-    mul_percent     = 15;
+
+    // Multiply and divide are compared against the reference simulator only
+    // in +GEN_SPIKE programs, which therefore draw them twice as often
+    mul_percent     = spike ? 30 : 15;
     fp_percent      = 15;
     perm_percent    = 10;
     modes_percent   = 30;
