@@ -35,16 +35,24 @@ COV_TOP_TESTS   := $(filter-out %_random_state,$(TOP_TESTS)) \
 
 COV_ARGS_cov_trap_ctrl := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f
 
-# Random programs, legal, with illegal arithmetic and with stops
-COV_GEN_SEEDS      ?= $(shell seq 1 40)
-COV_GEN_TRAP_SEEDS ?= $(shell seq 41 60)
-COV_GEN_STOP_SEEDS ?= $(shell seq 61 68)
-COV_GEN_PMP_SEEDS  ?= $(shell seq 69 84)
-COV_GEN_ARGS       := $(TOP_ARGS) +HALF=2
+# Random programs, legal, with illegal arithmetic, with stops, with PMP deny
+# regions, with repaired faults and with resets
+COV_GEN_SEEDS       ?= $(shell seq 1 40)
+COV_GEN_TRAP_SEEDS  ?= $(shell seq 41 60)
+COV_GEN_STOP_SEEDS  ?= $(shell seq 61 68)
+COV_GEN_PMP_SEEDS   ?= $(shell seq 69 84)
+COV_GEN_FAULT_SEEDS ?= $(shell seq 85 96)
+COV_GEN_RESET_SEEDS ?= $(shell seq 97 104)
+COV_GEN_ARGS        := $(TOP_ARGS) +HALF=2
 
 # Two PMP deny regions in the data that random accesses mostly touch, so that
 # access faults come in every access mode, at the first and at later elements
-COV_GEN_PMP_ARGS   := +PMP_DENY0_LO=8040 +PMP_DENY0_HI=80bf +PMP_DENY1_LO=8300 +PMP_DENY1_HI=83ff +GEN_MODES=60
+COV_GEN_PMP_ARGS    := +PMP_DENY0_LO=8040 +PMP_DENY0_HI=80bf +PMP_DENY1_LO=8300 +PMP_DENY1_HI=83ff +GEN_MODES=60
+
+# Repaired memory faults and misaligned bases in every access mode, and
+# resets in mid-traffic with stops
+COV_GEN_FAULT_ARGS  := +GEN_FAULTS=20 +GEN_TRIMS=10 +GEN_MODES=60
+COV_GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
 
 # Unit testbenches, each on a few seeds of its random stimulus
 COV_UNITS      := vrf lsu alu sequencer mul fpu permute
@@ -119,6 +127,12 @@ $(foreach s,$(COV_GEN_STOP_SEEDS),$(eval $(call COV_RUN,top-random-stop-$(s),$(C
 $(foreach s,$(COV_GEN_PMP_SEEDS),$(eval $(call COV_RUN,top-random-pmp-$(s),$(COV_TOP_BIN),\
   +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) $(COV_GEN_PMP_ARGS),$(COV_TOP_PASS))))
 
+$(foreach s,$(COV_GEN_FAULT_SEEDS),$(eval $(call COV_RUN,top-random-fault-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) $(COV_GEN_FAULT_ARGS),$(COV_TOP_PASS))))
+
+$(foreach s,$(COV_GEN_RESET_SEEDS),$(eval $(call COV_RUN,top-random-reset-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) $(COV_GEN_RESET_ARGS),$(COV_TOP_PASS))))
+
 $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(eval $(call COV_RUN,unit-$(u)-$(s),\
   $(COV_BUILD)/unit_$(u)/tb,+verilator+seed+$(s) $(COV_UNIT_ARGS_$(u)),$(COV_UNIT_PASS),\
   $(if $(COV_UNIT_ARGS_$(u)),$(COV_FP16_VECTORS))))))
@@ -128,6 +142,8 @@ COV_STATUS := $(foreach t,$(COV_TOP_TESTS),$(foreach s,$(COV_TOP_SEEDS),$(COV_LO
               $(foreach s,$(COV_GEN_TRAP_SEEDS),$(COV_LOGS)/top-random-trap-$(s).status) \
               $(foreach s,$(COV_GEN_STOP_SEEDS),$(COV_LOGS)/top-random-stop-$(s).status) \
               $(foreach s,$(COV_GEN_PMP_SEEDS),$(COV_LOGS)/top-random-pmp-$(s).status) \
+              $(foreach s,$(COV_GEN_FAULT_SEEDS),$(COV_LOGS)/top-random-fault-$(s).status) \
+              $(foreach s,$(COV_GEN_RESET_SEEDS),$(COV_LOGS)/top-random-reset-$(s).status) \
               $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(COV_LOGS)/unit-$(u)-$(s).status))
 
 # =============================================================================
