@@ -198,8 +198,8 @@ class chv_tb_cov;
 
   // Access traps by cause, access mode and element. Misaligned traps of a
   // unit-stride or whole-register access always come at the first element,
-  // because every element shares the alignment of the base, and EEW 8 masks
-  // are never misaligned.
+  // because every element shares the alignment of the base. Masks and
+  // whole-register stores move bytes (EEW 8) and are never misaligned.
   covergroup cg_access_trap;
     cp_access_trap : coverpoint access_trap {
       bins load_misaligned_unit_first     = {LOAD_MISALIGNED + MODE_UNIT * 10 + POSITION_FIRST};
@@ -225,7 +225,6 @@ class chv_tb_cov;
       bins store_misaligned_strided_later = {STORE_MISALIGNED + MODE_STRIDED * 10 + POSITION_LATER};
       bins store_misaligned_indexed_first = {STORE_MISALIGNED + MODE_INDEXED * 10 + POSITION_FIRST};
       bins store_misaligned_indexed_later = {STORE_MISALIGNED + MODE_INDEXED * 10 + POSITION_LATER};
-      bins store_misaligned_whole_first   = {STORE_MISALIGNED + MODE_WHOLE * 10 + POSITION_FIRST};
       bins store_fault_unit_first         = {STORE_FAULT + MODE_UNIT * 10 + POSITION_FIRST};
       bins store_fault_unit_later         = {STORE_FAULT + MODE_UNIT * 10 + POSITION_LATER};
       bins store_fault_strided_first      = {STORE_FAULT + MODE_STRIDED * 10 + POSITION_FIRST};
