@@ -41,8 +41,8 @@ COV_GEN_SEEDS       ?= $(shell seq 1 40)
 COV_GEN_TRAP_SEEDS  ?= $(shell seq 41 60)
 COV_GEN_STOP_SEEDS  ?= $(shell seq 61 68)
 COV_GEN_PMP_SEEDS   ?= $(shell seq 69 84)
-COV_GEN_FAULT_SEEDS ?= $(shell seq 85 96)
-COV_GEN_RESET_SEEDS ?= $(shell seq 97 104)
+COV_GEN_FAULT_SEEDS ?= $(shell seq 85 108)
+COV_GEN_RESET_SEEDS ?= $(shell seq 109 116)
 COV_GEN_ARGS        := $(TOP_ARGS) +HALF=2
 
 # Two PMP deny regions in the data that random accesses mostly touch, so that
