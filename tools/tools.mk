@@ -118,7 +118,7 @@ gls-reset: $(GLS_BUILD)/files.f
 
 EQ_BUILD   ?= $(BUILD)/eq
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
-EQ_LIBS     = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*)
+EQ_LIBS     = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 
 .PHONY: pnr-eqcheck
 
@@ -149,6 +149,6 @@ pnr-eqcheck:
 	   echo "hints: ['in/stages']"; \
 	   echo "report_json: 'report.json'"; \
 	   echo "budget_wall_s: 3600"; } > $(EQ_BUILD)/job.yaml
-	@cd $(EQ_BUILD) && eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
-	echo "eqcheck_exit $$rc" > $(EQ_BUILD)/result.txt; tail -n 5 $(EQ_BUILD)/eqcheck.log; \
-	if [ $$rc -eq 0 ]; then echo "PASS pnr-eqcheck"; else echo "FAIL pnr-eqcheck (exit $$rc)"; exit 1; fi
+	@cd $(EQ_BUILD) && { eqcheck --config job.yaml > eqcheck.log 2>&1; rc=$$?; \
+	echo "eqcheck_exit $$rc" > result.txt; tail -n 5 eqcheck.log; \
+	if [ $$rc -eq 0 ]; then echo "PASS pnr-eqcheck"; else echo "FAIL pnr-eqcheck (exit $$rc)"; exit 1; fi; }
