@@ -15,8 +15,8 @@ The units of the block are listed in the table below. Every module carries the `
 ==============================  ===================================  ==================================================
 Unit                            Modules                              Job
 ==============================  ===================================  ==================================================
-Issue and CSR                   ``chv_decode``, ``chv_issue``        Issue handshake, decode and legality, vsetvl
-                                                                     family, CSRs, snapshots, report queue
+Issue and CSR                   ``chv_decode``, ``chv_issue``,       Issue handshake, decode and legality, vsetvl
+                                ``chv_issue_csr``, ``chv_issue_rq``  family, CSRs, snapshots, report queue
 Sequencer                       ``chv_sequencer``                    Four-entry window, EG hazards, dispatch, commit
                                                                      inputs and work bound
 Register file                   ``chv_vrf``, ``chv_vrf_bank``,       Four banks of two reads and one write,
@@ -227,8 +227,12 @@ vs1 EG and one vs2 EG and is issued only when the whole read bundle is granted. 
 replication, widening and extension, the operand swap of ``vrsub``) and passes them through four 8-bit slices
 (``chv_alu_slice``) with carry and equality chained from slice to slice, and through the shifters. Stage 2 forms the
 element results (compare bits, min and max, saturation, averaging, rounding increments under the instruction's vxrm,
-narrowing clips) and places them in a 32-bit word with bit enables. Results wait in a four-entry write-back queue for
-their register-file write. The steps of each kind of instruction are listed in the table below.
+narrowing clips) and places them in a 32-bit word with bit enables. Results wait in a four-entry write-back queue
+(``chv_write_queue``, also used by the permutation unit) for their register-file write. The write request of the
+next head is registered. Each place that can become the head is checked against the write limits before the grant
+is known, and the grant only selects one of these answers. The event bundle to the sequencer and the checks of every
+register-file access (``chv_unit_events``) are shared by the integer, multiplier and permutation units. The steps of
+each kind of instruction are listed in the table below.
 
 ===============================================  ======================================  =========================
 Kind                                             One step reads                          Write
@@ -274,13 +278,40 @@ n + 1 words. A word without an enabled byte is not requested. The unit sends no 
 entry that may not yet write.
 
 The address stage checks each access once over the bytes from its first element at or above vstart to its last
-element, masked-off elements included. The request is on the PMP port three cycles after dispatch and its answer is
-registered, so a passing access is trap-free five cycles after dispatch at the earliest. If the check fails, or the
-range crosses the top of the address space, each active element is checked on its own, in order, in two cycles per
-element, and words are requested only for bytes that have passed. A misaligned base traps at the first active
-element. A trap is raised only once every active element below the faulting one has been written (loads) or sent
-(stores). An error response is reported on the bus-error strobe at the earliest two cycles after the response, and
-the load bytes of that word are not written.
+element, masked-off elements included. A strided access needs stride x vstart and stride x (vl - 1) for its range.
+Each product is formed as two partial products of the stride, by the low four and the high three bits of the element
+index, which are registered and then added to the base in the next cycle. The answer of the range check is
+registered, so a passing access is trap-free two cycles after its request.
+
+If the check fails, or the range crosses the top of the address space, each active element is checked on its own, in
+order. One check is issued per cycle and its answer is registered two cycles later, so two more elements can be in
+flight behind the one being answered. Words are requested only for bytes that have passed, and the two elements in
+flight behind a failing one are discarded. A misaligned base traps at the first active element. A trap is raised
+only once every active element below the faulting one has been written (loads) or sent (stores). An error response
+is reported on the bus-error strobe at the earliest two cycles after the response, and the load bytes of that word
+are not written.
+
+Strided and indexed accesses move one element per request through the element walker (``chv_lsu_elem``). Their
+elements are prepared in order by a check pipeline (``chv_lsu_check``) of three stages. The first stage forms the
+address of one element per cycle, from the running strided address or from the base plus the index, and issues its
+PMP check when the access is checked element by element. The second stage holds the element while the PMP answers,
+and the third joins the registered answer to it and places it in a four-entry queue. For an indexed access the index
+EGs are read in order into a three-entry buffer, so the next EG is on hand when the last index of the present one is
+used. The walker takes one element per cycle from the queue, and a store reads its data EG for the next element in
+the cycle before it is needed. Masked-off elements pass through the pipeline without a check. The first stage stops
+at an active element that is misaligned or whose check fails, so at most the two elements behind it have been
+checked when the walker traps.
+
+The timing of the checks is listed in the table below, with every grant in the request cycle and one-cycle memory.
+
+==========================================================  =================
+Event                                                       Cycles
+==========================================================  =================
+Range check on the PMP port after dispatch, unit-stride     3
+Range check on the PMP port after dispatch, strided         6
+Element checks of one access, checked element by element    1 per element
+Memory requests of an indexed or strided access             1 per element
+==========================================================  =================
 
 5.3 Multiplier and divider
 --------------------------
@@ -340,7 +371,10 @@ order are whole-group reads in the hazard scheme.
 The half-width request is synchronized in two cycles (``chv_sync``) and registered once more for distribution, and
 ``o_half_active`` shows the registered value. Each unit takes the width at its next beat boundary, within 4 cycles of
 the request reaching the input and without a drain. At half width the integer unit and the multiplier use their
-lower two slices and the FP16 unit one pipe, and the inputs of the idle slices are held. A multi-pass SEW 32 multiply
+lower two slices and the FP16 unit one pipe, and the inputs of the idle slices are held. In the integer unit every
+input of slices 2 and 3 is held, the carry and equality chained from slice 1 and the function controls included,
+from the first step issued at half width and whenever stage 1 is empty at half width. The multiplier enables no
+upper slice from the first beat after the switch. A multi-pass SEW 32 multiply
 keeps its partial sum across a change. When the FP16 unit switches to half width with full-width work still inside
 its pipes, the two pipes advance on alternate cycles until the second pipe is empty, so that both are never active
 together after the switch, and no new step starts before that. The load-store unit, the permutation unit and the

@@ -97,18 +97,6 @@ package chv_alu_pkg;
     logic arith;
   } alu_ctl_t;
 
-  // Write-back queue entry
-  typedef struct packed {
-    logic                 valid;
-    logic                 wr;
-    logic                 done;
-    logic [WIN_IDX_W-1:0] entry;
-    logic [EG_ADDR_W-1:0] addr;
-    logic [EG_W-1:0]      data;
-    logic [EG_W-1:0]      bit_en;
-    logic                 vxsat;
-  } alu_out_t;
-
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -135,15 +123,6 @@ package chv_alu_pkg;
     endcase
   endfunction
 
-  // Copy the low element across the word
-  function automatic logic [EG_W-1:0] replicate(logic [EG_W-1:0] value, logic [1:0] ow);
-    case (ow)
-      2'd0:    return {4{value[7:0]}};
-      2'd1:    return {2{value[15:0]}};
-      default: return value;
-    endcase
-  endfunction
-
   // Expand one bit per lane to the lane's bits
   function automatic logic [EG_W-1:0] expand_lanes(logic [LANES-1:0] bits, logic [1:0] ow);
     logic [EG_W-1:0] word;
@@ -151,6 +130,29 @@ package chv_alu_pkg;
       word[p*8+:8] = {8{bits[p>>ow]}};
     end
     return word;
+  endfunction
+
+  // Byte position bits inside an element
+  function automatic logic [1:0] elem_low_mask(logic [1:0] ow);
+    case (ow)
+      2'd0:    return 2'b00;
+      2'd1:    return 2'b01;
+      default: return 2'b11;
+    endcase
+  endfunction
+
+  // Lowest and highest byte of an element lane, clipped to the EG for the
+  // lanes that hold no element at this width
+  function automatic logic [1:0] lane_low_byte(logic [1:0] lane, logic [1:0] ow);
+    logic [4:0] low;
+    low = {3'd0, lane} << ow;
+    return (low > 5'(EG_BYTES - 1)) ? 2'(EG_BYTES - 1) : low[1:0];
+  endfunction
+
+  function automatic logic [1:0] lane_top_byte(logic [1:0] lane, logic [1:0] ow);
+    logic [4:0] top;
+    top = (({3'd0, lane} + 5'd1) << ow) - 5'd1;
+    return (top > 5'(EG_BYTES - 1)) ? 2'(EG_BYTES - 1) : top[1:0];
   endfunction
 
   function automatic logic is_narrowing(alu_op_e op);

@@ -5,28 +5,28 @@
 module chv_div
   import chv_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Element group
-    input logic            i_start,
-    input logic [     1:0] i_sew_lg,
-    input logic            i_signed,
-    input logic            i_rem,
-    input logic [     3:0] i_active,
-    input logic [EG_W-1:0] i_dividend,
-    input logic [EG_W-1:0] i_divisor,
+  // Element group
+  input logic            i_start,
+  input logic [     1:0] i_sew_lg,
+  input logic            i_signed,
+  input logic            i_rem,
+  input logic [     3:0] i_active,
+  input logic [EG_W-1:0] i_dividend,
+  input logic [EG_W-1:0] i_divisor,
 
-    // Control
-    input logic i_abort,
-    input logic i_stop,
-    input logic i_ack,
+  // Control
+  input logic i_abort,
+  input logic i_stop,
+  input logic i_ack,
 
-    // Result
-    output logic            o_busy,
-    output logic            o_done,
-    output logic [EG_W-1:0] o_result,
-    output logic [     3:0] o_finished
+  // Result
+  output logic            o_busy,
+  output logic            o_done,
+  output logic [EG_W-1:0] o_result,
+  output logic [     3:0] o_finished
 );
 
   typedef enum logic [2:0] {
@@ -72,15 +72,19 @@ module chv_div
   assign last_elem = 2'(3'd4 >> sew_lg_r) - 2'd1;
 
   always_comb begin
-    unique case (sew_lg_r)
+    case (sew_lg_r)
       2'd0: begin
-        elem_a = {{24{signed_r & dividend_r[elem_r*8+7]}}, dividend_r[elem_r*8+:8]};
-        elem_b = {{24{signed_r & divisor_word_r[elem_r*8+7]}}, divisor_word_r[elem_r*8+:8]};
+        elem_a = {{24{signed_r & dividend_r[{elem_r, 3'd7}]}}, dividend_r[{elem_r, 3'd0}+:8]};
+        elem_b = {
+          {24{signed_r & divisor_word_r[{elem_r, 3'd7}]}}, divisor_word_r[{elem_r, 3'd0}+:8]
+        };
       end
       2'd1: begin
-        elem_a = {{16{signed_r & dividend_r[elem_r[0]*16+15]}}, dividend_r[elem_r[0]*16+:16]};
+        elem_a = {
+          {16{signed_r & dividend_r[{elem_r[0], 4'd15}]}}, dividend_r[{elem_r[0], 4'd0}+:16]
+        };
         elem_b = {
-          {16{signed_r & divisor_word_r[elem_r[0]*16+15]}}, divisor_word_r[elem_r[0]*16+:16]
+          {16{signed_r & divisor_word_r[{elem_r[0], 4'd15}]}}, divisor_word_r[{elem_r[0], 4'd0}+:16]
         };
       end
       default: begin
@@ -120,7 +124,7 @@ module chv_div
   assign low_diff = {1'b0, shifted[LOW_W-1:0]} - {1'b0, divisor_r[LOW_W-1:0]};
   assign high_diff_clear = {1'b0, shifted[EG_W:LOW_W]} - {1'b0, (HIGH_W)'(divisor_r[EG_W-1:LOW_W])};
   assign high_diff_borrow = {1'b0, shifted[EG_W:LOW_W]} -
-                            {1'b0, (HIGH_W)'(divisor_r[EG_W-1:LOW_W])} - (HIGH_W + 1)'(1);
+                            {1'b0, (HIGH_W)'(divisor_r[EG_W-1:LOW_W])} - (HIGH_W + 1)'(1'b1);
 
   always_comb begin
     logic [HIGH_W:0] high_diff;
@@ -140,7 +144,7 @@ module chv_div
   logic [EG_W-1:0] placed;
   logic [EG_W-1:0] place_mask;
 
-  assign quot_mask = (width == 6'd32) ? '1 : ((EG_W'(1) << width) - EG_W'(1));
+  assign quot_mask = (width == 6'd32) ? '1 : ((EG_W'(1'b1) << width) - EG_W'(1'b1));
 
   always_comb begin
     quot_fixed = neg_quot_r ? -quot_r : quot_r;
@@ -149,14 +153,14 @@ module chv_div
     end
     rem_fixed   = neg_rem_r ? -part_r : part_r;
     elem_result = (rem_r ? rem_fixed : quot_fixed) & quot_mask;
-    unique case (sew_lg_r)
-      2'd0:    place_mask = EG_W'(8'hFF) << (elem_r * 8);
-      2'd1:    place_mask = EG_W'(16'hFFFF) << (elem_r[0] * 16);
+    case (sew_lg_r)
+      2'd0:    place_mask = EG_W'(8'hFF) << {elem_r, 3'd0};
+      2'd1:    place_mask = EG_W'(16'hFFFF) << {elem_r[0], 4'd0};
       default: place_mask = '1;
     endcase
-    unique case (sew_lg_r)
-      2'd0:    placed = elem_result << (elem_r * 8);
-      2'd1:    placed = elem_result << (elem_r[0] * 16);
+    case (sew_lg_r)
+      2'd0:    placed = elem_result << {elem_r, 3'd0};
+      2'd1:    placed = elem_result << {elem_r[0], 4'd0};
       default: placed = elem_result;
     endcase
   end
@@ -187,7 +191,7 @@ module chv_div
     end else if (i_abort) begin
       state_r <= DIV_IDLE;
     end else begin
-      unique case (state_r)
+      case (state_r)
         DIV_IDLE: begin
           if (i_start) begin
             state_r        <= DIV_PREP;
@@ -243,7 +247,10 @@ module chv_div
             state_r <= DIV_IDLE;
           end
         end
+        // Unused encodings, because the state register is only loaded with the five named states
+        // verilator coverage_off
         default: state_r <= DIV_IDLE;
+        // verilator coverage_on
       endcase
     end
   end
@@ -257,6 +264,8 @@ module chv_div
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
   chv_div_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -269,5 +278,6 @@ module chv_div
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == DIV_LOOP |-> count_r != 6'd0 && count_r <= 6'd32);
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -6,30 +6,30 @@ module chv_mul_beat
   import chv_pkg::*;
   import chv_mul_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_half,
-    input logic [WIN_DEPTH-1:0] i_flush_mask,
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic                 i_half,
+  input logic [WIN_DEPTH-1:0] i_flush_mask,
 
-    // Read bundle of the previous cycle, whose divide fields are not used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mul_arrival_t                          i_arrival,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
-    input  logic                                  i_vdq_clear,
-    output logic         [    EG_W-1:0]           o_divisor,
+  // Read bundle of the previous cycle, whose divide fields are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  mul_arrival_t                          i_arrival,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic         [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+  input  logic                                  i_vdq_clear,
+  output logic         [    EG_W-1:0]           o_divisor,
 
-    // Beat state
-    input  logic            i_next_start,
-    input  logic      [1:0] i_next_sew,
-    output logic            o_block_next,
-    output logic            o_busy,
-    output mul_step_t       o_step,
-    output mul_beat_t       o_select_beat,
+  // Beat state
+  input  logic            i_next_start,
+  input  logic      [1:0] i_next_sew,
+  output logic            o_block_next,
+  output logic            o_busy,
+  output mul_step_t       o_step,
+  output mul_beat_t       o_select_beat,
 
-    // Products of a beat
-    output mul_beat_t                              o_beat,
-    output logic      [NUM_SLICES-1:0][PROD_W-1:0] o_product
+  // Products of a beat
+  output mul_beat_t                              o_beat,
+  output logic      [NUM_SLICES-1:0][PROD_W-1:0] o_product
 );
 
   logic arr_ok;
@@ -61,7 +61,7 @@ module chv_mul_beat
     vdq_pop = '0;
     if (i_arrival.three) begin
       if (i_arrival.step.wide) begin
-        unique case ({
+        case ({
           i_arrival.step.wr_hi, i_arrival.step.wr_lo
         })
           2'b11:   addend = {vdq_r[1], vdq_r[0]};
@@ -82,7 +82,7 @@ module chv_mul_beat
   function automatic logic [ACC_W-1:0] place_addend(logic [EG_W-1:0] word, logic [1:0] sew_lg);
     logic [ACC_W-1:0] lanes;
     lanes = '0;
-    unique case (sew_lg)
+    case (sew_lg)
       2'd0: begin
         for (int unsigned e = 0; e < 4; e++) begin
           lanes[e*16+:8] = word[e*8+:8];
@@ -114,7 +114,7 @@ module chv_mul_beat
       if (arr_mul) begin
         for (int unsigned n = 0; n < 2; n++) begin
           if (n < vdq_pop) begin
-            queue = {{EG_W{1'b0}}, queue[VDQ_DEPTH-1:1]};
+            queue = queue >> EG_W;
             count = count - 2'd1;
           end
         end
@@ -211,7 +211,7 @@ module chv_mul_beat
       logic       a_top;
       logic       b_top;
       slot = beat_t[1:0] + 2'(k);
-      unique case (beat_step.sew_lg)
+      case (beat_step.sew_lg)
         2'd0: begin
           a_byte = slot;
           b_byte = slot;
@@ -233,8 +233,8 @@ module chv_mul_beat
       endcase
       if (beat_valid && (!beat_half || k < 2)) begin
         slice_en[k]       = 1'b1;
-        slice_a[k]        = beat_a[a_byte*8+:8];
-        slice_b[k]        = beat_b[b_byte*8+:8];
+        slice_a[k]        = beat_a[{a_byte, 3'd0}+:8];
+        slice_b[k]        = beat_b[{b_byte, 3'd0}+:8];
         slice_a_signed[k] = beat_step.a_signed & a_top;
         slice_b_signed[k] = beat_step.b_signed & b_top;
       end
@@ -249,14 +249,14 @@ module chv_mul_beat
   // read data of the register file never feeds a multiplier directly.
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
     chv_mul_slice u_slice (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_enable  (slice_en[k]),
-        .i_a       (slice_a[k]),
-        .i_a_signed(slice_a_signed[k]),
-        .i_b       (slice_b[k]),
-        .i_b_signed(slice_b_signed[k]),
-        .o_product (o_product[k])
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (slice_en[k]),
+      .i_a       (slice_a[k]),
+      .i_a_signed(slice_a_signed[k]),
+      .i_b       (slice_b[k]),
+      .i_b_signed(slice_b_signed[k]),
+      .o_product (o_product[k])
     );
   end
 
@@ -299,7 +299,25 @@ module chv_mul_beat
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
+  localparam int unsigned UPPER_SLICE = NUM_SLICES / 2;
+
+  // Slices 2 and 3 are not enabled from the first beat after a switch to
+  // half width, and their operand and product registers hold
+  chv_mul_half_upper_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_half
+  ) |-> (slice_en[NUM_SLICES-1:UPPER_SLICE] == '0));
+
+  chv_mul_half_upper_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_half, 3
+  ) |-> $stable(
+      o_product[NUM_SLICES-1:UPPER_SLICE]
+  ));
+
   chv_mul_vdq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vdq_cnt_r != 2'd3);
 
@@ -310,5 +328,6 @@ module chv_mul_beat
   chv_mul_beat_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pbusy_r |-> !t_r[0]);
 `endif
+  // verilator coverage_on
 
 endmodule

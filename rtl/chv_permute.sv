@@ -4,229 +4,115 @@
 
 module chv_permute
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_permute_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Dispatch
-    input  logic                 i_disp_valid,
-    input  logic [WIN_IDX_W-1:0] i_disp_entry,
-    // The uop carries fields of other units, and slot 2 is not used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  uop_t                 i_disp_uop,
-    output logic                 o_disp_ready,
+  // Dispatch
+  input  logic                 i_disp_valid,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
+  // The uop carries fields of other units, and slot 2 is not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  uop_t                 i_disp_uop,
+  output logic                 o_disp_ready,
 
-    // Sequencer state
-    input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
-    input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
-    input logic [WIN_DEPTH-1:0]                                 i_may_write,
-    input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
-    input logic                                                 i_halt,
-    input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
+  // Sequencer state
+  input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
+  input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
+  input logic [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
+  input logic                                                 i_halt,
+  input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
 
-    // Register file
-    output vrf_rd_req_t                          o_rd_req,
-    input  logic                                 i_rd_gnt,
-    input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output vrf_wr_req_t                          o_wr_req,
-    input  logic                                 i_wr_gnt,
-    input  logic        [    VLEN-1:0]           i_v0,
+  // Register file
+  output vrf_rd_req_t                          o_rd_req,
+  input  logic                                 i_rd_gnt,
+  input  logic        [RD_SLOTS-1:0][EG_W-1:0] i_rd_data,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output vrf_wr_req_t                          o_wr_req,
+  input  logic                                 i_wr_gnt,
+  input  logic        [    VLEN-1:0]           i_v0,
 
-    // Events
-    output unit_evt_t o_evt
+  // Events
+  output unit_evt_t o_evt
 );
 
   // ===========================================================================
   // Dispatch decode
   // ===========================================================================
 
-  perm_instr_t       disp_instr;
-  perm_phase_e       disp_first_phase;
-  logic [STEP_W-1:0] disp_first;
+  perm_instr_t              disp_instr;
+  perm_phase_e              disp_first_phase;
+  logic        [STEP_W-1:0] disp_first;
 
-  always_comb begin
-    perm_op_e                   op;
-    logic     [            1:0] sew_lg;
-    logic     [            2:0] sh;
-    logic     [       VL_W-1:0] vl;
-    logic     [       VL_W-1:0] vmax;
-    logic     [   EG_ADDR_W:0]  dst_egs;
-    logic     [      XLEN-1:0] offset_raw;
-    logic     [ OFFSET_W-1:0]   offset;
-    logic signed [OFFSET_W-1:0] delta;
-    logic     [            1:0] rem;
-    logic                       up;
-    logic                       none;
-    logic signed [OFFSET_W-1:0] lo_eg;
-    logic [VSTART_W-1:0]        vstart;
-
-    op         = perm_op_e'(i_disp_uop.op);
-    sew_lg     = i_disp_uop.eew[1:0];
-    sh         = elems_log2(sew_lg);
-    vmax       = vlmax(i_disp_uop.vtype);
-    dst_egs    = (EG_ADDR_W + 1)'(i_disp_uop.dst.hi) - (EG_ADDR_W + 1)'(i_disp_uop.dst.lo) +
-                 (EG_ADDR_W + 1)'(1);
-
-    // Element count. A scalar move writes element 0 whenever vstart is below
-    // vl, even though element 0 is then below vstart.
-    vstart = (op == PERM_MV_S_X) ? '0 : i_disp_uop.vstart;
-    unique case (op)
-      PERM_MVNR:   vl = VL_W'(dst_egs << sh);
-      PERM_MV_S_X: vl = (i_disp_uop.vl > VL_W'(i_disp_uop.vstart)) ? VL_W'(1) : '0;
-      default:     vl = i_disp_uop.vl;
-    endcase
-    none = vl <= VL_W'(vstart);
-
-    disp_instr          = '0;
-    disp_instr.entry    = i_disp_entry;
-    disp_instr.op       = op;
-    disp_instr.sew_lg   = sew_lg;
-    disp_instr.vm       = i_disp_uop.vm;
-    disp_instr.src_vec  = i_disp_uop.src1_kind == SRC_VEC;
-    disp_instr.read_vs2 = op inside {PERM_MERGE, PERM_MVNR};
-    disp_instr.merge    = op == PERM_MERGE;
-    disp_instr.fp_box   = i_disp_uop.instr[14:12] == 3'b001;
-    disp_instr.ei16     = op == PERM_RGATHEREI16;
-    disp_instr.restart  = op inside {PERM_COMPRESS, PERM_IOTA, PERM_MSBF, PERM_MSIF, PERM_MSOF,
-                                     PERM_CPOP, PERM_FIRST};
-    disp_instr.sword    = replicate(i_disp_uop.scalar, sew_lg);
-    disp_instr.vstart   = i_disp_uop.vstart;
-    disp_instr.vl       = vl;
-    disp_instr.vlmax    = vmax;
-    disp_instr.vs1_lo   = i_disp_uop.src[OPND_VS1].lo;
-    disp_instr.vs2_lo   = i_disp_uop.src[OPND_VS2].lo;
-    disp_instr.dst_lo   = i_disp_uop.dst.lo;
-    disp_first    = STEP_W'(vstart >> sh);
-    disp_instr.last     = STEP_W'((vl - VL_W'(1)) >> sh);
-    disp_instr.src_last = STEP_W'((vmax - VL_W'(1)) >> sh);
-
-    // Kind
-    unique case (op)
-      PERM_SLIDEUP, PERM_SLIDEDOWN, PERM_SLIDE1UP, PERM_SLIDE1DOWN: disp_instr.kind = PK_SLIDE;
-      PERM_RGATHER, PERM_RGATHEREI16: begin
-        disp_instr.kind = (i_disp_uop.src1_kind == SRC_VEC) ? PK_GATHER_V : PK_GATHER_X;
-      end
-      PERM_COMPRESS:                             disp_instr.kind = PK_COMPRESS;
-      PERM_MERGE, PERM_MV, PERM_MV_S_X, PERM_MVNR: disp_instr.kind = PK_MOVE;
-      PERM_MV_X_S:                               disp_instr.kind = PK_SCALAR;
-      PERM_CPOP, PERM_FIRST, PERM_MSBF, PERM_MSIF, PERM_MSOF: disp_instr.kind = PK_SCAN;
-      PERM_IOTA:                                 disp_instr.kind = PK_IOTA;
-      default:                                   disp_instr.kind = PK_ID;
-    endcase
-    if (none && (op != PERM_MV_X_S)) begin
-      disp_instr.kind = PK_NONE;
-    end
-    disp_instr.none_result = (op == PERM_FIRST) ? '1 : '0;
-
-    // Mask scans step over mask words
-    if (disp_instr.kind == PK_SCAN) begin
-      disp_first = '0;
-      disp_instr.last  = STEP_W'((vl - VL_W'(1)) >> 5);
-    end
-    if (disp_instr.kind inside {PK_NONE, PK_SCALAR}) begin
-      disp_first = '0;
-      disp_instr.last  = '0;
-    end
-
-    // Slide offset, clamped above every VLMAX
-    up         = op inside {PERM_SLIDEUP, PERM_SLIDE1UP};
-    offset_raw = (op inside {PERM_SLIDE1UP, PERM_SLIDE1DOWN}) ? XLEN'(1) : i_disp_uop.scalar;
-    offset     = (offset_raw > XLEN'(255)) ? OFFSET_W'(255) : OFFSET_W'(offset_raw);
-    delta      = up ? -$signed(offset) : $signed(offset);
-    rem        = 2'(delta) & 2'((3'd1 << sh) - 3'd1);
-    disp_instr.offset   = offset;
-    disp_instr.base     = delta >>> sh;
-    disp_instr.rem_zero = rem == 2'd0;
-    disp_instr.shift    = (rem == 2'd0) ? 3'd4 : 3'({1'b0, rem} << sew_lg);
-    disp_instr.no_read  = up ? ({{(OFFSET_W - VL_W) {1'b0}}, vl} <= offset) :
-                               ({{(OFFSET_W - VL_W) {1'b0}}, vmax} <= offset);
-
-    // vrgather.vx and .vi read one element for the whole group
-    disp_instr.gather_ok = i_disp_uop.scalar < XLEN'(vmax);
-    disp_instr.gather_eg = i_disp_uop.src[OPND_VS2].lo +
-                           EG_ADDR_W'(i_disp_uop.scalar[ELEM_IDX_W-1:0] >> sh);
-    if (disp_instr.kind == PK_GATHER_X) begin
-      disp_instr.shift = {1'b0, i_disp_uop.scalar[1:0] & 2'((3'd1 << sh) - 3'd1)} << sew_lg;
-    end
-
-    // First phase
-    lo_eg = $signed(OFFSET_W'(disp_first)) + disp_instr.base;
-    disp_first_phase = PH_MAIN;
-    unique case (disp_instr.kind)
-      PK_SLIDE: begin
-        if (!disp_instr.rem_zero && !disp_instr.no_read && (lo_eg >= 0) &&
-            (lo_eg <= $signed(OFFSET_W'(disp_instr.src_last)))) begin
-          disp_first_phase = PH_PRIME;
-        end
-      end
-      PK_GATHER_X: begin
-        if (disp_instr.gather_ok) disp_first_phase = PH_PRIME;
-      end
-      PK_GATHER_V: disp_first_phase = PH_INDEX0;
-      default:     disp_first_phase = PH_MAIN;
-    endcase
-  end
+  chv_permute_decode u_decode (
+    .i_entry      (i_disp_entry),
+    .i_uop        (i_disp_uop),
+    .o_instr      (disp_instr),
+    .o_first      (disp_first),
+    .o_first_phase(disp_first_phase)
+  );
 
   // ===========================================================================
   // Read sequencer
   // ===========================================================================
 
-  perm_instr_t                      cur_r;
-  logic                             cur_valid_r;
-  logic                             first_r;
-  logic        [      STEP_W-1:0]   step_r;
-  perm_phase_e                      phase_r;
-  logic        [             1:0]   lane_r;
-  logic        [            63:0]   index_r;
+  perm_instr_t                 cur_r;
+  logic                        cur_valid_r;
+  logic                        first_r;
+  logic        [   STEP_W-1:0] step_r;
+  perm_phase_e                 phase_r;
+  logic        [          1:0] lane_r;
+  logic        [         63:0] index_r;
 
-  logic        [             2:0]   sh;
-  logic        [      ELEM_W-1:0]   elem_base;
-  logic        [             1:0]   lane_count;
-  logic                             rd0;
-  logic                             rd1;
-  logic        [   EG_ADDR_W-1:0]   addr0;
-  logic        [   EG_ADDR_W-1:0]   addr1;
-  logic                             use_v0;
-  logic        [             1:0]   v0_word;
-  logic                             limits_ok;
-  logic                             boundary;
-  logic                             final_step;
-  logic                             pass;
-  logic                             credit_ok;
-  logic                             exec_block;
-  logic                             block_next;
-  logic                             halting;
-  logic                             halt_stop;
-  logic                             halt_release;
-  logic                             load;
-  logic                             final_load;
-  logic                             issue;
-  logic        [   OUT_CNT_W:0]     occupancy;
-  logic        [   OUT_CNT_W:0]     reserved;
-  perm_step_t                       step;
-  perm_out_t   [   OUT_DEPTH-1:0]   out_r;
-  logic                             p1_valid;
-  logic                             drain_busy;
-  logic        [   WIN_DEPTH-1:0]   drop_mask;
-  logic        [            63:0]   index_view;
+  logic        [          2:0] sh;
+  logic        [   ELEM_W-1:0] elem_base;
+  logic        [          1:0] lane_count;
+  logic                        rd0;
+  logic                        rd1;
+  logic        [EG_ADDR_W-1:0] addr0;
+  logic        [EG_ADDR_W-1:0] addr1;
+  logic                        use_v0;
+  logic        [          1:0] v0_word;
+  logic                        limits_ok;
+  logic                        boundary;
+  logic                        final_step;
+  logic                        pass;
+  logic                        credit_ok;
+  logic                        exec_block;
+  logic                        block_next;
+  logic                        halting;
+  logic                        halt_stop;
+  logic                        halt_release;
+  logic                        load;
+  logic                        final_load;
+  logic                        issue;
+  logic        [  OUT_CNT_W:0] occupancy;
+  logic        [  OUT_CNT_W:0] reserved;
+  perm_step_t                  step;
+  logic        [  OUT_CNT_W:0] queued;
+  logic                        p1_valid;
+  logic                        drain_busy;
+  logic        [WIN_DEPTH-1:0] drop_mask;
+  logic        [         63:0] index_view;
 
   // Request register
-  logic                             req_valid_r;
-  logic                             req_read_r;
-  perm_step_t                       req_step_r;
-  logic        [   EG_ADDR_W-1:0]   req_addr0_r;
-  logic        [   EG_ADDR_W-1:0]   req_addr1_r;
-  logic                             req_pass_r;
-  logic                             req_boundary_r;
-  logic        [      STEP_W-1:0]   req_index_r;
-  perm_phase_e                      req_phase_r;
-  logic        [             1:0]   req_lane_r;
-  logic                             req_first_r;
-  logic                             req_of_cur;
-  logic                             req_stop;
-  logic                             req_free;
+  logic                        req_valid_r;
+  logic                        req_read_r;
+  perm_step_t                  req_step_r;
+  logic        [EG_ADDR_W-1:0] req_addr0_r;
+  logic        [EG_ADDR_W-1:0] req_addr1_r;
+  logic                        req_pass_r;
+  logic                        req_boundary_r;
+  logic        [   STEP_W-1:0] req_index_r;
+  perm_phase_e                 req_phase_r;
+  logic        [          1:0] req_lane_r;
+  logic                        req_first_r;
+  logic                        req_of_cur;
+  logic                        req_stop;
+  logic                        req_free;
 
   assign sh         = elems_log2(cur_r.sew_lg);
   assign elem_base  = ELEM_W'(step_r) << sh;
@@ -240,45 +126,51 @@ module chv_permute
     logic signed [OFFSET_W-1:0] lo_eg;
     logic                       hi_ok;
     logic                       lo_ok;
-    logic        [LANES-1:0]    body;
-    logic        [LANES-1:0]    mask;
-    logic        [EG_W-1:0]     index;
-    logic        [ELEM_W-1:0]   elem;
+    logic        [   LANES-1:0] body;
+    logic        [   LANES-1:0] mask;
+    logic        [    EG_W-1:0] index;
+    logic        [  ELEM_W-1:0] elem;
+    logic        [  ELEM_W-1:0] bit_elem;
+    logic        [OFFSET_W-1:0] elem_wide;
+    logic                       in_range;
 
-    rd0        = 1'b0;
-    rd1        = 1'b0;
-    addr0      = cur_r.vs1_lo + EG_ADDR_W'(step_r);
-    addr1      = cur_r.vs2_lo + EG_ADDR_W'(step_r);
-    boundary   = 1'b1;
-    final_step = step_r == cur_r.last;
-    pass       = 1'b1;
+    bit_elem       = '0;
+    elem_wide      = '0;
+    in_range       = 1'b0;
+    rd0            = 1'b0;
+    rd1            = 1'b0;
+    addr0          = cur_r.vs1_lo + EG_ADDR_W'(step_r);
+    addr1          = cur_r.vs2_lo + EG_ADDR_W'(step_r);
+    boundary       = 1'b1;
+    final_step     = step_r == cur_r.last;
+    pass           = 1'b1;
 
-    step             = '0;
-    step.entry       = cur_r.entry;
-    step.op          = cur_r.op;
-    step.kind        = cur_r.kind;
-    step.sew_lg      = cur_r.sew_lg;
-    step.first       = first_r;
-    step.fp_box      = cur_r.fp_box;
-    step.addr        = cur_r.dst_lo + EG_ADDR_W'(step_r);
-    step.shift       = cur_r.shift;
-    step.elem_base   = elem_base;
-    step.dst_last    = cur_r.last;
-    step.sword       = (cur_r.kind == PK_NONE) ? cur_r.none_result : cur_r.sword;
-    step.wr          = 1'b1;
+    step           = '0;
+    step.entry     = cur_r.entry;
+    step.op        = cur_r.op;
+    step.kind      = cur_r.kind;
+    step.sew_lg    = cur_r.sew_lg;
+    step.first     = first_r;
+    step.fp_box    = cur_r.fp_box;
+    step.addr      = cur_r.dst_lo + EG_ADDR_W'(step_r);
+    step.shift     = cur_r.shift;
+    step.elem_base = elem_base;
+    step.dst_last  = cur_r.last;
+    step.sword     = (cur_r.kind == PK_NONE) ? cur_r.none_result : cur_r.sword;
+    step.wr        = 1'b1;
 
     // Element lanes of the step
     for (int unsigned j = 0; j < LANES; j++) begin
-      elem    = elem_base + ELEM_W'(j);
+      elem = elem_base + ELEM_W'(j);
       body[j] = (j <= 32'(lane_count)) &&
                 ((elem >= ELEM_W'(cur_r.vstart)) || (cur_r.op == PERM_MV_S_X)) &&
-                (elem < ELEM_W'(cur_r.vl));
+                (elem < cur_r.vl);
       mask[j] = cur_r.vm || i_v0[elem[ELEM_IDX_W-1:0]];
     end
 
     // Source groups of a slide step
-    hi_eg = $signed(OFFSET_W'(step_r)) + cur_r.base + OFFSET_W'(!cur_r.rem_zero);
     lo_eg = $signed(OFFSET_W'(step_r)) + cur_r.base;
+    hi_eg = lo_eg + $signed({{(OFFSET_W - 1) {1'b0}}, !cur_r.rem_zero});
     hi_ok = !cur_r.no_read && (hi_eg >= 0) && (hi_eg <= $signed(OFFSET_W'(cur_r.src_last)));
     lo_ok = !cur_r.no_read && (lo_eg >= 0) && (lo_eg <= $signed(OFFSET_W'(cur_r.src_last)));
 
@@ -286,14 +178,14 @@ module chv_permute
     if (!cur_r.ei16) begin
       index = lane_value(index_view[31:0], lane_r, cur_r.sew_lg);
     end else if (cur_r.sew_lg == 2'd2) begin
-      index = EG_W'(index_view[16*step_r[0]+:16]);
+      index = EG_W'(index_view[{1'b0, step_r[0], 4'd0}+:16]);
     end else begin
-      index = EG_W'(index_view[16*lane_r+:16]);
+      index = EG_W'(index_view[{lane_r, 4'd0}+:16]);
     end
 
-    unique case (cur_r.kind)
+    case (cur_r.kind)
       PK_NONE: begin
-        step.wr   = 1'b0;
+        step.wr    = 1'b0;
         final_step = 1'b1;
       end
 
@@ -308,7 +200,7 @@ module chv_permute
         rd0        = cur_r.src_vec;
         rd1        = cur_r.read_vs2;
         step.lanes = body;
-        step.pick  = cur_r.merge ? mask : (cur_r.read_vs2 ? '0 : '1);
+        step.pick  = cur_r.merge ? mask : {LANES{!cur_r.read_vs2}};
       end
 
       PK_ID: step.lanes = body & mask;
@@ -323,10 +215,8 @@ module chv_permute
         rd1            = 1'b1;
         step.elem_base = {1'b0, step_r[1:0], 5'd0};
         for (int unsigned b = 0; b < EG_W; b++) begin
-          logic [ELEM_W-1:0] bit_elem;
           bit_elem       = {1'b0, step_r[1:0], 5'(b)};
-          step.bit_en[b] = (bit_elem < ELEM_W'(cur_r.vl)) &&
-                           (cur_r.vm || i_v0[bit_elem[ELEM_IDX_W-1:0]]);
+          step.bit_en[b] = (bit_elem < cur_r.vl) && (cur_r.vm || i_v0[bit_elem[ELEM_IDX_W-1:0]]);
         end
         step.wr = cur_r.op inside {PERM_MSBF, PERM_MSIF, PERM_MSOF};
       end
@@ -334,30 +224,24 @@ module chv_permute
       PK_SLIDE: begin
         if (phase_r == PH_PRIME) begin
           rd1        = lo_ok;
-          addr1      = cur_r.vs2_lo + EG_ADDR_W'(lo_eg);
+          addr1      = cur_r.vs2_lo + lo_eg[EG_ADDR_W-1:0];
           step.wr    = 1'b0;
           final_step = 1'b0;
         end else begin
           rd1   = hi_ok;
-          addr1 = cur_r.vs2_lo + EG_ADDR_W'(hi_eg);
+          addr1 = cur_r.vs2_lo + hi_eg[EG_ADDR_W-1:0];
           for (int unsigned j = 0; j < LANES; j++) begin
-            logic [OFFSET_W-1:0] elem_wide;
-            elem_wide = OFFSET_W'(elem_base) + OFFSET_W'(j);
-            unique case (cur_r.op)
-              PERM_SLIDEUP: step.lanes[j] = body[j] && mask[j] && (elem_wide >= cur_r.offset);
-              PERM_SLIDEDOWN: begin
-                step.lanes[j] = body[j] && mask[j];
-                step.zero[j]  = (elem_wide + cur_r.offset) >= OFFSET_W'(cur_r.vlmax);
-              end
-              PERM_SLIDE1UP: begin
-                step.lanes[j]       = body[j] && mask[j];
-                step.scalar_lane[j] = elem_wide == '0;
-              end
-              default: begin
-                step.lanes[j]       = body[j] && mask[j];
-                step.scalar_lane[j] = elem_wide == OFFSET_W'(cur_r.vl - VL_W'(1));
-              end
-            endcase
+            elem_wide     = OFFSET_W'(elem_base) + OFFSET_W'(j);
+            step.lanes[j] = body[j] && mask[j];
+            if (cur_r.op == PERM_SLIDEUP) begin
+              step.lanes[j] = step.lanes[j] && (elem_wide >= cur_r.offset);
+            end else if (cur_r.op == PERM_SLIDEDOWN) begin
+              step.zero[j] = (elem_wide + cur_r.offset) >= OFFSET_W'(cur_r.vlmax);
+            end else if (cur_r.op == PERM_SLIDE1UP) begin
+              step.scalar_lane[j] = elem_wide == '0;
+            end else begin
+              step.scalar_lane[j] = elem_wide == OFFSET_W'(cur_r.vl - VL_W'(1'b1));
+            end
           end
         end
       end
@@ -375,39 +259,34 @@ module chv_permute
       end
 
       PK_GATHER_V: begin
-        unique case (phase_r)
-          PH_INDEX0, PH_INDEX1: begin
-            rd0             = 1'b1;
-            step.index      = 1'b1;
-            step.index_half = phase_r == PH_INDEX1;
-            step.wr         = 1'b0;
-            boundary        = phase_r == PH_INDEX0;
-            final_step      = 1'b0;
-            if (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) begin
-              addr0 = cur_r.vs1_lo + EG_ADDR_W'({step_r, phase_r == PH_INDEX1});
-            end else if (cur_r.ei16 && (cur_r.sew_lg == 2'd2)) begin
-              addr0 = cur_r.vs1_lo + EG_ADDR_W'(step_r >> 1);
-            end
+        in_range = index < EG_W'(cur_r.vlmax);
+        if (phase_r inside {PH_INDEX0, PH_INDEX1}) begin
+          rd0             = 1'b1;
+          step.index      = 1'b1;
+          step.index_half = phase_r == PH_INDEX1;
+          step.wr         = 1'b0;
+          boundary        = phase_r == PH_INDEX0;
+          final_step      = 1'b0;
+          if (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) begin
+            addr0 = cur_r.vs1_lo + EG_ADDR_W'({step_r, phase_r == PH_INDEX1});
+          end else if (cur_r.ei16 && (cur_r.sew_lg == 2'd2)) begin
+            addr0 = cur_r.vs1_lo + EG_ADDR_W'(step_r >> 1);
           end
-          PH_WAIT: begin
-            pass       = 1'b0;
-            boundary   = 1'b0;
-            final_step = 1'b0;
-          end
-          default: begin
-            logic in_range;
-            boundary             = 1'b0;
-            in_range             = index < EG_W'(cur_r.vlmax);
-            step.lanes[lane_r]   = body[lane_r] && mask[lane_r];
-            step.zero[lane_r]    = !in_range;
-            step.lane            = lane_r;
-            step.shift           = {1'b0, index[1:0] & lane_count} << cur_r.sew_lg;
-            step.wr              = lane_r == lane_count;
-            rd1                  = body[lane_r] && mask[lane_r] && in_range;
-            addr1                = cur_r.vs2_lo + EG_ADDR_W'(index[ELEM_IDX_W-1:0] >> sh);
-            final_step           = final_step && (lane_r == lane_count);
-          end
-        endcase
+        end else if (phase_r == PH_WAIT) begin
+          pass       = 1'b0;
+          boundary   = 1'b0;
+          final_step = 1'b0;
+        end else begin
+          boundary           = 1'b0;
+          step.lanes[lane_r] = body[lane_r] && mask[lane_r];
+          step.zero[lane_r]  = !in_range;
+          step.lane          = lane_r;
+          step.shift         = {1'b0, index[1:0] & lane_count} << cur_r.sew_lg;
+          step.wr            = lane_r == lane_count;
+          rd1                = body[lane_r] && mask[lane_r] && in_range;
+          addr1              = cur_r.vs2_lo + (index[ELEM_IDX_W-1:0] >> sh);
+          final_step         = final_step && (lane_r == lane_count);
+        end
       end
 
       PK_COMPRESS: begin
@@ -419,7 +298,10 @@ module chv_permute
         step.wr    = 1'b0;
       end
 
+      // Unused encodings, because the kind register is only loaded with named kinds
+      // verilator coverage_off
       default: ;
+      // verilator coverage_on
     endcase
 
     if (cur_r.kind != PK_SCAN) begin
@@ -447,26 +329,23 @@ module chv_permute
   // Halting stops at a destination group boundary, or at once for the
   // instructions that restart from element zero. A step already in the
   // request register counts as not started.
-  assign req_of_cur   = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
-  assign halting      = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
-  assign halt_stop    = halting && (cur_r.restart || boundary);
+  assign req_of_cur = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
+  assign halting = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
+  assign halt_stop = halting && (cur_r.restart || boundary);
   assign halt_release = halt_stop && !req_of_cur;
   assign req_stop     = req_of_cur && !req_step_r.last && i_halt && (i_halt_entry == cur_r.entry) &&
                         (cur_r.restart || req_boundary_r);
 
   always_comb begin
-    occupancy = (OUT_CNT_W + 1)'(p1_valid);
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      occupancy = occupancy + (OUT_CNT_W + 1)'(out_r[i].valid);
-    end
+    occupancy = (OUT_CNT_W + 1)'(p1_valid) + queued;
   end
 
   // The step in the request register holds a queue entry, so a granted
   // request always finds room.
-  assign reserved  = occupancy + (OUT_CNT_W + 1)'(req_valid_r) + (OUT_CNT_W + 1)'(drain_busy);
+  assign reserved = occupancy + (OUT_CNT_W + 1)'(req_valid_r) + (OUT_CNT_W + 1)'(drain_busy);
   assign credit_ok = reserved < (OUT_CNT_W + 1)'(OUT_DEPTH);
 
-  assign issue    = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
+  assign issue = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
   assign req_free = !req_valid_r || issue;
 
   // A compress that ends with a drain blocks the result stage, so no step is
@@ -536,25 +415,24 @@ module chv_permute
       end
 
       if (load && !final_load) begin
-        unique case (phase_r)
-          PH_PRIME: phase_r <= PH_MAIN;
-          PH_INDEX0: begin
-            phase_r <= (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) ? PH_INDEX1 : PH_WAIT;
+        if (phase_r == PH_PRIME) begin
+          phase_r <= PH_MAIN;
+        end else if (phase_r == PH_INDEX0) begin
+          phase_r <= (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) ? PH_INDEX1 : PH_WAIT;
+        end else if (phase_r == PH_INDEX1) begin
+          phase_r <= PH_WAIT;
+        end else if (phase_r == PH_WAIT) begin
+          phase_r <= PH_ELEM;
+          lane_r  <= '0;
+        end else if (phase_r == PH_ELEM) begin
+          lane_r <= lane_r + 2'd1;
+          if (lane_r == lane_count) begin
+            phase_r <= PH_INDEX0;
+            step_r  <= step_r + STEP_W'(1'b1);
           end
-          PH_INDEX1: phase_r <= PH_WAIT;
-          PH_WAIT: begin
-            phase_r <= PH_ELEM;
-            lane_r  <= '0;
-          end
-          PH_ELEM: begin
-            lane_r <= lane_r + 2'd1;
-            if (lane_r == lane_count) begin
-              phase_r <= PH_INDEX0;
-              step_r  <= step_r + STEP_W'(1);
-            end
-          end
-          default: step_r <= step_r + STEP_W'(1);
-        endcase
+        end else begin
+          step_r <= step_r + STEP_W'(1'b1);
+        end
       end
 
       if (req_stop) begin
@@ -583,32 +461,32 @@ module chv_permute
   // Result stage
   // ===========================================================================
 
-  perm_out_t                 result;
+  unit_out_t                 result;
   logic                      drain_room;
   logic                      index_valid;
   logic                      index_half;
-  logic       [   EG_W-1:0]  index_data;
-  logic       [WIN_IDX_W-1:0] p1_entry;
-  logic       [WIN_IDX_W-1:0] drain_entry;
+  logic      [     EG_W-1:0] index_data;
+  logic      [WIN_IDX_W-1:0] p1_entry;
+  logic      [WIN_IDX_W-1:0] drain_entry;
 
   chv_permute_exec u_exec (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_issue      (issue && req_pass_r),
-      .i_step       (req_step_r),
-      .i_drop_mask  (drop_mask),
-      .i_rd_data    (i_rd_data[1:0]),
-      .i_drain_room (drain_room),
-      .o_block      (exec_block),
-      .o_block_next (block_next),
-      .o_p1_valid   (p1_valid),
-      .o_p1_entry   (p1_entry),
-      .o_drain_busy (drain_busy),
-      .o_drain_entry(drain_entry),
-      .o_index_valid(index_valid),
-      .o_index_half (index_half),
-      .o_index_data (index_data),
-      .o_result     (result)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_issue      (issue && req_pass_r),
+    .i_step       (req_step_r),
+    .i_drop_mask  (drop_mask),
+    .i_rd_data    (i_rd_data[1:0]),
+    .i_drain_room (drain_room),
+    .o_block      (exec_block),
+    .o_block_next (block_next),
+    .o_p1_valid   (p1_valid),
+    .o_p1_entry   (p1_entry),
+    .o_drain_busy (drain_busy),
+    .o_drain_entry(drain_entry),
+    .o_index_valid(index_valid),
+    .o_index_half (index_half),
+    .o_index_data (index_data),
+    .o_result     (result)
   );
 
   always_ff @(posedge i_clk) begin
@@ -634,88 +512,45 @@ module chv_permute
   // Write-back queue
   // ===========================================================================
 
-  perm_out_t                            head;
-  logic                                 pop;
-  logic                                 wr_valid_r;
-  logic                                 wr_valid_nxt;
-  logic      [OUT_CNT_W:0]              queued;
-  perm_out_t [OUT_DEPTH-1:0]            out_nxt;
+  logic                 pop;
+  logic                 head_done;
+  logic [WIN_DEPTH-1:0] queue_holds;
 
-  assign head = out_r[0];
-
-  always_comb begin
-    queued = '0;
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      queued = queued + (OUT_CNT_W + 1)'(out_r[i].valid);
-    end
-  end
+  chv_write_queue #(
+    .DEPTH  (OUT_DEPTH),
+    .COUNT_W(OUT_CNT_W + 1)
+  ) u_queue (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_drop_mask(drop_mask),
+    .i_push     (result),
+    .i_wr_limit (i_wr_limit),
+    .i_may_write(i_may_write),
+    .o_wr_req   (o_wr_req),
+    .i_wr_gnt   (i_wr_gnt),
+    .o_pop      (pop),
+    .o_head_done(head_done),
+    .o_count    (queued),
+    .o_holds    (queue_holds)
+  );
 
   assign drain_room = queued < (OUT_CNT_W + 1)'(OUT_DEPTH);
-
-  always_comb begin
-    o_wr_req        = '0;
-    o_wr_req.valid  = wr_valid_r;
-    o_wr_req.entry  = head.entry;
-    o_wr_req.addr   = head.addr;
-    o_wr_req.data   = head.data;
-    o_wr_req.bit_en = head.bit_en;
-  end
-
-  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
-
-  always_comb begin
-    logic placed;
-    out_nxt = out_r;
-    if (pop) begin
-      for (int unsigned i = 0; i < OUT_DEPTH - 1; i++) begin
-        out_nxt[i] = out_nxt[i+1];
-      end
-      out_nxt[OUT_DEPTH-1] = '0;
-    end
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (drop_mask[out_nxt[i].entry]) begin
-        out_nxt[i].valid = 1'b0;
-      end
-    end
-    placed = !result.valid || drop_mask[result.entry];
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (!placed && !out_nxt[i].valid) begin
-        out_nxt[i] = result;
-        placed     = 1'b1;
-      end
-    end
-  end
-
-  // Write request of the next head, checked against this cycle's limits,
-  // which only grow for a live entry
-  assign wr_valid_nxt = out_nxt[0].valid && out_nxt[0].wr && i_may_write[out_nxt[0].entry] &&
-                        ({1'b0, out_nxt[0].addr} < i_wr_limit[out_nxt[0].entry]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_r      <= '0;
-      wr_valid_r <= 1'b0;
-    end else begin
-      out_r      <= out_nxt;
-      wr_valid_r <= wr_valid_nxt;
-    end
-  end
 
   // ===========================================================================
   // Completion and halt
   // ===========================================================================
 
-  logic                       done_r;
-  logic       [WIN_IDX_W-1:0] done_entry_r;
-  logic       [     XLEN-1:0] done_result_r;
-  logic       [WIN_DEPTH-1:0] wrote_r;
-  logic                       halt_wait_r;
-  logic       [WIN_IDX_W-1:0] halt_entry_r;
-  logic                       halt_wrote_r;
-  logic       [ VSTART_W-1:0] halt_vstart_r;
-  logic                       halt_busy;
-  logic                       halted_r;
-  logic       [ VSTART_W-1:0] resume_vstart;
+  logic                 done_r;
+  logic [WIN_IDX_W-1:0] done_entry_r;
+  logic [     XLEN-1:0] done_result_r;
+  logic [WIN_DEPTH-1:0] wrote_r;
+  logic                 halt_wait_r;
+  logic [WIN_IDX_W-1:0] halt_entry_r;
+  logic                 halt_wrote_r;
+  logic [ VSTART_W-1:0] halt_vstart_r;
+  logic                 halt_busy;
+  logic                 halted_r;
+  logic [ VSTART_W-1:0] resume_vstart;
 
   // Elements of a restarted instruction are dropped with it
   always_comb begin
@@ -727,7 +562,7 @@ module chv_permute
 
   always_comb begin
     logic [ELEM_W-1:0] next_elem;
-    next_elem     = (cur_r.kind inside {PK_NONE, PK_SCALAR, PK_SCAN}) ? '0 : elem_base;
+    next_elem = (cur_r.kind inside {PK_NONE, PK_SCALAR, PK_SCAN}) ? '0 : elem_base;
     resume_vstart = cur_r.restart ? '0 :
                     ((next_elem > ELEM_W'(cur_r.vstart)) ? VSTART_W'(next_elem) : cur_r.vstart);
   end
@@ -735,9 +570,7 @@ module chv_permute
   always_comb begin
     halt_busy = p1_valid && (p1_entry == halt_entry_r);
     if (drain_busy && (drain_entry == halt_entry_r)) halt_busy = 1'b1;
-    for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-      if (out_r[i].valid && (out_r[i].entry == halt_entry_r)) halt_busy = 1'b1;
-    end
+    if (queue_holds[halt_entry_r]) halt_busy = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -752,9 +585,9 @@ module chv_permute
       halt_vstart_r <= '0;
       halted_r      <= 1'b0;
     end else begin
-      done_r        <= pop && head.done && !drop_mask[head.entry];
-      done_entry_r  <= head.entry;
-      done_result_r <= head.data;
+      done_r        <= pop && head_done && !drop_mask[o_wr_req.entry];
+      done_entry_r  <= o_wr_req.entry;
+      done_result_r <= o_wr_req.data;
 
       if (o_wr_req.valid && i_wr_gnt) begin
         wrote_r[o_wr_req.entry] <= 1'b1;
@@ -765,8 +598,8 @@ module chv_permute
 
       halted_r <= 1'b0;
       if (halt_release) begin
-        halt_wait_r   <= 1'b1;
-        halt_entry_r  <= cur_r.entry;
+        halt_wait_r <= 1'b1;
+        halt_entry_r <= cur_r.entry;
         halt_wrote_r  <= !cur_r.restart && (wrote_r[cur_r.entry] ||
                                             (o_wr_req.valid && i_wr_gnt &&
                                              (o_wr_req.entry == cur_r.entry)));
@@ -787,85 +620,43 @@ module chv_permute
 
   assign o_disp_ready = (!cur_valid_r || final_load) && !halt_wait_r;
 
-  always_comb begin
-    o_evt               = '0;
-    o_evt.done          = done_r;
-    o_evt.done_entry    = done_entry_r;
-    o_evt.done_result   = done_result_r;
-    o_evt.halted        = halted_r;
-    o_evt.halted_entry  = halt_entry_r;
-    o_evt.halted_wrote  = halt_wrote_r;
-    o_evt.halted_vstart = halt_vstart_r;
-  end
+  chv_unit_events #(
+    .CHECK_VSTART(1'b0),
+    .FLUSH_EXEMPT(1'b1),
+    .READS_SLOT2 (1'b0)
+  ) u_events (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_done         (done_r),
+    .i_done_entry   (done_entry_r),
+    .i_done_result  (done_result_r),
+    .i_halted       (halted_r),
+    .i_halted_entry (halt_entry_r),
+    .i_halted_wrote (halt_wrote_r),
+    .i_halted_vstart(halt_vstart_r),
+    .o_evt          (o_evt),
+    .i_disp_valid   (i_disp_valid),
+    .i_disp_ready   (o_disp_ready),
+    .i_disp_entry   (i_disp_entry),
+    .i_disp_uop     (i_disp_uop),
+    .i_rd_limit     (i_rd_limit),
+    .i_wr_limit     (i_wr_limit),
+    .i_may_write    (i_may_write),
+    .i_flush_mask   (i_flush_mask),
+    .i_drop_mask    (drop_mask),
+    .i_rd_req       (o_rd_req),
+    .i_rd_gnt       (i_rd_gnt),
+    .i_wr_req       (o_wr_req),
+    .i_wr_gnt       (i_wr_gnt)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
 `ifndef SYNTHESIS
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_lo;
-  logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_hi;
-  logic [WIN_DEPTH-1:0][     EG_W-1:0] chk_written;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chk_lo      <= '0;
-      chk_hi      <= '0;
-      chk_written <= '0;
-    end else begin
-      if (o_wr_req.valid && i_wr_gnt) begin
-        chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])] <= 1'b1;
-      end
-      if (i_disp_valid && o_disp_ready) begin
-        chk_lo[i_disp_entry]      <= i_disp_uop.dst.lo;
-        chk_hi[i_disp_entry]      <= i_disp_uop.dst.hi;
-        chk_written[i_disp_entry] <= '0;
-      end
-    end
-  end
-
-  chv_permute_wr_may_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |-> i_may_write[o_wr_req.entry]);
-
-  chv_permute_wr_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_flush_mask[o_wr_req.entry] |->
-      ({1'b0, o_wr_req.addr} < i_wr_limit[o_wr_req.entry]));
-
-  chv_permute_wr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> (o_wr_req.addr >= chk_lo[o_wr_req.entry]) &&
-                       (o_wr_req.addr <= chk_hi[o_wr_req.entry]));
-
-  chv_permute_wr_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid |-> !chk_written[o_wr_req.entry][5'(o_wr_req.addr-chk_lo[o_wr_req.entry])]);
-
-  chv_permute_rd_vs1_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[0] && !i_flush_mask[o_rd_req.entry] |->
-      ({1'b0, o_rd_req.addr[0]} < i_rd_limit[o_rd_req.entry][OPND_VS1]));
-
-  chv_permute_rd_vs2_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && o_rd_req.slot_valid[1] && !i_flush_mask[o_rd_req.entry] |->
-      ({1'b0, o_rd_req.addr[1]} < i_rd_limit[o_rd_req.entry][OPND_VS2]));
-
-  chv_permute_rd_slot2_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid |-> !o_rd_req.slot_valid[2]);
-
-  chv_permute_rd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req.valid && !i_rd_gnt && !i_flush_mask[o_rd_req.entry] |=>
-      !o_rd_req.valid || $stable(o_rd_req));
-
-  chv_permute_wr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req.valid && !i_wr_gnt && !drop_mask[o_wr_req.entry] |=>
-      !o_wr_req.valid || $stable(o_wr_req));
-
   chv_permute_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     occupancy <= (OUT_CNT_W + 1)'(OUT_DEPTH));
@@ -875,21 +666,12 @@ module chv_permute
     halt_release |-> !(o_rd_req.valid && (o_rd_req.entry == cur_r.entry)));
 
   chv_permute_req_unblocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    req_valid_r |-> !exec_block);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> !exec_block);
 
   chv_permute_halt_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_evt.halted |-> !(o_wr_req.valid && (o_wr_req.entry == o_evt.halted_entry)));
-
-  chv_permute_done_not_halted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_evt.done && o_evt.halted && (o_evt.done_entry == o_evt.halted_entry)));
-
-  chv_permute_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(o_disp_ready) && !$isunknown(o_rd_req.valid) && !$isunknown(o_wr_req.valid) &&
-    !$isunknown(o_evt.done) && !$isunknown(o_evt.halted));
 `endif
+  // verilator coverage_on
 
 endmodule

@@ -10,13 +10,13 @@ package chv_permute_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned LANES     = 4;
-  localparam int unsigned STEP_W    = 5;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned STEP_W = 5;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned ELEM_W    = ELEM_IDX_W + 1;
-  localparam int unsigned OFFSET_W  = 10;
-  localparam int unsigned COUNT_W   = 8;
+  localparam int unsigned ELEM_W = ELEM_IDX_W + 1;
+  localparam int unsigned OFFSET_W = 10;
+  localparam int unsigned COUNT_W = 8;
 
   // ===========================================================================
   // Instruction kinds and sequencer phases
@@ -109,17 +109,6 @@ package chv_permute_pkg;
     logic [EG_W-1:0]      sword;
   } perm_step_t;
 
-  // Write-back queue entry. A no-write entry carries the scalar result.
-  typedef struct packed {
-    logic                 valid;
-    logic                 wr;
-    logic                 done;
-    logic [WIN_IDX_W-1:0] entry;
-    logic [EG_ADDR_W-1:0] addr;
-    logic [EG_W-1:0]      data;
-    logic [EG_W-1:0]      bit_en;
-  } perm_out_t;
-
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -129,7 +118,7 @@ package chv_permute_pkg;
     logic [EG_W-1:0] bits;
     bits = '0;
     for (int unsigned b = 0; b < EG_W; b++) begin
-      unique case (sew_lg)
+      case (sew_lg)
         2'd0:    bits[b] = lanes[b/8];
         2'd1:    bits[b] = lanes[b/16];
         default: bits[b] = lanes[0];
@@ -138,21 +127,12 @@ package chv_permute_pkg;
     return bits;
   endfunction
 
-  // Low SEW bits of a value copied to every lane
-  function automatic logic [EG_W-1:0] replicate(logic [EG_W-1:0] value, logic [1:0] sew_lg);
-    unique case (sew_lg)
-      2'd0:    return {4{value[7:0]}};
-      2'd1:    return {2{value[15:0]}};
-      default: return value;
-    endcase
-  endfunction
-
   // Lane j of a word, zero-extended
   function automatic logic [EG_W-1:0] lane_value(logic [EG_W-1:0] word, logic [1:0] lane,
                                                  logic [1:0] sew_lg);
-    unique case (sew_lg)
-      2'd0:    return EG_W'(word[8*lane+:8]);
-      2'd1:    return EG_W'(word[16*lane[0]+:16]);
+    case (sew_lg)
+      2'd0:    return EG_W'(word[{lane, 3'd0}+:8]);
+      2'd1:    return EG_W'(word[{lane[0], 4'd0}+:16]);
       default: return word;
     endcase
   endfunction
@@ -170,8 +150,8 @@ package chv_permute_pkg;
   function automatic logic [4:0] lowest_set(logic [EG_W-1:0] bits);
     logic [4:0] index;
     index = '0;
-    for (int b = EG_W - 1; b >= 0; b--) begin
-      if (bits[b]) index = 5'(b);
+    for (int unsigned b = EG_W; b > 0; b--) begin
+      if (bits[b-1]) index = 5'(b - 1);
     end
     return index;
   endfunction

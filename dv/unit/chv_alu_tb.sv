@@ -17,6 +17,7 @@ module chv_alu_tb;
   localparam bit          AIM_AT_READS           = 1'b0;
   localparam bit          HALT_WAITS_FOR_WRITERS = 1'b1;
 
+`define CHV_UNIT_OP alu_op_e
   `include "chv_unit_harness.svh"
 
   logic half;
@@ -31,6 +32,24 @@ module chv_alu_tb;
 
   function automatic bit get_bit(int reg_num, int idx);
     return model_vreg[reg_num][idx];
+  endfunction
+
+  // Unsigned result clipped to umax, with vxsat set by a clip
+  function automatic longint unsigned clip_unsigned(longint unsigned value, longint unsigned umax,
+                                                    inout bit vxsat);
+    if (value > umax) begin
+      vxsat = 1'b1;
+    end
+    return (value > umax) ? umax : value;
+  endfunction
+
+  // Signed result clipped to smin and smax, with vxsat set by a clip
+  function automatic longint clip_signed(longint value, longint smin, longint smax,
+                                         inout bit vxsat);
+    if (value > smax || value < smin) begin
+      vxsat = 1'b1;
+    end
+    return (value > smax) ? smax : ((value < smin) ? smin : value);
   endfunction
 
   function automatic void model_exec(uop_t uop, output bit vxsat, output logic [31:0] result,
@@ -196,10 +215,7 @@ module chv_alu_tb;
           ALU_MAX:  set_elem(vd, i, sew, (sext_val(s2, sew) > sext_val(s1, sew)) ? s2 : s1);
           ALU_SADDU: begin
             res = s2 + s1;
-            if (res > umax) begin
-              res   = umax;
-              vxsat = 1'b1;
-            end
+            res = clip_unsigned(res, umax, vxsat);
             set_elem(vd, i, sew, res);
           end
           ALU_SSUBU: begin
@@ -214,13 +230,7 @@ module chv_alu_tb;
           ALU_SADD, ALU_SSUB: begin
             sres = (op == ALU_SADD) ? sext_val(s2, sew) + sext_val(s1, sew) :
                                       sext_val(s2, sew) - sext_val(s1, sew);
-            if (sres > smax) begin
-              sres  = smax;
-              vxsat = 1'b1;
-            end else if (sres < smin) begin
-              sres  = smin;
-              vxsat = 1'b1;
-            end
+            sres = clip_signed(sres, smin, smax, vxsat);
             set_elem(vd, i, sew, trunc(sres, sew));
           end
           ALU_AADDU, ALU_ASUBU: begin
@@ -250,23 +260,14 @@ module chv_alu_tb;
             int d;
             d   = s1 % wsew;
             res = (s2 >> d) + round_inc(s2, d, uop.vxrm);
-            if (res > umax) begin
-              res   = umax;
-              vxsat = 1'b1;
-            end
+            res = clip_unsigned(res, umax, vxsat);
             set_elem(vd, i, sew, res);
           end
           ALU_NCLIP: begin
             int d;
             d    = s1 % wsew;
             sres = (sext_val(s2, wsew) >>> d) + longint'(round_inc(s2, d, uop.vxrm));
-            if (sres > smax) begin
-              sres  = smax;
-              vxsat = 1'b1;
-            end else if (sres < smin) begin
-              sres  = smin;
-              vxsat = 1'b1;
-            end
+            sres = clip_signed(sres, smin, smax, vxsat);
             set_elem(vd, i, sew, trunc(sres, sew));
           end
           ALU_WADDU, ALU_WSUBU: begin
@@ -290,25 +291,12 @@ module chv_alu_tb;
     end
   endfunction
 
-  function automatic string op_name(logic [OP_W-1:0] code);
-    alu_op_e op;
-    op = alu_op_e'(code);
-    return op.name();
-  endfunction
 
   // A halted reduction writes nothing and starts again
   function automatic bit restarts(uop_t uop);
     return alu_op_e'(uop.op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU,
                                      ALU_REDMIN, ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU,
                                      ALU_WREDSUM};
-  endfunction
-
-  function automatic int model_evl(uop_t uop);
-    return uop.vl;
-  endfunction
-
-  function automatic void check_halt(int slot, uop_t uop, int resume);
-    check_cut(slot, uop, resume);
   endfunction
 
   // ===========================================================================
@@ -372,15 +360,7 @@ module chv_alu_tb;
       uop.vxrm      = vxrm_e'($urandom_range(0, 3));
       uop.trap_free = 1'b1;
 
-      case ($urandom_range(0, 9))
-        0:       uop.vl = '0;
-        1, 2:    uop.vl = VL_W'(vlmax);
-        default: uop.vl = VL_W'($urandom_range(1, vlmax));
-      endcase
-      uop.vstart = '0;
-      if (!red && $urandom_range(0, 3) == 0) begin
-        uop.vstart = VSTART_W'($urandom_range(0, (uop.vl == 0) ? 4 : int'(uop.vl)));
-      end
+      random_vl(uop, vlmax, 2, !red);
 
       // Source kind and carry
       src1_vec = mlog || red || ($urandom_range(0, 2) != 0);
