@@ -17,7 +17,8 @@ fail() {
   exit 1
 }
 
-for file in "$final" "$drc" "$route_log" "$results/6_final.v" "$results/6_final.gds"; do
+for file in "$final" "$drc" "$route_log" "$results/6_final.v" "$results/6_final.gds" \
+            "$results/6_final.sdc" "$results/6_final.spef"; do
   [ -f "$file" ] || fail "missing $file"
 done
 
@@ -85,6 +86,42 @@ grep -q 'Design has unrouted nets' "$route_log" && fail "unrouted nets in $route
 grep -q '^Design area [0-9.]* um^2' "$route_log" || fail "route log $route_log ends before the routing check"
 
 # =============================================================================
+# Slack per corner
+# =============================================================================
+
+# The flow reports the worst of both corners. The final netlist and its
+# extracted parasitics are timed again by OpenSTA, one corner at a time.
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs() {
+  for name in AO_RVT_$1_nldm_211120.lib.gz INVBUF_RVT_$1_nldm_220122.lib.gz OA_RVT_$1_nldm_211120.lib.gz \
+              SEQ_RVT_$1_nldm_220123.lib SIMPLE_RVT_$1_nldm_211120.lib.gz; do
+    [ -f "$lib_dir/asap7sc7p5t_$name" ] || fail "missing library asap7sc7p5t_$name"
+    echo "read_liberty -corner $2 $lib_dir/asap7sc7p5t_$name"
+  done
+}
+timing=$work/corners.log
+{
+  echo "define_corners WC BC"
+  libs SS WC
+  libs FF BC
+  echo "read_verilog $results/6_final.v"
+  echo "link_design chv_top"
+  echo "read_sdc $results/6_final.sdc"
+  echo "read_spef $results/6_final.spef"
+  for corner in WC BC; do
+    for delay in max min; do
+      echo "puts \"corner $corner $delay\""
+      echo "report_checks -scenes $corner -path_delay $delay -format slack_only"
+    done
+  done
+} > "$work/corners.tcl"
+sta -exit "$work/corners.tcl" > "$timing" 2>&1 || fail "OpenSTA failed, see $timing"
+corner_slacks=$(awk '
+  /^corner (WC|BC) (max|min)$/ { key = $2 "_" $3; next }
+  key != "" && $1 == "clk"     { print key, $2; count++; key = "" }
+  END                          { if (count != 4) exit 1 }' "$timing") || fail "unparsed slack per corner in $timing"
+
+# =============================================================================
 # Verdict
 # =============================================================================
 
@@ -99,7 +136,12 @@ printf '%-22s %s\n' cap_violations "$cap_count"
 printf '%-22s %s\n' drc_violations "$drc_count"
 printf '%-22s %s\n' route_violations "$route_count"
 
+echo "$corner_slacks" | while read -r key slack; do
+  printf '%-22s %s\n' "${key}_slack_ps" "$slack"
+done
+
 status=0
+echo "$corner_slacks" | awk '$2 + 0 < 0 { exit 1 }' || { echo "negative slack at a corner"; status=1; }
 [ "$drc_count" -eq 0 ] || { echo "router DRC violations: $drc_count"; status=1; }
 [ "$route_count" -eq 0 ] || { echo "router violations at the last pass: $route_count"; status=1; }
 awk -v s="$setup_ws" 'BEGIN { exit !(s + 0 < 0) }' && { echo "negative setup slack"; status=1; }
