@@ -34,7 +34,7 @@ set_false_path -from [get_ports i_half_req]
 
 # The reset reaches every register and is buffered only at placement, so
 # synthesis, whose script sets before_placement, takes its net as ideal. Its
-# paths stay timed, which keeps the reset gates next to the data pins.
+# paths stay timed, so synthesis keeps them short.
 if {[info exists ::before_placement]} {
   set_ideal_network [get_ports i_rst_n]
 }
