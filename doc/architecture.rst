@@ -388,7 +388,10 @@ fused multiply-add and a two-stage side path for compares, min and max, sign inj
 is the canonical NaN 0x7E00, and tininess is detected after rounding. The flags of each EG ride on its register
 write. Multiply-adds read the accumulator EG one step ahead, and a multiply-add with a scalar operand reads its first
 accumulator EG together with its first step. The reductions run in lane 0 at both widths, in the
-fixed orders of the table below, so that their results do not depend on the width.
+fixed orders of the table below, so that their results do not depend on the width. A sum reduction without an
+active element performs no addition, so it writes vs1[0] unchanged, a NaN included, and sets no flag, as RVV 1.0
+defines for ``vfredosum`` and ``vfredusum``. ``vfredmin`` and ``vfredmax`` apply the minimum or maximum to vs1[0]
+even then, so a NaN vs1[0] is written as the canonical NaN.
 
 =================  ================================================================================================
 Reduction          Order
