@@ -303,12 +303,14 @@ at an active element that is misaligned or whose check fails, so at most the two
 checked when the walker traps.
 
 An access that is checked element by element is trap-free once every active element has passed its check and no
-answer is outstanding, which is a few cycles before the walker steps its last elements. The check pipeline then
-starts on the next access if that is a strided or indexed access waiting in the address stage, while the walker
-drains the queue. Its elements follow in the queue, and the access is handed to the walker when the current one
-releases the streaming slot. A read of the next access's index EGs is held in a cycle in which the walker reads
-store data, because a read bundle carries one entry. If the next access leaves the address stage in any other way,
-what the pipeline has prepared for it is discarded when the current access releases the slot.
+answer is outstanding, which is a few cycles before the walker steps its last elements. Once the last element of the
+streaming access is issued, the check pipeline starts on the next access if that is a strided or indexed access
+waiting in the address stage, while the walker drains the queue. A failing answer of either access is kept with that
+access. The elements of the next access follow in the queue, and the access is handed to the walker, without an idle
+cycle, when the current one releases the streaming slot. A read of the next access's index EGs is held in a cycle in
+which the walker reads store data, because a read bundle carries one entry. If the next access leaves the address
+stage in any other way, what the pipeline has prepared for it is discarded when the current access releases the
+slot.
 
 Back-to-back element accesses are also limited by the commit rule, because a load or store sends no request before
 it may write. The timing of the checks and the element rates are listed in the table below, with every grant in the
