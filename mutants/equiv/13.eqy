@@ -21,10 +21,16 @@ gold-match i_*
 gold-match o_*
 gold-match *_r
 gold-match *u_store
+gold-match *u_ram.i_rd_en
+gold-match *u_ram.i_rd_addr
 
-# One partition for each bus
+# One partition for each bus, and one for the read ports of all banks
 [collect *]
 group o_rd_data
+group o_rd_gnt
+group o_wr_gnt
+group *u_ram.i_rd_en
+group *u_ram.i_rd_addr
 group o_v0
 group v0_r
 group route_bank_r
