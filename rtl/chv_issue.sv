@@ -761,40 +761,11 @@ module chv_issue
   // verilator coverage_off
   // verilog_format: off
 `ifndef SYNTHESIS
-  localparam int unsigned ORDER_W = 16;
-
-  logic [ORDER_W-1:0]     accept_order_r;
-  logic [ORDER_W-1:0]     slot_order_r [RQ_DEPTH];
-  logic [ORDER_W-1:0]     last_report_r;
-  logic                   reported_r;
-  logic [ORDER_W-1:0]     report_distance;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      accept_order_r <= '0;
-      reported_r     <= 1'b0;
-    end else begin
-      if (accept) begin
-        accept_order_r                        <= accept_order_r + 1'b1;
-        slot_order_r[tail_r[RQ_IDX_W-1:0]]    <= accept_order_r;
-      end
-      if (report_fire) begin
-        last_report_r <= slot_order_r[head_slot];
-        reported_r    <= 1'b1;
-      end
-    end
-  end
-
-  assign report_distance = slot_order_r[head_slot] - last_report_r;
-
   chv_issue_ready_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_issue_ready && !o_report_valid && !o_alloc_valid && !o_flush);
 
   chv_issue_d_has_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     d_valid_r |-> !rq_empty);
-
-  chv_issue_report_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    report_fire && reported_r |-> report_distance != '0 && !report_distance[ORDER_W-1]);
 
   chv_issue_one_report_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({commit_vec, trap_report, serial_report,

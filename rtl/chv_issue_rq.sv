@@ -160,6 +160,33 @@ module chv_issue_rq
   // verilator coverage_off
   // verilog_format: off
 `ifndef SYNTHESIS
+  // Order of acceptance, for the report order check
+  localparam int unsigned ORDER_W = 16;
+
+  logic [ORDER_W-1:0]     accept_order_r;
+  logic [ORDER_W-1:0]     slot_order_r [RQ_DEPTH];
+  logic [ORDER_W-1:0]     last_report_r;
+  logic                   reported_r;
+  logic [ORDER_W-1:0]     report_distance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accept_order_r <= '0;
+      reported_r     <= 1'b0;
+    end else begin
+      if (i_accept) begin
+        accept_order_r                     <= accept_order_r + 1'b1;
+        slot_order_r[tail_r[RQ_IDX_W-1:0]] <= accept_order_r;
+      end
+      if (i_report) begin
+        last_report_r <= slot_order_r[head_slot];
+        reported_r    <= 1'b1;
+      end
+    end
+  end
+
+  assign report_distance = slot_order_r[head_slot] - last_report_r;
+
   rq_ptr_t                count;
 
   assign count = tail_r - head_r;
@@ -172,6 +199,9 @@ module chv_issue_rq
 
   chv_issue_rq_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     count <= rq_ptr_t'(RQ_DEPTH) && (resolve_r - head_r) <= count);
+
+  chv_issue_report_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_report && reported_r |-> report_distance != '0 && !report_distance[ORDER_W-1]);
 `endif
   // verilog_format: on
   // verilator coverage_on
