@@ -475,7 +475,6 @@ module chv_alu_tb;
   // Run
   // ===========================================================================
 
-  // Register contents, with v0 biased to mixed masks
   function automatic logic [31:0] start_word(int reg_num);
     return $urandom();
   endfunction
