@@ -41,13 +41,18 @@ lint-verilator:
 #                      kept so that other geometries elaborate
 #   case-enum-explicit decoders over wide enumerations name the values they handle and leave
 #                      the others to a default
-SLANG_WAIVED := -Wno-unused -Wno-useless-cast -Wno-case-enum-explicit
+#   empty-output-connection
+#                      outputs of a shared module that an instance does not need are left
+#                      open by name, as waived for Verilator in chv.vlt
+SLANG_WAIVED := -Wno-unused -Wno-useless-cast -Wno-case-enum-explicit -Wno-empty-output-connection
 
 lint-slang:
 	$(call check,lint-slang,slang --top $(TOP) --error-limit 50 -Weverything $(SLANG_WAIVED) -F $(RTL_LIST))
 
 # Formatting by Verible with the settings in .verible-format. The check lists
-# every file of the RTL list that the formatter would change.
+# every file of the RTL list that the formatter would change. Assertion
+# sections are bracketed by verilog_format: off and on, because the formatter
+# breaks property expressions apart at their calls.
 FORMAT_FLAGS := .verible-format
 RTL_FILES     = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(shell cat $(RTL_LIST))))
 
@@ -136,7 +141,7 @@ MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_mul_pkg.sv chv
 test-unit-mul:
 	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) +incdir+dv/unit dv/unit/chv_mul_tb.sv))
 
-FPU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fpu_pkg.sv chv_fma16.sv chv_fpu_cmp.sv chv_fpu_cvt.sv \
+FPU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fpu_pkg.sv chv_fpu_out.sv chv_fma16.sv chv_fpu_cmp.sv chv_fpu_cvt.sv \
              chv_fpu_red.sv chv_fpu_wb.sv chv_fpu_opnd.sv chv_fpu.sv)
 FPU_VECTORS := $(BUILD)/unit/fp16_vectors.txt
 

@@ -132,7 +132,10 @@ class chv_rand_prog;
     illegal_percent = 0;
     spike           = $test$plusargs("GEN_SPIKE");
     arith_vstart    = !spike;
-    mul_percent     = 15;
+
+    // Multiply and divide are compared against the reference simulator only
+    // in +GEN_SPIKE programs, which therefore draw them twice as often
+    mul_percent     = spike ? 30 : 15;
     fp_percent      = 15;
     perm_percent    = 10;
     modes_percent   = 30;
@@ -344,14 +347,16 @@ class chv_rand_prog;
   endfunction
 
   // The handler steps over a trapping instruction, so illegal ones only cost a
-  // trap. mtvec is formed with auipc to keep the code position independent.
+  // trap. It clears vstart, which a memory fault leaves at the faulting
+  // element, so that the next instruction starts at element 0. mtvec is formed
+  // with auipc to keep the code position independent.
   protected function void prologue();
     emit(enc_jal(0, 24));
     emit(enc_csr(3'b010, REG_TRAP, 12'h341, 0));
     emit(enc_addi(REG_TRAP, REG_TRAP, 4));
     emit(enc_csr(3'b001, 0, 12'h341, REG_TRAP));
+    emit(enc_csr(3'b101, 0, 12'h008, 0));
     emit(32'h3020_0073);
-    emit(enc_addi(0, 0, 0));
     emit(enc_auipc(REG_TRAP, 0));
     emit(enc_addi(REG_TRAP, REG_TRAP, -20));
     emit(enc_csr(3'b001, 0, 12'h305, REG_TRAP));
@@ -999,7 +1004,11 @@ class chv_rand_prog;
     if (fault_percent + trim_percent + bus_err_percent > 0) begin
       pick = $urandom_range(99);
       if (pick < fault_percent) begin
-        kind = $urandom_range(FAULT_MISALIGN, FAULT_DENY_ALL);
+        // Half of the faults of wider elements are misaligned bases, because
+        // an element of one byte cannot be misaligned
+        kind = $urandom_range(3);
+        if (kind == 3) kind = (word[14:12] == 3'b000) ? FAULT_DENY_ALL : FAULT_MISALIGN;
+        else if (kind == 2 && word[14:12] == 3'b000) kind = FAULT_DENY_INSIDE;
       end else if (pick < fault_percent + trim_percent && fault_first) begin
         kind = FAULT_TRIM;
       end else if (pick >= fault_percent + trim_percent && pick < fault_percent + trim_percent + bus_err_percent) begin
