@@ -10,8 +10,6 @@ COV_BUILD   := $(BUILD)/coverage
 COV_DATA    := $(COV_BUILD)/data
 COV_LOGS    := $(COV_BUILD)/logs
 COV_MERGED  := $(COV_BUILD)/merged.dat
-COV_WAIVERS := dv/coverage_waivers.txt
-COV_REPORT  := python3 dv/coverage_report.py
 COV_VERDICT := python3 dv/coverage_verdict.py
 COV_INFO    := $(COV_BUILD)/all.info
 COV_RTL     := $(COV_BUILD)/rtl.info
@@ -20,7 +18,8 @@ COV_GOAL    ?= 90
 COV_JOBS    ?= 8
 
 # Line coverage gives a point per procedural block and per decision arm
-# (if, else, case item, ?:), which the report counts as lines and branches
+# (if, else, case item, ?:), which lcov reads as lines and branches, and user
+# coverage the covergroup bins
 COV_OPTIONS := --coverage-line --coverage-user
 
 # =============================================================================
@@ -36,16 +35,24 @@ COV_TOP_TESTS   := $(filter-out %_random_state,$(TOP_TESTS)) \
 
 COV_ARGS_cov_trap_ctrl := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f
 
-# Random programs, legal, with illegal arithmetic and with stops
-COV_GEN_SEEDS      ?= $(shell seq 1 40)
-COV_GEN_TRAP_SEEDS ?= $(shell seq 41 60)
-COV_GEN_STOP_SEEDS ?= $(shell seq 61 68)
-COV_GEN_PMP_SEEDS  ?= $(shell seq 69 84)
-COV_GEN_ARGS       := $(TOP_ARGS) +HALF=2
+# Random programs, legal, with illegal arithmetic, with stops, with PMP deny
+# regions, with repaired faults and with resets
+COV_GEN_SEEDS       ?= $(shell seq 1 40)
+COV_GEN_TRAP_SEEDS  ?= $(shell seq 41 60)
+COV_GEN_STOP_SEEDS  ?= $(shell seq 61 68)
+COV_GEN_PMP_SEEDS   ?= $(shell seq 69 84)
+COV_GEN_FAULT_SEEDS ?= $(shell seq 85 108)
+COV_GEN_RESET_SEEDS ?= $(shell seq 109 116)
+COV_GEN_ARGS        := $(TOP_ARGS) +HALF=2
 
 # Two PMP deny regions in the data that random accesses mostly touch, so that
 # access faults come in every access mode, at the first and at later elements
-COV_GEN_PMP_ARGS   := +PMP_DENY0_LO=8040 +PMP_DENY0_HI=80bf +PMP_DENY1_LO=8300 +PMP_DENY1_HI=83ff +GEN_MODES=60
+COV_GEN_PMP_ARGS    := +PMP_DENY0_LO=8040 +PMP_DENY0_HI=80bf +PMP_DENY1_LO=8300 +PMP_DENY1_HI=83ff +GEN_MODES=60
+
+# Repaired memory faults and misaligned bases in every access mode, and
+# resets in mid-traffic with stops
+COV_GEN_FAULT_ARGS  := +GEN_FAULTS=20 +GEN_TRIMS=10 +GEN_MODES=60
+COV_GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
 
 # Unit testbenches, each on a few seeds of its random stimulus
 COV_UNITS      := vrf lsu alu sequencer mul fpu permute
@@ -53,13 +60,6 @@ COV_UNIT_SEEDS ?= 1 2 3 4
 COV_FP16_VECTORS := $(COV_BUILD)/fp16_vectors.txt
 
 COV_UNIT_ARGS_fpu := +VECTORS=$(COV_FP16_VECTORS)
-
-# Cover points of the test plan, as the meter prints them with spaces
-# written as underscores
-COV_POINTS := zero-delay_resolves resolve-and-ack kills kills-with-store first-cycle_issues resets \
-              zero-delay two-outstanding error_responses PMP_checks denied scalar_loads_held \
-              scalar_stores_held width_changes traps_illegal load-misaligned load-fault \
-              store-misaligned store-fault
 
 # =============================================================================
 # Builds
@@ -127,6 +127,12 @@ $(foreach s,$(COV_GEN_STOP_SEEDS),$(eval $(call COV_RUN,top-random-stop-$(s),$(C
 $(foreach s,$(COV_GEN_PMP_SEEDS),$(eval $(call COV_RUN,top-random-pmp-$(s),$(COV_TOP_BIN),\
   +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) $(COV_GEN_PMP_ARGS),$(COV_TOP_PASS))))
 
+$(foreach s,$(COV_GEN_FAULT_SEEDS),$(eval $(call COV_RUN,top-random-fault-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) $(COV_GEN_FAULT_ARGS),$(COV_TOP_PASS))))
+
+$(foreach s,$(COV_GEN_RESET_SEEDS),$(eval $(call COV_RUN,top-random-reset-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) $(COV_GEN_RESET_ARGS),$(COV_TOP_PASS))))
+
 $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(eval $(call COV_RUN,unit-$(u)-$(s),\
   $(COV_BUILD)/unit_$(u)/tb,+verilator+seed+$(s) $(COV_UNIT_ARGS_$(u)),$(COV_UNIT_PASS),\
   $(if $(COV_UNIT_ARGS_$(u)),$(COV_FP16_VECTORS))))))
@@ -136,6 +142,8 @@ COV_STATUS := $(foreach t,$(COV_TOP_TESTS),$(foreach s,$(COV_TOP_SEEDS),$(COV_LO
               $(foreach s,$(COV_GEN_TRAP_SEEDS),$(COV_LOGS)/top-random-trap-$(s).status) \
               $(foreach s,$(COV_GEN_STOP_SEEDS),$(COV_LOGS)/top-random-stop-$(s).status) \
               $(foreach s,$(COV_GEN_PMP_SEEDS),$(COV_LOGS)/top-random-pmp-$(s).status) \
+              $(foreach s,$(COV_GEN_FAULT_SEEDS),$(COV_LOGS)/top-random-fault-$(s).status) \
+              $(foreach s,$(COV_GEN_RESET_SEEDS),$(COV_LOGS)/top-random-reset-$(s).status) \
               $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(COV_LOGS)/unit-$(u)-$(s).status))
 
 # =============================================================================
@@ -151,9 +159,6 @@ coverage:
 
 coverage-runs: $(COV_STATUS)
 
-# Line and branch totals held to the goal come from the waiver script until
-# the RTL carries its coverage pragmas. The lcov totals are printed beside
-# them, and every cover bin must be hit.
 coverage-report:
 	@for status in $(COV_LOGS)/*.status; do \
 	  if [ "$$(cat $$status)" != pass ]; then echo "run did not pass: $$(basename $$status .status)"; fi; \
@@ -166,13 +171,9 @@ coverage-report:
 	   $(COV_LCOV) --summary $(COV_RTL) > $(COV_BUILD)/summary.txt 2>&1 && \
 	   verilator_coverage --filter-type covergroup --report hier $(COV_MERGED) > $(COV_BUILD)/bins.txt; \
 	 } > $(COV_BUILD)/lcov.log 2>&1 || { tail -n 20 $(COV_BUILD)/lcov.log; echo "FAIL coverage"; exit 1; }
-	@$(COV_REPORT) --data $(COV_MERGED) --rtl $(dir $(RTL_LIST)) --waivers $(COV_WAIVERS) --goal $(COV_GOAL) \
-	  --missed $(COV_BUILD)/missed.txt $(addprefix --point ,$(COV_POINTS)) $(COV_LOGS)/top-*.log \
-	  > $(COV_BUILD)/report.txt; \
-	status=$$?; cat $(COV_BUILD)/report.txt; \
-	$(COV_VERDICT) --summary $(COV_BUILD)/summary.txt --bins $(COV_BUILD)/bins.txt --goal $(COV_GOAL) \
-	  --missed $(COV_BUILD)/missed-bins.txt --figures-only --name cover-bins || status=1; \
-	exit $$status
+	@cat $(COV_BUILD)/files.txt
+	@$(COV_VERDICT) --summary $(COV_BUILD)/summary.txt --bins $(COV_BUILD)/bins.txt --goal $(COV_GOAL) \
+	  --missed $(COV_BUILD)/missed-bins.txt
 
 # Annotated sources with the count of every point, for finding the gaps
 coverage-annotate:
