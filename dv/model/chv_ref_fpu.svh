@@ -138,6 +138,7 @@ function void chv_ref_model::run_float_reduce(inout bit [4:0] flags);
   bit [15:0] accumulator;
   bit [15:0] partial[8];
   bit        filled[8];
+  bit        any_active = 1'b0;
   int        width;
 
   if (vl == 0) return;
@@ -150,6 +151,7 @@ function void chv_ref_model::run_float_reduce(inout bit [4:0] flags);
   for (int i = 0; i < int'(vl); i++) begin
     bit [15:0] element;
     if (!source_active(i)) continue;
+    any_active = 1'b1;
     element = 16'(source_element(vs2, i, 16));
     case (dec.op)
       OP_FREDOSUM: accumulator = chv_ref_fp16::add(accumulator, element, rm, flags);
@@ -174,8 +176,10 @@ function void chv_ref_model::run_float_reduce(inout bit [4:0] flags);
     if (filled[0]) accumulator = chv_ref_fp16::add(accumulator, partial[0], rm, flags);
   end
 
-  // The unit writes every NaN result as the canonical NaN, also a NaN vs1[0]
-  // that passes through a reduction without an active element
-  if (chv_ref_fp16::is_nan(accumulator)) accumulator = chv_ref_fp16::CANONICAL_NAN;
+  // Without an active element a sum does no addition and writes vs1[0]
+  // unchanged, whereas min and max still apply to vs1[0], so that a NaN comes
+  // out canonical and a signaling one raises NV
+  if (!any_active && dec.op == OP_FREDMIN) accumulator = chv_ref_fp16::min(accumulator, accumulator, flags);
+  if (!any_active && dec.op == OP_FREDMAX) accumulator = chv_ref_fp16::max(accumulator, accumulator, flags);
   set_element(vd, 0, 16, 32'(accumulator));
 endfunction
