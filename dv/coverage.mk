@@ -43,6 +43,7 @@ COV_GEN_STOP_SEEDS  ?= $(shell seq 61 68)
 COV_GEN_PMP_SEEDS   ?= $(shell seq 69 84)
 COV_GEN_FAULT_SEEDS ?= $(shell seq 85 108)
 COV_GEN_RESET_SEEDS ?= $(shell seq 109 116)
+COV_GEN_MODE_SEEDS  ?= $(shell seq 200 215)
 COV_GEN_ARGS        := $(TOP_ARGS) +HALF=2
 
 # Two PMP deny regions in the data that random accesses mostly touch, so that
@@ -52,6 +53,10 @@ COV_GEN_PMP_ARGS    := +PMP_DENY0_LO=8040 +PMP_DENY0_HI=80bf +PMP_DENY1_LO=8300 
 # Repaired memory faults and misaligned bases in every access mode, and
 # resets in mid-traffic with stops
 COV_GEN_FAULT_ARGS  := +GEN_FAULTS=20 +GEN_TRIMS=10 +GEN_MODES=60
+
+# Half the memory instructions with a fault and nearly all of them strided or
+# indexed, for a misaligned indexed store whose leading elements are masked off
+COV_GEN_MODE_ARGS   := +GEN_FAULTS=50 +GEN_MODES=90
 COV_GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
 
 # Unit testbenches, each on a few seeds of its random stimulus
@@ -133,6 +138,9 @@ $(foreach s,$(COV_GEN_FAULT_SEEDS),$(eval $(call COV_RUN,top-random-fault-$(s),$
 $(foreach s,$(COV_GEN_RESET_SEEDS),$(eval $(call COV_RUN,top-random-reset-$(s),$(COV_TOP_BIN),\
   +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) $(COV_GEN_RESET_ARGS),$(COV_TOP_PASS))))
 
+$(foreach s,$(COV_GEN_MODE_SEEDS),$(eval $(call COV_RUN,top-random-mode-$(s),$(COV_TOP_BIN),\
+  +verilator+seed+$(s) $(COV_GEN_ARGS) +GEN_SEED=$(s) $(COV_GEN_MODE_ARGS),$(COV_TOP_PASS))))
+
 $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(eval $(call COV_RUN,unit-$(u)-$(s),\
   $(COV_BUILD)/unit_$(u)/tb,+verilator+seed+$(s) $(COV_UNIT_ARGS_$(u)),$(COV_UNIT_PASS),\
   $(if $(COV_UNIT_ARGS_$(u)),$(COV_FP16_VECTORS))))))
@@ -144,6 +152,7 @@ COV_STATUS := $(foreach t,$(COV_TOP_TESTS),$(foreach s,$(COV_TOP_SEEDS),$(COV_LO
               $(foreach s,$(COV_GEN_PMP_SEEDS),$(COV_LOGS)/top-random-pmp-$(s).status) \
               $(foreach s,$(COV_GEN_FAULT_SEEDS),$(COV_LOGS)/top-random-fault-$(s).status) \
               $(foreach s,$(COV_GEN_RESET_SEEDS),$(COV_LOGS)/top-random-reset-$(s).status) \
+              $(foreach s,$(COV_GEN_MODE_SEEDS),$(COV_LOGS)/top-random-mode-$(s).status) \
               $(foreach u,$(COV_UNITS),$(foreach s,$(COV_UNIT_SEEDS),$(COV_LOGS)/unit-$(u)-$(s).status))
 
 # =============================================================================
