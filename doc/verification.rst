@@ -661,7 +661,8 @@ assertion section (``ifndef SYNTHESIS``) is bracketed this way.
 
 The target fails below 90 % of lines or of branches, when a report is missing or cannot be read, and when a cover
 bin of section 5 was never hit. A run that does not pass still gives its coverage up to its failure and is named
-in the report.
+in the report. The missed bins are written to ``build/coverage/missed-bins.txt``. Verilator 5.052 places the counter of an arm that ends in ``return`` after the return, so such arms count as
+missed although they run.
 
 The figures measured on the current design by ``make coverage`` are listed in the table below.
 
@@ -671,10 +672,8 @@ Figure             Result
 Lines              98.9 % (4963 of 5018)
 Branches           98.0 % (10451 of 10668)
 Cover bins         210 of 210 hit
-Runs               199 of 234 pass; the others stop on known failures or on faults that are being triaged
-=================  ========================================================================================== The missed bins are written to ``build/coverage/missed-bins.txt``.
-Verilator 5.052 places the counter of an arm that ends in ``return`` after the return, so such arms count as
-missed although they run.
+Runs               199 of 234 pass, and the others stop on known failures or on faults under triage
+=================  ==========================================================================================
 
 10. Mutation testing
 ====================
