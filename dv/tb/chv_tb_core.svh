@@ -431,7 +431,7 @@ class chv_tb_core;
     // settled window
     if (stop_state == STOP_WAIT && oldest.wrong_path) return 0;
     kill = oldest.wrong_path ||
-           (phase == PHASE_RUN && stop_state != STOP_WAIT && !oldest.synthetic &&
+           (phase == PHASE_RUN && stop_state != STOP_WAIT && !oldest.synthetic && !stop_rises(cycle) &&
             cfg.kill_percent > 0 && $urandom_range(99) < cfg.kill_percent);
     vif.resolve_valid = 1;
     vif.resolve_tag   = oldest.tag;
@@ -496,6 +496,12 @@ class chv_tb_core;
       if (stop_due_pc != NO_PC) stop_hint_used[stop_due_pc] = 1;
     end
     vif.stop_req = stop_state == STOP_WAIT;
+  endfunction
+
+  // The request goes up in this cycle, and +STOP_KILL=0 keeps a random kill
+  // out of it
+  function bit stop_rises(int cycle);
+    return !cfg.stop_kill && stop_state == STOP_IDLE && phase == PHASE_RUN && stop_due >= 0 && cycle >= stop_due;
   endfunction
 
   function void arm_stop(int cycle);
@@ -568,7 +574,8 @@ class chv_tb_core;
 
     stop_state = STOP_IDLE;
     if (cfg.stop_check || trap_pending) begin
-      build_state_check(restart ? vif.stop_vstart : 7'(scoreboard.model.vstart));
+      build_state_check(restart ? vif.stop_vstart : (trap_pending && skips(trap_cause)) ? 7'd0 :
+                        7'(scoreboard.model.vstart));
       stop_state = STOP_CHECK;
     end
   endfunction
@@ -921,7 +928,7 @@ class chv_tb_core;
     trap_cause   = vif.report_cause;
     trap_tval    = vif.report_tval;
     if (stop_state == STOP_IDLE) begin
-      build_state_check(vif.report_vstart);
+      build_state_check(skips(trap_cause) ? 7'd0 : vif.report_vstart);
       stop_state = STOP_CHECK;
     end
   endfunction
@@ -954,6 +961,12 @@ class chv_tb_core;
     pc = trap_entry.pc + 4;
   endfunction
 
+  // The core model's handler steps over an illegal instruction and, like the
+  // program's handler, clears vstart, which the check writes last
+  function bit skips(bit [3:0] cause);
+    return cfg.tb_handler && cause == 4'(CAUSE_ILLEGAL);
+  endfunction
+
   function bit repair(entry_t entry, bit [3:0] cause, bit [31:0] tval);
     if (cause == 4'(CAUSE_LOAD_MISALIGN) || cause == 4'(CAUSE_STORE_MISALIGN)) begin
       if (entry.pc != misalign_pc) return 0;
@@ -982,7 +995,10 @@ class chv_tb_core;
   endfunction
 
   function void set_deny(bit [31:0] lo, bit [31:0] hi);
-    if (deny_slot < 0) return;
+    if (deny_slot < 0) begin
+      fail("a fault hint needs a PMP deny region, and both are taken by plusargs");
+      return;
+    end
     deny_active                  = 1;
     deny_lo                      = lo;
     deny_hi                      = hi;
