@@ -37,6 +37,8 @@ def read_bins(path):
     name = None
     with open(path, encoding="utf-8", errors="replace") as handle:
         for text in handle:
+            if text.startswith("Design Unit"):
+                break
             match = HIER_RATE.match(text)
             if match and name is not None:
                 rates[name] = (int(match.group(1)), int(match.group(2)))
@@ -68,12 +70,16 @@ def main():
     args = parser.parse_args()
 
     failed = False
-    figures = read_summary(args.summary)
+    try:
+        figures = read_summary(args.summary)
+        bins = read_bins(args.bins)
+    except OSError as error:
+        print(f"FAIL coverage (cannot read a report: {error})")
+        return 1
     for kind in ("lines", "branches"):
         if kind not in figures or figures[kind][1] == 0:
             print(f"no {kind} figure in {args.summary}")
             failed = True
-    bins = read_bins(args.bins)
     if not bins:
         print(f"no cover bins in {args.bins}")
         failed = True
