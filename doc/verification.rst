@@ -357,7 +357,7 @@ Run                      Seeds                            Program and settings
 ``random-trim-N``        501 to 506                       Every fault-only-first load trimmed
                          (``GEN_TRIM_SEEDS``)             (``GEN_TRIMS=100``), 5 % of the accesses with an error
                                                           response, 5 % illegal arithmetic
-``random-reset-N``       201 to 220                       The fault programs with six random resets and stops
+``random-reset-N``       201 to 224                       The fault programs with six random resets and stops
                          (``GEN_RESET_SEEDS``)            (``RESETS=6``, ``STOP_PCT=4``), whose final memory
                                                           must equal that of ``random-nofault-N``
 ``random-reset-trim-N``  ``GEN_RESET_SEEDS``              The trim programs with six random resets and stops
@@ -433,15 +433,17 @@ The totals measured on the current design are listed in the table below.
 ====================  ========================================================================================
 Total                 ``make test-random``
 ====================  ========================================================================================
-Traps                 6,372: illegal 3,565, load-misaligned 379, load-fault 1,518, store-misaligned 147,
-                      store-fault 763
+Traps                 6,616: illegal 3,760, load-misaligned 388, load-fault 1,548, store-misaligned 148,
+                      store-fault 772
 Stops                 2,866 with one-cycle grants, worst latency 20 cycles
-Resets in traffic     240: store outstanding 65, load outstanding 50, stop 55, width switch 61, fault-only-first
-                      trim 12
-Compared              152,888 program instructions
-Runs                  237, of which 208 pass and 29 are known failures. 25.7 minutes of wall-clock time on a
-                      shared 8-core machine at a load average near 290, and 21 minutes of processor time. On 8
-                      free cores that would be about 3 minutes, which was not measured.
+Resets in traffic     288: store outstanding 83, load outstanding 55, stop 65, width switch 73, fault-only-first
+                      trim 15
+Compared              165,606 program instructions
+Runs                  249, of which 215 pass and 34 are known failures. The runs took 22 minutes of processor
+                      time in all. Most of them ran at once on a shared 8-core machine at a load average near
+                      290, in 25.7 minutes of wall-clock time, and the last 12 (reset seeds 221 to 224) in a
+                      second call. On 8 free cores the whole set would take about 3 minutes, which was not
+                      measured.
 ====================  ========================================================================================
 
 3.2 Reference-simulator comparison
@@ -565,7 +567,7 @@ Entries                                            Reason
 =================================================  ===============================================================
 ``random-fault-stop-N``, ``random-lossy-stop-N``   A kill in the cycle in which ``i_stop_req`` rises, and stop
                                                    done restarts the killed instruction
-``random-reset-210``, ``random-reset-217``         Stop done with restart while nothing is unacknowledged, the
+``random-reset-210``, ``-217``, ``-223``           Stop done with restart while nothing is unacknowledged, the
                                                    same symptom
 ``random-reset-203``                               The multiplier's assertion ``chv_mul_half_upper_held`` fires
                                                    in the cycle after a one-cycle reset

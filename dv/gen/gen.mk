@@ -33,7 +33,7 @@ GEN_STOP_SEEDS    ?= $(call gen_seeds,1,8) 12 36 53 130
 GEN_LATENCY_SEEDS ?= $(call gen_seeds,41,6)
 GEN_FAULT_SEEDS   ?= $(call gen_seeds,401,10)
 GEN_TRIM_SEEDS    ?= $(call gen_seeds,501,6)
-GEN_RESET_SEEDS   ?= $(call gen_seeds,201,20)
+GEN_RESET_SEEDS   ?= $(call gen_seeds,201,24)
 
 GEN_SEEDS         := $(sort $(GEN_SEEDS))
 GEN_ILLEGAL_SEEDS := $(sort $(GEN_ILLEGAL_SEEDS))
