@@ -17,21 +17,24 @@ SCRATCH = "build/mutants"
 # =============================================================================
 
 UNITS = {
-    "decode": (["rtl/chv_decode.sv", "rtl/chv_decode_table.sv"], 3, 2, "test-top-illegal_random_state"),
-    "issue":  (["rtl/chv_issue.sv"], 4, 2, "test-top-add_basic_random_state"),
-    "seq":    (["rtl/chv_sequencer.sv"], 4, 2, "test-unit-seq"),
+    "decode": (["rtl/chv_decode.sv", "rtl/chv_decode_table.sv", "rtl/chv_decode_rows.sv",
+                "rtl/chv_decode_pkg.sv"], 3, 2, "test-top-illegal_random_state"),
+    "issue":  (["rtl/chv_issue.sv", "rtl/chv_issue_csr.sv", "rtl/chv_issue_rq.sv"], 4, 2,
+               "test-top-add_basic_random_state"),
+    "seq":    (["rtl/chv_sequencer.sv", "rtl/chv_seq_work.sv", "rtl/chv_seq_halt.sv"], 4, 2, "test-unit-seq"),
     "vrf":    (["rtl/chv_vrf.sv", "rtl/chv_vrf_bank.sv", "rtl/chv_ram_2r1w.sv"], 2, 1, "test-unit-vrf"),
-    "lsu":    (["rtl/chv_lsu.sv", "rtl/chv_lsu_addr.sv", "rtl/chv_lsu_data.sv", "rtl/chv_fifo.sv"], 4, 2,
-               "test-unit-lsu"),
+    "lsu":    (["rtl/chv_lsu.sv", "rtl/chv_lsu_addr.sv", "rtl/chv_lsu_data.sv", "rtl/chv_fifo.sv",
+               "rtl/chv_lsu_check.sv", "rtl/chv_lsu_queue.sv"], 4, 2, "test-unit-lsu"),
     "alu":    (["rtl/chv_alu.sv", "rtl/chv_alu_pkg.sv", "rtl/chv_alu_slice.sv", "rtl/chv_alu_shift.sv",
-               "rtl/chv_alu_red.sv"], 4, 2, "test-unit-alu"),
+               "rtl/chv_alu_red.sv", "rtl/chv_write_queue.sv", "rtl/chv_unit_events.sv"], 4, 2, "test-unit-alu"),
     "mul":    (["rtl/chv_mul.sv", "rtl/chv_mul_pkg.sv", "rtl/chv_mul_slice.sv", "rtl/chv_mul_acc.sv",
                "rtl/chv_mul_round.sv", "rtl/chv_mul_beat.sv", "rtl/chv_mul_queue.sv", "rtl/chv_div.sv"], 3, 1,
                "test-unit-mul"),
     "fpu":    (["rtl/chv_fpu.sv", "rtl/chv_fpu_pkg.sv", "rtl/chv_fpu_cmp.sv", "rtl/chv_fpu_cvt.sv",
-               "rtl/chv_fpu_red.sv", "rtl/chv_fma16.sv"], 3, 1, "test-unit-fpu"),
+               "rtl/chv_fpu_red.sv", "rtl/chv_fma16.sv", "rtl/chv_fpu_opnd.sv", "rtl/chv_fpu_out.sv"], 3, 1,
+               "test-unit-fpu"),
     "perm":   (["rtl/chv_permute.sv", "rtl/chv_permute_pkg.sv", "rtl/chv_permute_exec.sv",
-               "rtl/chv_trap_ctrl.sv"], 3, 2, "test-unit-perm"),
+               "rtl/chv_permute_decode.sv", "rtl/chv_trap_ctrl.sv"], 3, 2, "test-unit-perm"),
 }
 
 # =============================================================================
