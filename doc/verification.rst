@@ -568,17 +568,8 @@ run. At present it holds the groups of entries listed in the table below.
 =================================================  ===============================================================
 Entries                                            Reason
 =================================================  ===============================================================
-``random-fault-stop-N``, ``random-lossy-stop-N``   A kill in the cycle in which ``i_stop_req`` rises, and stop
-                                                   done restarts the killed instruction
-``random-reset-210``, ``random-reset-217``         Stop done with restart while nothing is unacknowledged, the
-                                                   same symptom
-``random-reset-203``                               The multiplier's assertion ``chv_mul_half_upper_held`` fires
-                                                   in the cycle after a one-cycle reset
 ``indexed_stream``, ``strided_stream``             Element figure below 0.9 per cycle
 ``gemm_fwd``, ``gemm_bwd``                         FMA figure below 1.6 per cycle
-``fof_trim``, ``random-trim-N``,                   The testbench's PMP checker rejects checks of elements after
-``random-reset-trim-N``                            a denied one, which section 8 of the interface specification
-                                                   allows
 =================================================  ===============================================================
 
 7. Running
