@@ -569,7 +569,7 @@ run. At present it holds the groups of entries listed in the table below.
 Entries                                            Reason
 =================================================  ===============================================================
 ``indexed_stream``, ``strided_stream``             Element figure below 0.9 per cycle
-``gemm_fwd``, ``gemm_bwd``                         FMA figure below 1.6 per cycle
+``gemm_fwd``                                       FMA figure below 1.6 per cycle
 =================================================  ===============================================================
 
 7. Running
