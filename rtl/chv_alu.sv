@@ -55,11 +55,11 @@ module chv_alu
     logic    [EG_W-1:0] scalar;
     logic    [     1:0] elem_shift;
 
-    op                  = alu_op_e'(i_disp_uop.op);
-    sew_lg              = i_disp_uop.vtype.vsew[1:0];
-    ow                  = (i_disp_uop.wide_dst | i_disp_uop.wide_src2) ? sew_lg + 2'd1 : sew_lg;
-    none                = i_disp_uop.vl <= VL_W'(i_disp_uop.vstart);
-    vl_minus            = i_disp_uop.vl - VL_W'(1'b1);
+    op       = alu_op_e'(i_disp_uop.op);
+    sew_lg   = i_disp_uop.vtype.vsew[1:0];
+    ow       = (i_disp_uop.wide_dst | i_disp_uop.wide_src2) ? sew_lg + 2'd1 : sew_lg;
+    none     = i_disp_uop.vl <= VL_W'(i_disp_uop.vstart);
+    vl_minus = i_disp_uop.vl - VL_W'(1'b1);
 
     disp_instr          = '0;
     disp_instr.entry    = i_disp_entry;
@@ -106,7 +106,7 @@ module chv_alu
         ) >> 1))) != '0) begin
       scalar = scalar | ~lane_mask(sew_lg);
     end
-    disp_instr.sword     = replicate(scalar, ow);
+    disp_instr.sword = replicate(scalar, ow);
 
     // Address rates
     disp_instr.vs2_shift = disp_instr.a_half ? 2'd1 : disp_instr.ext;
@@ -137,52 +137,52 @@ module chv_alu
   // Read sequencer
   // ===========================================================================
 
-  alu_instr_t                 cur_r;
-  logic                       cur_valid_r;
-  logic       [   STEP_W-1:0] step_r;
-  logic       [          1:0] phase_r;
+  alu_instr_t              cur_r;
+  logic                    cur_valid_r;
+  logic       [STEP_W-1:0] step_r;
+  logic       [       1:0] phase_r;
 
-  logic                       p1_valid;
-  logic       [WIN_IDX_W-1:0] p1_entry;
-  logic                       p2_valid;
-  logic       [WIN_IDX_W-1:0] p2_entry;
-  logic       [  OUT_CNT_W:0] queued;
+  logic                 p1_valid;
+  logic [WIN_IDX_W-1:0] p1_entry;
+  logic                 p2_valid;
+  logic [WIN_IDX_W-1:0] p2_entry;
+  logic [  OUT_CNT_W:0] queued;
 
-  logic       [ ELEM_IDX_W:0] elem_base;
-  logic                       read_step;
-  logic                       rd_vs1;
-  logic       [EG_ADDR_W-1:0] vs1_addr;
-  logic       [EG_ADDR_W-1:0] vs2_addr;
-  logic       [EG_ADDR_W-1:0] dst_addr;
-  logic                       use_v0;
-  logic                       limits_ok;
-  logic       [  OUT_CNT_W:0] occupancy;
-  logic                       credit_ok;
-  logic                       exec_busy;
-  logic                       split_next;
-  logic                       close_go;
-  logic                       halting;
-  logic                       group_open;
-  logic                       halt_release;
-  logic                       load;
-  logic                       issue;
-  logic                       last_step;
-  logic                       final_step;
-  logic                       final_load;
-  alu_step_t                  step;
+  logic      [ ELEM_IDX_W:0] elem_base;
+  logic                      read_step;
+  logic                      rd_vs1;
+  logic      [EG_ADDR_W-1:0] vs1_addr;
+  logic      [EG_ADDR_W-1:0] vs2_addr;
+  logic      [EG_ADDR_W-1:0] dst_addr;
+  logic                      use_v0;
+  logic                      limits_ok;
+  logic      [  OUT_CNT_W:0] occupancy;
+  logic                      credit_ok;
+  logic                      exec_busy;
+  logic                      split_next;
+  logic                      close_go;
+  logic                      halting;
+  logic                      group_open;
+  logic                      halt_release;
+  logic                      load;
+  logic                      issue;
+  logic                      last_step;
+  logic                      final_step;
+  logic                      final_load;
+  alu_step_t                 step;
 
   // Request register
-  logic                       req_valid_r;
-  logic                       req_read_r;
-  alu_step_t                  req_step_r;
-  logic                       req_vs1_r;
-  logic       [EG_ADDR_W-1:0] req_vs1_addr_r;
-  logic       [EG_ADDR_W-1:0] req_vs2_addr_r;
-  logic       [   STEP_W-1:0] req_index_r;
-  logic       [          1:0] req_phase_r;
-  logic                       req_of_cur;
-  logic                       req_stop;
-  logic                       req_free;
+  logic                      req_valid_r;
+  logic                      req_read_r;
+  alu_step_t                 req_step_r;
+  logic                      req_vs1_r;
+  logic      [EG_ADDR_W-1:0] req_vs1_addr_r;
+  logic      [EG_ADDR_W-1:0] req_vs2_addr_r;
+  logic      [   STEP_W-1:0] req_index_r;
+  logic      [          1:0] req_phase_r;
+  logic                      req_of_cur;
+  logic                      req_stop;
+  logic                      req_free;
 
   // Element positions of the step
   assign elem_base = (cur_r.kind == KIND_MLOGIC) ? ((ELEM_IDX_W + 1)'(step_r) << 5) :
@@ -235,9 +235,9 @@ module chv_alu
   // A step halted in the request register is handed back to the sequencer
   // state, which then halts as if the step had never been loaded.
   assign req_of_cur = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
-  assign req_stop = req_of_cur && !req_step_r.done && i_halt && (i_halt_entry == cur_r.entry);
+  assign req_stop   = req_of_cur && !req_step_r.done && i_halt && (i_halt_entry == cur_r.entry);
 
-  assign issue = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
+  assign issue    = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
   assign req_free = !req_valid_r || issue;
 
   // A step split at half width holds stage 1 for a second beat, so the next
@@ -485,7 +485,7 @@ module chv_alu
   logic                 halted_wrote_r;
   logic [ VSTART_W-1:0] halted_vstart_r;
 
-  assign halting = cur_valid_r && (halting_r || (i_halt && (i_halt_entry == cur_r.entry)));
+  assign halting      = cur_valid_r && (halting_r || (i_halt && (i_halt_entry == cur_r.entry)));
   assign halt_settled = halting && !req_of_cur;
 
   // A narrowing or mask destination EG that holds part of its steps is closed
@@ -586,6 +586,7 @@ module chv_alu
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   chv_alu_halt_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -601,6 +602,7 @@ module chv_alu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     occupancy <= (OUT_CNT_W + 1)'(OUT_DEPTH));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

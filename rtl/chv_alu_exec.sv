@@ -378,18 +378,18 @@ module chv_alu_exec
       logic       x_msb;
       logic       y_msb;
       logic       s_msb;
-      top = lane_top_byte(2'(lane), p2_r.ow);
-      low = lane_low_byte(2'(lane), p2_r.ow);
+      top   = lane_top_byte(2'(lane), p2_r.ow);
+      low   = lane_low_byte(2'(lane), p2_r.ow);
       x_msb = p2_x_r[{top, 3'd7}];
       y_msb = p2_y_r[{top, 3'd7}] ^ inv_y2;
       s_msb = p2_res_r[{top, 3'd7}];
 
       lane_cout[lane] = p2_cout_r[top];
-      lane_eq[lane] = p2_eq_r[top];
+      lane_eq[lane]   = p2_eq_r[top];
       lane_xmsb[lane] = x_msb;
-      lane_ovf[lane] = (x_msb == y_msb) && (s_msb != x_msb);
-      lane_ltu[lane] = !p2_cout_r[top];
-      lane_lts[lane] = s_msb ^ lane_ovf[lane];
+      lane_ovf[lane]  = (x_msb == y_msb) && (s_msb != x_msb);
+      lane_ltu[lane]  = !p2_cout_r[top];
+      lane_lts[lane]  = s_msb ^ lane_ovf[lane];
 
       // Averaging keeps the carry as bit SEW of the sum
       avg_top[lane] = (is_signed_op & x_msb) ^ (is_signed_op ? y_msb : inv_y2) ^ p2_cout_r[top];
@@ -644,6 +644,7 @@ module chv_alu_exec
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   localparam int unsigned UPPER_N = EG_BYTES - UPPER_SLICE;
 
@@ -674,14 +675,10 @@ module chv_alu_exec
   // Slices 2 and 3 do not switch once half width has reached stage 1. The
   // check does not look back across a reset, which may last a single cycle.
   chv_alu_half_upper_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) && half_settled && $past(
-      half_settled
-  ) |-> $stable(
-      upper_inputs
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && half_settled && $past(half_settled) |-> $stable(upper_inputs));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

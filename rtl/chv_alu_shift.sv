@@ -30,12 +30,12 @@ module chv_alu_shift
   assign o_result = i_left ? (i_value << i_amount) : right;
 
   // Bits shifted out, top aligned
-  assign spill    = {i_value, {WIDTH{1'b0}}} >> i_amount;
-  assign lsb      = right[0];
-  assign half     = spill[WIDTH-1];
-  assign sticky   = |spill[WIDTH-2:0];
+  assign spill  = {i_value, {WIDTH{1'b0}}} >> i_amount;
+  assign lsb    = right[0];
+  assign half   = spill[WIDTH-1];
+  assign sticky = |spill[WIDTH-2:0];
 
   // Rounding increment
-  assign o_round  = round_increment(i_vxrm, lsb, half, sticky);
+  assign o_round = round_increment(i_vxrm, lsb, half, sticky);
 
 endmodule

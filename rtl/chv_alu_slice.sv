@@ -32,7 +32,7 @@ module chv_alu_slice
   assign {o_cout, sum} = {1'b0, i_x} + {1'b0, y_eff} + {{SLICE_W{1'b0}}, carry_in};
 
   // Equality chained from the lower slice of the element
-  assign o_eq          = (i_x == i_y) & (i_start | i_eq);
+  assign o_eq = (i_x == i_y) & (i_start | i_eq);
 
   // Bitwise functions
   always_comb begin

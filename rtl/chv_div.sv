@@ -59,14 +59,14 @@ module chv_div
   // Element operands
   // ===========================================================================
 
-  logic       [     5:0] width;
-  logic       [     1:0] last_elem;
-  logic       [EG_W-1:0] elem_a;
-  logic       [EG_W-1:0] elem_b;
-  logic                  a_neg;
-  logic                  b_neg;
-  logic       [EG_W-1:0] abs_a;
-  logic       [EG_W-1:0] abs_b;
+  logic [     5:0] width;
+  logic [     1:0] last_elem;
+  logic [EG_W-1:0] elem_a;
+  logic [EG_W-1:0] elem_b;
+  logic            a_neg;
+  logic            b_neg;
+  logic [EG_W-1:0] abs_a;
+  logic [EG_W-1:0] abs_b;
 
   assign width     = 6'd8 << sew_lg_r;
   assign last_elem = 2'(3'd4 >> sew_lg_r) - 2'd1;
@@ -266,6 +266,7 @@ module chv_div
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   chv_div_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -278,6 +279,7 @@ module chv_div
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == DIV_LOOP |-> count_r != 6'd0 && count_r <= 6'd32);
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

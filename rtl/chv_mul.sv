@@ -41,8 +41,8 @@ module chv_mul
 );
 
   // Shared between sections
-  logic       halt_release;
-  logic       div_busy;
+  logic halt_release;
+  logic div_busy;
 
   // ===========================================================================
   // Dispatch decode
@@ -56,8 +56,8 @@ module chv_mul
     logic    [VL_W-1:0] vl_minus;
     logic    [     1:0] elem_shift;
 
-    op = mul_op_e'(i_disp_uop.op);
-    sew_lg = i_disp_uop.vtype.vsew[1:0];
+    op       = mul_op_e'(i_disp_uop.op);
+    sew_lg   = i_disp_uop.vtype.vsew[1:0];
     vl_minus = i_disp_uop.vl - VL_W'(1'b1);
 
     disp_instr = '0;
@@ -104,39 +104,39 @@ module chv_mul
   // Read walk
   // ===========================================================================
 
-  mul_instr_t                               cur_r;
-  logic                                     cur_valid_r;
-  logic                                     pro_r;
-  logic       [  STEP_W-1:0]                walk_r;
+  mul_instr_t              cur_r;
+  logic                    cur_valid_r;
+  logic                    pro_r;
+  logic       [STEP_W-1:0] walk_r;
 
-  logic       [  STEP_W-1:0]                src_step;
-  logic                                     walk_even;
-  logic                                     walk_first;
-  logic                                     walk_last;
-  logic       [RD_SLOTS-1:0]                slots;
-  logic       [RD_SLOTS-1:0][EG_ADDR_W-1:0] slot_addr;
-  logic                                     step_start;
-  logic       [  ELEM_W-1:0]                elem_base;
-  logic                                     use_v0;
-  logic                                     limits_ok;
-  logic                                     credit_ok;
-  logic                                     pipe_ok;
-  logic                                     halting;
-  logic                                     can_go;
-  logic                                     advance;
-  logic                                     load;
-  logic                                     granted;
-  logic                                     req_free;
-  logic                                     final_issue;
-  logic                                     none_go;
-  logic                                     div_final;
-  logic                                     unit_empty;
-  logic                                     mul_pipe_empty;
-  logic                                     div_free;
-  logic                                     beat_block_next;
-  logic       [ OUT_CNT_W:0]                occupancy;
-  logic       [ OUT_CNT_W:0]                step_cost;
-  mul_step_t                                step;
+  logic      [  STEP_W-1:0]                src_step;
+  logic                                    walk_even;
+  logic                                    walk_first;
+  logic                                    walk_last;
+  logic      [RD_SLOTS-1:0]                slots;
+  logic      [RD_SLOTS-1:0][EG_ADDR_W-1:0] slot_addr;
+  logic                                    step_start;
+  logic      [  ELEM_W-1:0]                elem_base;
+  logic                                    use_v0;
+  logic                                    limits_ok;
+  logic                                    credit_ok;
+  logic                                    pipe_ok;
+  logic                                    halting;
+  logic                                    can_go;
+  logic                                    advance;
+  logic                                    load;
+  logic                                    granted;
+  logic                                    req_free;
+  logic                                    final_issue;
+  logic                                    none_go;
+  logic                                    div_final;
+  logic                                    unit_empty;
+  logic                                    mul_pipe_empty;
+  logic                                    div_free;
+  logic                                    beat_block_next;
+  logic      [ OUT_CNT_W:0]                occupancy;
+  logic      [ OUT_CNT_W:0]                step_cost;
+  mul_step_t                               step;
 
   assign src_step   = (cur_r.kind == MKIND_WIDE) ? (walk_r >> 1) : walk_r;
   assign walk_even  = !walk_r[0];
@@ -211,7 +211,7 @@ module chv_mul
   // next cycle.
   assign step_cost = (cur_r.kind == MKIND_WIDE) ? (OUT_CNT_W + 1)'(2'd2) : (OUT_CNT_W + 1)'(1'b1);
   assign credit_ok = (occupancy + req_cost + step_cost) <= (OUT_CNT_W + 1)'(OUT_DEPTH);
-  assign pipe_ok = (cur_r.kind == MKIND_DIV) ? (div_free && !req_div) : !beat_block_next;
+  assign pipe_ok   = (cur_r.kind == MKIND_DIV) ? (div_free && !req_div) : !beat_block_next;
 
   assign halting = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
   assign can_go  = cur_valid_r && !halting && !i_flush_mask[cur_r.entry] &&
@@ -313,7 +313,7 @@ module chv_mul
   // cycle. A granted request of a flushed entry brings no arrival. The last
   // bundle of an instruction that has left the walk is kept on a halt, so
   // that the instruction completes with its done event.
-  logic                    req_halted;
+  logic req_halted;
 
   assign req_halted = halting && (req_arr_r.step.entry == cur_r.entry);
 
@@ -666,6 +666,7 @@ module chv_mul
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   // No bundle reads one bank three times
   chv_mul_rd_banks :
@@ -674,6 +675,7 @@ module chv_mul
       !((o_rd_req.addr[0][1:0] == o_rd_req.addr[1][1:0]) &&
         (o_rd_req.addr[1][1:0] == o_rd_req.addr[2][1:0])));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

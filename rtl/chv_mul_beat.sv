@@ -55,7 +55,7 @@ module chv_mul_beat
     if (i_arrival.src1_vec) begin
       word_b = i_arrival.slots[0] ? i_rd_data[0] : vs1_hold_r;
     end
-    word_a  = i_arrival.vd_mult ? vdq_r[0] : i_rd_data[1];
+    word_a = i_arrival.vd_mult ? vdq_r[0] : i_rd_data[1];
 
     addend  = '0;
     vdq_pop = '0;
@@ -287,8 +287,8 @@ module chv_mul_beat
       sbeat_r.addend <= addend;
       sbeat_r.step   <= beat_step;
 
-      pbeat_r        <= sbeat_r;
-      pbeat_r.valid  <= sbeat_r.valid && !i_flush_mask[sbeat_r.step.entry];
+      pbeat_r       <= sbeat_r;
+      pbeat_r.valid <= sbeat_r.valid && !i_flush_mask[sbeat_r.step.entry];
     end
   end
 
@@ -301,34 +301,21 @@ module chv_mul_beat
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   localparam int unsigned UPPER_SLICE = NUM_SLICES / 2;
 
-  // Cycles since reset, counted to three, so that no check looks back across
-  // a reset, which may last a single cycle
-  logic [1:0] awake_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      awake_r <= '0;
-    end else if (awake_r != 2'd3) begin
-      awake_r <= awake_r + 2'd1;
-    end
-  end
-
   // Slices 2 and 3 are not enabled from the first beat after a switch to
-  // half width, and their operand and product registers hold
+  // half width, and their operand and product registers hold. Neither check
+  // looks back across a reset, which may last a single cycle.
   chv_mul_half_upper_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (awake_r != 2'd0) && $past(
-      i_half
-  ) |-> (slice_en[NUM_SLICES-1:UPPER_SLICE] == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && $past(i_half) |-> (slice_en[NUM_SLICES-1:UPPER_SLICE] == '0));
 
   chv_mul_half_upper_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (awake_r == 2'd3) && $past(
-      i_half, 3
-  ) |-> $stable(
-      o_product[NUM_SLICES-1:UPPER_SLICE]
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && $past(i_rst_n, 2) && $past(i_rst_n, 3) && $past(i_half, 3) |->
+      $stable(o_product[NUM_SLICES-1:UPPER_SLICE]));
 
   chv_mul_vdq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vdq_cnt_r != 2'd3);
@@ -340,6 +327,7 @@ module chv_mul_beat
   chv_mul_beat_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pbusy_r |-> !t_r[0]);
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

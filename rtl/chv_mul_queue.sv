@@ -129,6 +129,7 @@ module chv_mul_queue
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   chv_mul_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -138,6 +139,7 @@ module chv_mul_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_div.valid |-> !i_lo.valid && !i_hi.valid);
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

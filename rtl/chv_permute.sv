@@ -59,44 +59,44 @@ module chv_permute
   // Read sequencer
   // ===========================================================================
 
-  perm_instr_t                 cur_r;
-  logic                        cur_valid_r;
-  logic                        first_r;
-  logic        [   STEP_W-1:0] step_r;
-  perm_phase_e                 phase_r;
-  logic        [          1:0] lane_r;
-  logic        [         63:0] index_r;
+  perm_instr_t              cur_r;
+  logic                     cur_valid_r;
+  logic                     first_r;
+  logic        [STEP_W-1:0] step_r;
+  perm_phase_e              phase_r;
+  logic        [       1:0] lane_r;
+  logic        [      63:0] index_r;
 
-  logic        [          2:0] sh;
-  logic        [   ELEM_W-1:0] elem_base;
-  logic        [          1:0] lane_count;
-  logic                        rd0;
-  logic                        rd1;
-  logic        [EG_ADDR_W-1:0] addr0;
-  logic        [EG_ADDR_W-1:0] addr1;
-  logic                        use_v0;
-  logic        [          1:0] v0_word;
-  logic                        limits_ok;
-  logic                        boundary;
-  logic                        final_step;
-  logic                        pass;
-  logic                        credit_ok;
-  logic                        exec_block;
-  logic                        block_next;
-  logic                        halting;
-  logic                        halt_stop;
-  logic                        halt_release;
-  logic                        load;
-  logic                        final_load;
-  logic                        issue;
-  logic        [  OUT_CNT_W:0] occupancy;
-  logic        [  OUT_CNT_W:0] reserved;
-  perm_step_t                  step;
-  logic        [  OUT_CNT_W:0] queued;
-  logic                        p1_valid;
-  logic                        drain_busy;
-  logic        [WIN_DEPTH-1:0] drop_mask;
-  logic        [         63:0] index_view;
+  logic       [          2:0] sh;
+  logic       [   ELEM_W-1:0] elem_base;
+  logic       [          1:0] lane_count;
+  logic                       rd0;
+  logic                       rd1;
+  logic       [EG_ADDR_W-1:0] addr0;
+  logic       [EG_ADDR_W-1:0] addr1;
+  logic                       use_v0;
+  logic       [          1:0] v0_word;
+  logic                       limits_ok;
+  logic                       boundary;
+  logic                       final_step;
+  logic                       pass;
+  logic                       credit_ok;
+  logic                       exec_block;
+  logic                       block_next;
+  logic                       halting;
+  logic                       halt_stop;
+  logic                       halt_release;
+  logic                       load;
+  logic                       final_load;
+  logic                       issue;
+  logic       [  OUT_CNT_W:0] occupancy;
+  logic       [  OUT_CNT_W:0] reserved;
+  perm_step_t                 step;
+  logic       [  OUT_CNT_W:0] queued;
+  logic                       p1_valid;
+  logic                       drain_busy;
+  logic       [WIN_DEPTH-1:0] drop_mask;
+  logic       [         63:0] index_view;
 
   // Request register
   logic                        req_valid_r;
@@ -134,16 +134,16 @@ module chv_permute
     logic        [OFFSET_W-1:0] elem_wide;
     logic                       in_range;
 
-    bit_elem       = '0;
-    elem_wide      = '0;
-    in_range       = 1'b0;
-    rd0            = 1'b0;
-    rd1            = 1'b0;
-    addr0          = cur_r.vs1_lo + EG_ADDR_W'(step_r);
-    addr1          = cur_r.vs2_lo + EG_ADDR_W'(step_r);
-    boundary       = 1'b1;
-    final_step     = step_r == cur_r.last;
-    pass           = 1'b1;
+    bit_elem   = '0;
+    elem_wide  = '0;
+    in_range   = 1'b0;
+    rd0        = 1'b0;
+    rd1        = 1'b0;
+    addr0      = cur_r.vs1_lo + EG_ADDR_W'(step_r);
+    addr1      = cur_r.vs2_lo + EG_ADDR_W'(step_r);
+    boundary   = 1'b1;
+    final_step = step_r == cur_r.last;
+    pass       = 1'b1;
 
     step           = '0;
     step.entry     = cur_r.entry;
@@ -342,10 +342,10 @@ module chv_permute
 
   // The step in the request register holds a queue entry, so a granted
   // request always finds room.
-  assign reserved = occupancy + (OUT_CNT_W + 1)'(req_valid_r) + (OUT_CNT_W + 1)'(drain_busy);
+  assign reserved  = occupancy + (OUT_CNT_W + 1)'(req_valid_r) + (OUT_CNT_W + 1)'(drain_busy);
   assign credit_ok = reserved < (OUT_CNT_W + 1)'(OUT_DEPTH);
 
-  assign issue = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
+  assign issue    = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
   assign req_free = !req_valid_r || issue;
 
   // A compress that ends with a drain blocks the result stage, so no step is
@@ -656,6 +656,7 @@ module chv_permute
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   chv_permute_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -672,6 +673,7 @@ module chv_permute
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_evt.halted |-> !(o_wr_req.valid && (o_wr_req.entry == o_evt.halted_entry)));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

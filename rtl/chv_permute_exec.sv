@@ -59,15 +59,15 @@ module chv_permute_exec
   // Instruction state
   // ===========================================================================
 
-  logic [     EG_W-1:0] hold_r;
-  logic [     EG_W-1:0] acc_r;
-  logic [     EG_W-1:0] acc_en_r;
-  logic [  COUNT_W-1:0] count_r;
-  logic                 found_r;
-  logic [  COUNT_W-1:0] first_idx_r;
-  logic [   2*EG_W-1:0] pack_r;
-  logic [          2:0] fill_r;
-  logic [     STEP_W:0] out_step_r;
+  logic [   EG_W-1:0] hold_r;
+  logic [   EG_W-1:0] acc_r;
+  logic [   EG_W-1:0] acc_en_r;
+  logic [COUNT_W-1:0] count_r;
+  logic               found_r;
+  logic [COUNT_W-1:0] first_idx_r;
+  logic [ 2*EG_W-1:0] pack_r;
+  logic [        2:0] fill_r;
+  logic [   STEP_W:0] out_step_r;
 
   // Compress drain
   logic                 drain_r;
@@ -115,27 +115,27 @@ module chv_permute_exec
     logic [        1:0] sb_lg;
     logic               state_clear;
 
-    element         = '0;
-    moved           = '0;
-    word            = '0;
-    bits            = '0;
-    running         = '0;
-    set             = '0;
-    lowest          = '0;
-    state_clear     = p1_r.first;
-    hold_nxt        = hold_r;
-    acc_nxt         = state_clear ? '0 : acc_r;
-    acc_en_nxt      = state_clear ? '0 : acc_en_r;
-    count_nxt       = state_clear ? '0 : count_r;
-    found_nxt       = state_clear ? 1'b0 : found_r;
-    first_idx_nxt   = state_clear ? '0 : first_idx_r;
-    pack_nxt        = state_clear ? '0 : pack_r;
-    fill_nxt        = state_clear ? '0 : fill_r;
-    out_step_nxt    = state_clear ? '0 : out_step_r;
-    drain_start     = 1'b0;
+    element       = '0;
+    moved         = '0;
+    word          = '0;
+    bits          = '0;
+    running       = '0;
+    set           = '0;
+    lowest        = '0;
+    state_clear   = p1_r.first;
+    hold_nxt      = hold_r;
+    acc_nxt       = state_clear ? '0 : acc_r;
+    acc_en_nxt    = state_clear ? '0 : acc_en_r;
+    count_nxt     = state_clear ? '0 : count_r;
+    found_nxt     = state_clear ? 1'b0 : found_r;
+    first_idx_nxt = state_clear ? '0 : first_idx_r;
+    pack_nxt      = state_clear ? '0 : pack_r;
+    fill_nxt      = state_clear ? '0 : fill_r;
+    out_step_nxt  = state_clear ? '0 : out_step_r;
+    drain_start   = 1'b0;
 
-    sb_lg           = p1_r.sew_lg;
-    lanes_n         = 3'd1 << elems_log2(p1_r.sew_lg);
+    sb_lg   = p1_r.sew_lg;
+    lanes_n = 3'd1 << elems_log2(p1_r.sew_lg);
 
     o_result        = '0;
     o_result.valid  = p1_valid_r && (p1_r.wr || p1_r.last);
@@ -146,9 +146,9 @@ module chv_permute_exec
     o_result.bit_en = p1_r.bit_en;
     o_result.data   = p1_r.sword;
 
-    src_a           = p1_r.rd0 ? i_rd_data[0] : p1_r.sword;
-    src_b           = i_rd_data[1];
-    window          = {i_rd_data[1], hold_r} >> {p1_r.shift, 3'd0};
+    src_a  = p1_r.rd0 ? i_rd_data[0] : p1_r.sword;
+    src_b  = i_rd_data[1];
+    window = {i_rd_data[1], hold_r} >> {p1_r.shift, 3'd0};
 
     case (p1_r.kind)
       PK_NONE: ;
@@ -378,6 +378,7 @@ module chv_permute_exec
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   chv_permute_exec_drain_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> !p1_valid_r);
@@ -389,6 +390,7 @@ module chv_permute_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     drain_r |-> (out_step_r <= (STEP_W + 1)'(drain_last_r)));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

@@ -60,6 +60,7 @@ module chv_unit_events
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_lo;
   logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_hi;
@@ -102,7 +103,8 @@ module chv_unit_events
   end
 
   chv_unit_wr_may_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_live |-> i_may_write[i_wr_req.entry]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_live |-> i_may_write[i_wr_req.entry]);
 
   chv_unit_wr_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -127,9 +129,7 @@ module chv_unit_events
   chv_unit_wr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_req.valid && !i_wr_gnt && !i_drop_mask[i_wr_req.entry] |=>
-      !i_wr_req.valid || $stable(
-      i_wr_req
-  ));
+      !i_wr_req.valid || $stable(i_wr_req));
 
   // Reads below the hazard limits, slot s reading operand s
   for (genvar slot = 0; slot < RD_SLOTS; slot++) begin : g_rd
@@ -148,27 +148,18 @@ module chv_unit_events
   chv_unit_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_req.valid && !i_rd_gnt && !i_flush_mask[i_rd_req.entry] |=>
-      !i_rd_req.valid || $stable(
-      i_rd_req
-  ));
+      !i_rd_req.valid || $stable(i_rd_req));
 
   chv_unit_halt_not_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_done && i_halted && (i_done_entry == i_halted_entry)));
 
   chv_unit_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      i_disp_ready
-  ) && !$isunknown(
-      i_rd_req.valid
-  ) && !$isunknown(
-      i_wr_req.valid
-  ) && !$isunknown(
-      o_evt.done
-  ) && !$isunknown(
-      o_evt.halted
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(i_disp_ready) && !$isunknown(i_rd_req.valid) && !$isunknown(i_wr_req.valid) &&
+    !$isunknown(o_evt.done) && !$isunknown(o_evt.halted));
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule

@@ -42,7 +42,7 @@ module chv_write_queue
   // Shift, drop and place
   // ===========================================================================
 
-  assign pop  = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
+  assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
 
   always_comb begin
     queue_nxt = queue_r;
@@ -146,6 +146,7 @@ module chv_write_queue
 
   // Assertions only, which synthesis drops
   // verilator coverage_off
+  // verilog_format: off
 `ifndef SYNTHESIS
   // The registered request belongs to the head it was formed for
   chv_write_queue_head :
@@ -162,6 +163,7 @@ module chv_write_queue
       queue_r[i].valid |-> queue_r[i-1].valid);
   end
 `endif
+  // verilog_format: on
   // verilator coverage_on
 
 endmodule
