@@ -431,7 +431,24 @@ A last ``FIGURE`` line gives the number of runs and the wall-clock time. The sha
 about 8 minutes.
 
 ``make regress`` runs the same groups with ten times the seeds (``GEN_SCALE=10``) into ``build/regress``. It is not
-part of CI. ``make random-report`` prints the verdicts and totals of the runs already in ``GEN_BUILD`` again, with
+part of CI. It was run once, on the design of main as merged at 12:40, with 20 reset seeds per ten (2,282 runs), and stopped
+by hand after 1,709 runs because of the load on the shared machine. The reset, fault and trim groups had not
+started, so it gives no reset figure. The figures of the runs that finished are listed in the table below.
+
+====================  ========================================================================================
+Total                 ``make regress``, 1,709 of 2,282 runs
+====================  ========================================================================================
+Traps                 47,528: illegal 24,522, load-misaligned 3,109, load-fault 12,149, store-misaligned 1,299,
+                      store-fault 6,449
+Stops                 28,131 with one-cycle grants, worst latency 24 cycles
+Compared              848,078 program instructions
+Runs                  1,699 pass and 10 fail. Six fail on FP16 results in the dump area that differ from the model
+                      in a NaN (as the listed ``random-fp-fault-N`` runs), three on a stop done that names a
+                      restart while nothing is unacknowledged, and ``random-nofault-334`` on one data byte
+                      (0xFF in place of 0x0F at 0x82A3).
+====================  ========================================================================================
+
+``make random-report`` prints the verdicts and totals of the runs already in ``GEN_BUILD`` again, with
 the known-failure list as it is now, and counts a run without an outcome as failed.
 
 The totals measured on the current design are listed in the table below.
@@ -545,7 +562,7 @@ Work        9 cycles
 Stop        13 cycles in ``stop_masked``, 20 cycles over the 2866 stops with one-cycle grants of ``make
             test-random`` (32 cycles in ``stop_indexed`` with long delays)
 FMA         1.557 per cycle in ``gemm_fwd`` (24576 in 15782 cycles), 1.632 in ``gemm_bwd`` (24576 in 15063 cycles)
-Elements    0.810 per cycle in ``indexed_stream`` (256 in 316 cycles), 0.564 in ``strided_stream`` (128 in 227
+Elements    0.856 per cycle in ``indexed_stream`` (256 in 299 cycles), 0.670 in ``strided_stream`` (128 in 191
             cycles)
 ==========  ====================================================================================================
 
