@@ -370,8 +370,7 @@ Run                      Seeds                            Program and settings
 
 Every run uses the default settings of section 3, so kills, resolve delays, issue bubbles, grant delays, response
 latencies and width toggling are on together with the stops, faults and resets of its group, except in the
-latency runs. The trim runs go on past the error limit (``MAX_ERRORS=1000``), so that a listed fault of the
-testbench leaves the rest of the run checked and counted.
+latency runs.
 
 Memory faults are placed by the generator as hints (``slti x0, x0, 0x300 + 32 k + s``, no-ops on any core) in
 front of a share of the loads and stores. A hint waits until nothing is in flight and ``o_idle`` is high, so the
@@ -456,17 +455,14 @@ The totals measured on the current design are listed in the table below.
 ====================  ========================================================================================
 Total                 ``make test-random``
 ====================  ========================================================================================
-Traps                 6,616: illegal 3,760, load-misaligned 388, load-fault 1,548, store-misaligned 148,
-                      store-fault 772
-Stops                 2,866 with one-cycle grants, worst latency 20 cycles
-Resets in traffic     288: store outstanding 83, load outstanding 55, stop 65, width switch 73, fault-only-first
-                      trim 15
-Compared              165,606 program instructions
-Runs                  249, of which 215 pass and 34 are known failures. The runs took 22 minutes of processor
-                      time in all. Most of them ran at once on a shared 8-core machine at a load average near
-                      290, in 25.7 minutes of wall-clock time, and the last 12 (reset seeds 221 to 224) in a
-                      second call. On 8 free cores the whole set would take about 3 minutes, which was not
-                      measured.
+Traps                 6,612: illegal 3,761, load-misaligned 589, load-fault 1,342, store-misaligned 224,
+                      store-fault 696
+Stops                 2,646 with one-cycle grants, worst latency 21 cycles
+Resets in traffic     288: store outstanding 73, load outstanding 57, stop 77, width switch 68, fault-only-first
+                      trim 33
+Compared              166,267 program instructions
+Runs                  249, every one passing, in 108 s of wall-clock time on a shared 8-core machine with other
+                      work running, and 14 minutes of processor time
 ====================  ========================================================================================
 
 3.2 Reference-simulator comparison
@@ -559,7 +555,7 @@ Chain       First consumer read at cycle 198, last producer write at 226, lead 2
 Chain port  Acknowledge 34 cycles after the last load response, first store request 38 cycles after it
 Stream      128 read grants in 128 cycles, longest run 128 words
 Work        9 cycles
-Stop        13 cycles in ``stop_masked``, 20 cycles over the 2866 stops with one-cycle grants of ``make
+Stop        13 cycles in ``stop_masked``, 21 cycles over the 2646 stops with one-cycle grants of ``make
             test-random`` (32 cycles in ``stop_indexed`` with long delays)
 FMA         1.557 per cycle in ``gemm_fwd`` (24576 in 15782 cycles), 1.632 in ``gemm_bwd`` (24576 in 15063 cycles)
 Elements    0.856 per cycle in ``indexed_stream`` (256 in 299 cycles), 0.670 in ``strided_stream`` (128 in 191
@@ -690,17 +686,12 @@ run. At present it holds the groups of entries listed in the table below.
 =================================================  ===============================================================
 Entries                                            Reason
 =================================================  ===============================================================
-``random-fault-stop-N``, ``random-lossy-stop-N``   A kill in the cycle in which ``i_stop_req`` rises, and stop
+``random-fault-stop-N``                            A kill in the cycle in which ``i_stop_req`` rises, and stop
                                                    done restarts the killed instruction
-``random-reset-210``, ``-217``, ``-223``           Stop done with restart while nothing is unacknowledged, the
-                                                   same symptom
-``random-reset-203``                               The multiplier's assertion ``chv_mul_half_upper_held`` fires
-                                                   in the cycle after a one-cycle reset
+``random-fp-fault-N``                              An FP16 ordered or unordered sum reduction without an active
+                                                   element writes a NaN vs1[0] unchanged, not the canonical NaN
 ``indexed_stream``, ``strided_stream``             Element figure below 0.9 per cycle
 ``gemm_fwd``, ``gemm_bwd``                         FMA figure below 1.6 per cycle
-``fof_trim``, ``random-trim-N``,                   The testbench's PMP checker rejects checks of elements after
-``random-reset-trim-N``                            a denied one, which section 8 of the interface specification
-                                                   allows
 =================================================  ===============================================================
 
 7. Running

@@ -63,11 +63,9 @@ GEN_LATENCY_ARGS := +STOP_PCT=25 +KILL_PCT=0 +BUBBLE_PCT=0 +GNT_MAX=0 +GNT_ZERO_
 
 # Memory faults that the core model's handler repairs, whose final memory must
 # equal that of the same program with the fault hints off. Trims and error
-# responses cannot be repaired, so those runs have no reference, and they go
-# on past the error limit so that a known checker fault leaves the rest of the
-# run checked.
+# responses cannot be repaired, so those runs have no reference.
 GEN_FAULT_ARGS  := +GEN_FAULTS=10 +GEN_ILLEGAL=5
-GEN_TRIM_ARGS   := +GEN_TRIMS=100 +GEN_BUS_ERR=5 +GEN_ILLEGAL=5 +MAX_ERRORS=1000
+GEN_TRIM_ARGS   := +GEN_TRIMS=100 +GEN_BUS_ERR=5 +GEN_ILLEGAL=5
 
 # Resets on top of kills, stops, width toggles, memory delays and faults
 GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
