@@ -370,8 +370,7 @@ Run                      Seeds                            Program and settings
 
 Every run uses the default settings of section 3, so kills, resolve delays, issue bubbles, grant delays, response
 latencies and width toggling are on together with the stops, faults and resets of its group, except in the
-latency runs. The trim runs go on past the error limit (``MAX_ERRORS=1000``), so that a listed fault of the
-testbench leaves the rest of the run checked and counted.
+latency runs.
 
 Memory faults are placed by the generator as hints (``slti x0, x0, 0x300 + 32 k + s``, no-ops on any core) in
 front of a share of the loads and stores. A hint waits until nothing is in flight and ``o_idle`` is high, so the
@@ -431,7 +430,24 @@ A last ``FIGURE`` line gives the number of runs and the wall-clock time. The sha
 about 8 minutes.
 
 ``make regress`` runs the same groups with ten times the seeds (``GEN_SCALE=10``) into ``build/regress``. It is not
-part of CI. ``make random-report`` prints the verdicts and totals of the runs already in ``GEN_BUILD`` again, with
+part of CI. It was run once, on the design of main as merged at 12:40, with 20 reset seeds per ten (2,282 runs), and stopped
+by hand after 1,709 runs because of the load on the shared machine. The reset, fault and trim groups had not
+started, so it gives no reset figure. The figures of the runs that finished are listed in the table below.
+
+====================  ========================================================================================
+Total                 ``make regress``, 1,709 of 2,282 runs
+====================  ========================================================================================
+Traps                 47,528: illegal 24,522, load-misaligned 3,109, load-fault 12,149, store-misaligned 1,299,
+                      store-fault 6,449
+Stops                 28,131 with one-cycle grants, worst latency 24 cycles
+Compared              848,078 program instructions
+Runs                  1,699 pass and 10 fail. Six fail on FP16 results in the dump area that differ from the model
+                      in a NaN (as the listed ``random-fp-fault-N`` runs), three on a stop done that names a
+                      restart while nothing is unacknowledged, and ``random-nofault-334`` on one data byte
+                      (0xFF in place of 0x0F at 0x82A3).
+====================  ========================================================================================
+
+``make random-report`` prints the verdicts and totals of the runs already in ``GEN_BUILD`` again, with
 the known-failure list as it is now, and counts a run without an outcome as failed.
 
 The totals measured on the current design are listed in the table below.
@@ -439,17 +455,14 @@ The totals measured on the current design are listed in the table below.
 ====================  ========================================================================================
 Total                 ``make test-random``
 ====================  ========================================================================================
-Traps                 6,616: illegal 3,760, load-misaligned 388, load-fault 1,548, store-misaligned 148,
-                      store-fault 772
-Stops                 2,866 with one-cycle grants, worst latency 20 cycles
-Resets in traffic     288: store outstanding 83, load outstanding 55, stop 65, width switch 73, fault-only-first
-                      trim 15
-Compared              165,606 program instructions
-Runs                  249, of which 215 pass and 34 are known failures. The runs took 22 minutes of processor
-                      time in all. Most of them ran at once on a shared 8-core machine at a load average near
-                      290, in 25.7 minutes of wall-clock time, and the last 12 (reset seeds 221 to 224) in a
-                      second call. On 8 free cores the whole set would take about 3 minutes, which was not
-                      measured.
+Traps                 6,612: illegal 3,761, load-misaligned 589, load-fault 1,342, store-misaligned 224,
+                      store-fault 696
+Stops                 2,646 with one-cycle grants, worst latency 21 cycles
+Resets in traffic     288: store outstanding 73, load outstanding 57, stop 77, width switch 68, fault-only-first
+                      trim 33
+Compared              166,267 program instructions
+Runs                  249, every one passing, in 108 s of wall-clock time on a shared 8-core machine with other
+                      work running, and 14 minutes of processor time
 ====================  ========================================================================================
 
 3.2 Reference-simulator comparison
@@ -542,10 +555,10 @@ Chain       First consumer read at cycle 198, last producer write at 226, lead 2
 Chain port  Acknowledge 34 cycles after the last load response, first store request 38 cycles after it
 Stream      128 read grants in 128 cycles, longest run 128 words
 Work        9 cycles
-Stop        13 cycles in ``stop_masked``, 20 cycles over the 2866 stops with one-cycle grants of ``make
+Stop        13 cycles in ``stop_masked``, 21 cycles over the 2646 stops with one-cycle grants of ``make
             test-random`` (32 cycles in ``stop_indexed`` with long delays)
 FMA         1.557 per cycle in ``gemm_fwd`` (24576 in 15782 cycles), 1.632 in ``gemm_bwd`` (24576 in 15063 cycles)
-Elements    0.810 per cycle in ``indexed_stream`` (256 in 316 cycles), 0.564 in ``strided_stream`` (128 in 227
+Elements    0.856 per cycle in ``indexed_stream`` (256 in 299 cycles), 0.670 in ``strided_stream`` (128 in 191
             cycles)
 ==========  ====================================================================================================
 
