@@ -35,6 +35,13 @@ GEN_FAULT_SEEDS   ?= $(call gen_seeds,401,10)
 GEN_TRIM_SEEDS    ?= $(call gen_seeds,501,6)
 GEN_RESET_SEEDS   ?= $(call gen_seeds,201,24)
 
+# Seeds that once exposed design faults, kept as they were found: a kill in
+# the cycle of a rising stop request, FP16 sum reductions without an active
+# element, and a 25-cycle stop behind a committed masked load
+GEN_FAULT_STOP_SEEDS ?= 3003 3006 3013 3015 3016 3019 3022
+GEN_FP_FAULT_SEEDS   ?= 5014 5022
+GEN_FOUND_LATENCY    ?= 63
+
 GEN_SEEDS         := $(sort $(GEN_SEEDS))
 GEN_ILLEGAL_SEEDS := $(sort $(GEN_ILLEGAL_SEEDS))
 GEN_TRAP_SEEDS    := $(sort $(GEN_TRAP_SEEDS))
@@ -69,6 +76,10 @@ GEN_TRIM_ARGS   := +GEN_TRIMS=100 +GEN_BUS_ERR=5 +GEN_ILLEGAL=5
 
 # Resets on top of kills, stops, width toggles, memory delays and faults
 GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
+
+# Stops among repaired faults, and FP16 programs with faults
+GEN_FAULT_STOP_ARGS := +GEN_FAULTS=30 +STOP_PCT=4
+GEN_FP_FAULT_ARGS   := +GEN_FAULTS=20 +GEN_FP=50
 
 # =============================================================================
 # Targets of the totals
@@ -119,6 +130,12 @@ $(foreach s,$(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-reset-$(s),\
   +GEN_SEED=$(s) $(GEN_RESET_ARGS) $(GEN_FAULT_ARGS),random-nofault-$(s))))
 $(foreach s,$(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-reset-trim-$(s),\
   +GEN_SEED=$(s) $(GEN_RESET_ARGS) $(GEN_TRIM_ARGS))))
+$(foreach s,$(GEN_FAULT_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-nofault-stop-$(s),\
+  +GEN_SEED=$(s) +GEN_FAULTS=30 +FAULTS_OFF)))
+$(foreach s,$(GEN_FAULT_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-fault-stop-$(s),\
+  +GEN_SEED=$(s) $(GEN_FAULT_STOP_ARGS),random-nofault-stop-$(s))))
+$(foreach s,$(GEN_FP_FAULT_SEEDS),$(eval $(call GEN_RUN_RULE,random-fp-fault-$(s),+GEN_SEED=$(s) $(GEN_FP_FAULT_ARGS))))
+$(foreach s,$(GEN_FOUND_LATENCY),$(eval $(call GEN_RUN_RULE,random-latency-$(s),+GEN_SEED=$(s) $(GEN_LATENCY_ARGS))))
 
 # Totals over every log of the run, each a figure with its own verdict line
 define gen_figures
