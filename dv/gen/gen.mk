@@ -121,7 +121,7 @@ $(foreach s,$(GEN_TRAP_SEEDS),$(eval $(call GEN_RUN_RULE,random-trap-$(s),+GEN_S
 $(foreach s,$(GEN_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-long-$(s),+GEN_SEED=$(s) $(GEN_LONG))))
 $(foreach s,$(GEN_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-stop-$(s),+GEN_SEED=$(s) $(GEN_STOP_ARGS),random-long-$(s))))
 $(foreach s,$(GEN_LATENCY_SEEDS),$(eval $(call GEN_RUN_RULE,random-latency-$(s),+GEN_SEED=$(s) $(GEN_LATENCY_ARGS))))
-$(foreach s,$(GEN_FAULT_SEEDS) $(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-nofault-$(s),\
+$(foreach s,$(sort $(GEN_FAULT_SEEDS) $(GEN_RESET_SEEDS)),$(eval $(call GEN_RUN_RULE,random-nofault-$(s),\
   +GEN_SEED=$(s) $(GEN_FAULT_ARGS) +FAULTS_OFF)))
 $(foreach s,$(GEN_FAULT_SEEDS),$(eval $(call GEN_RUN_RULE,random-fault-$(s),\
   +GEN_SEED=$(s) $(GEN_FAULT_ARGS),random-nofault-$(s))))
@@ -135,7 +135,7 @@ $(foreach s,$(GEN_FAULT_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-nofault-st
 $(foreach s,$(GEN_FAULT_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-fault-stop-$(s),\
   +GEN_SEED=$(s) $(GEN_FAULT_STOP_ARGS),random-nofault-stop-$(s))))
 $(foreach s,$(GEN_FP_FAULT_SEEDS),$(eval $(call GEN_RUN_RULE,random-fp-fault-$(s),+GEN_SEED=$(s) $(GEN_FP_FAULT_ARGS))))
-$(foreach s,$(GEN_FOUND_LATENCY),$(eval $(call GEN_RUN_RULE,random-latency-$(s),+GEN_SEED=$(s) $(GEN_LATENCY_ARGS))))
+$(foreach s,$(filter-out $(GEN_LATENCY_SEEDS),$(GEN_FOUND_LATENCY)),$(eval $(call GEN_RUN_RULE,random-latency-$(s),+GEN_SEED=$(s) $(GEN_LATENCY_ARGS))))
 
 # Totals over every log of the run, each a figure with its own verdict line
 define gen_figures
