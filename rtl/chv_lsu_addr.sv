@@ -123,22 +123,22 @@ module chv_lsu_addr
   // Shared state
   // ===========================================================================
 
-  logic                        pmp_valid_r;
-  logic        [   ADDR_W-1:0] pmp_addr_r;
-  logic        [   ADDR_W-1:0] pmp_len_r;
-  logic                        pmp_write_r;
-  logic                        allow_r;
+  logic              pmp_valid_r;
+  logic [ADDR_W-1:0] pmp_addr_r;
+  logic [ADDR_W-1:0] pmp_len_r;
+  logic              pmp_write_r;
+  logic              allow_r;
 
-  logic                        s_valid_r;
-  logic        [WIN_IDX_W-1:0] s_entry_r;
-  logic                        s_store_r;
-  logic                        s_elem_r;
-  logic        [          1:0] s_eew_r;
-  logic        [   ELEM_W-1:0] c_elem_r;
-  logic        [   ADDR_W-1:0] c_addr_r;
-  logic        [   ADDR_W-1:0] c_issue_addr_r;
+  logic                 s_valid_r;
+  logic [WIN_IDX_W-1:0] s_entry_r;
+  logic                 s_store_r;
+  logic                 s_elem_r;
+  logic [          1:0] s_eew_r;
+  logic [   ELEM_W-1:0] c_elem_r;
+  logic [   ADDR_W-1:0] c_addr_r;
+  logic [   ADDR_W-1:0] c_issue_addr_r;
 
-  logic                        c_pmp_issue;
+  logic c_pmp_issue;
 
   // ===========================================================================
   // Next-access slot
@@ -167,17 +167,17 @@ module chv_lsu_addr
   logic        [   ADDR_W-1:0] a_range_addr_r;
   logic        [   ADDR_W-1:0] a_range_len_r;
 
-  logic                        a_elem;
-  logic                        a_flush;
-  logic                        a_halt;
-  logic                        a_take;
-  logic                        a_hand_over;
-  logic                        a_pmp_issue;
-  logic                        a_trap_free;
-  logic                        a_ff_vl;
-  addr_state_e                 a_state_nxt;
-  logic                        s_valid_nxt;
-  logic                        disp_ready_r;
+  logic        a_elem;
+  logic        a_flush;
+  logic        a_halt;
+  logic        a_take;
+  logic        a_hand_over;
+  logic        a_pmp_issue;
+  logic        a_trap_free;
+  logic        a_ff_vl;
+  addr_state_e a_state_nxt;
+  logic        s_valid_nxt;
+  logic        disp_ready_r;
 
   assign a_elem       = (a_op_r == LSU_STRIDED) || (a_op_r == LSU_INDEXED_UNORD)
                         || (a_op_r == LSU_INDEXED_ORD);
@@ -562,30 +562,30 @@ module chv_lsu_addr
   // elements pass without a check because they are never accessed. One element
   // is issued a cycle and its answer is registered two cycles later, so the
   // issue position runs up to two elements ahead of the checked bound.
-  check_mode_e                  c_mode_r;
-  logic                         c_fault_r;
-  logic                         c_trim_r;
-  logic                         c_fault_misalign_r;
-  logic                         c_trap_free_sent_r;
-  logic                         c_ff_vl_sent_r;
-  logic        [    BYTE_W-1:0] c_byte_r;
-  logic        [    ELEM_W-1:0] c_issue_elem_r;
-  logic        [    BYTE_W-1:0] c_issue_byte_r;
-  logic        [           1:0] c_flight_r;
-  logic        [           1:0] c_flight_active_r;
+  check_mode_e              c_mode_r;
+  logic                     c_fault_r;
+  logic                     c_trim_r;
+  logic                     c_fault_misalign_r;
+  logic                     c_trap_free_sent_r;
+  logic                     c_ff_vl_sent_r;
+  logic        [BYTE_W-1:0] c_byte_r;
+  logic        [ELEM_W-1:0] c_issue_elem_r;
+  logic        [BYTE_W-1:0] c_issue_byte_r;
+  logic        [       1:0] c_flight_r;
+  logic        [       1:0] c_flight_active_r;
 
-  logic                         c_live;
-  logic                         c_walking;
-  logic                         c_finished;
-  logic                         c_issue_finished;
-  logic                         c_mask_known;
-  logic                         c_active;
-  logic                         c_issue;
-  logic                         c_advance;
-  logic                         c_fault;
-  logic                         c_trap_free;
-  logic                         c_ff_vl;
-  logic        [EG_LIMIT_W-1:0] c_mask_word;
+  logic                  c_live;
+  logic                  c_walking;
+  logic                  c_finished;
+  logic                  c_issue_finished;
+  logic                  c_mask_known;
+  logic                  c_active;
+  logic                  c_issue;
+  logic                  c_advance;
+  logic                  c_fault;
+  logic                  c_trap_free;
+  logic                  c_ff_vl;
+  logic [EG_LIMIT_W-1:0] c_mask_word;
 
   // Fault-only-first: a fault on element 0 traps, a fault on a later element
   // trims vl to that element
@@ -599,12 +599,12 @@ module chv_lsu_addr
     c_active = !s_masked_r || i_v0[c_issue_elem_r[ELEM_IDX_W-1:0]];
 
     // Issue
-    c_issue = c_walking && !c_issue_finished && c_mask_known;
+    c_issue     = c_walking && !c_issue_finished && c_mask_known;
     c_pmp_issue = c_issue && c_active && (c_mode_r == CHECK_ELEMENT);
 
     // Answer
     c_advance = 1'b0;
-    c_fault = 1'b0;
+    c_fault   = 1'b0;
     if (c_walking && c_flight_r[1]) begin
       if (!c_flight_active_r[1] || ((c_mode_r == CHECK_ELEMENT) && allow_r)) begin
         c_advance = 1'b1;

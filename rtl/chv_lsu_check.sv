@@ -97,15 +97,15 @@ module chv_lsu_check
   logic [INDEX_COUNT_W-1:0] index_count;
   logic                     index_pop;
 
-  logic                     live;
-  logic                     start;
-  logic                     start_next;
-  logic                     index_granted;
-  logic [  ELEM_BYTE_W-1:0] read_next_byte;
-  logic [  ELEM_BYTE_W-1:0] read_end_byte;
-  logic [    EG_ADDR_W-1:0] read_next_eg;
-  logic                     read_room;
-  logic                     index_nxt;
+  logic                   live;
+  logic                   start;
+  logic                   start_next;
+  logic                   index_granted;
+  logic [ELEM_BYTE_W-1:0] read_next_byte;
+  logic [ELEM_BYTE_W-1:0] read_end_byte;
+  logic [  EG_ADDR_W-1:0] read_next_eg;
+  logic                   read_room;
+  logic                   index_nxt;
 
   // A read for the next access waits while the walker reads store data, so
   // that one read bundle never holds two entries
@@ -180,40 +180,40 @@ module chv_lsu_check
     elem_check_t elem;
   } flight_t;
 
-  logic        [         VL_W-1:0] elem_r;
-  logic        [       ADDR_W-1:0] addr_r;
-  flight_t                         sent_r;
-  flight_t                         answer_r;
-  logic        [CHECK_COUNT_W-1:0] check_count;
-  logic                            fault_r;
-  logic                            ahead_fault_r;
-  logic                            bad_issue;
-  logic                            bad_answer;
-  logic                            pending;
+  logic    [         VL_W-1:0] elem_r;
+  logic    [       ADDR_W-1:0] addr_r;
+  flight_t                     sent_r;
+  flight_t                     answer_r;
+  logic    [CHECK_COUNT_W-1:0] check_count;
+  logic                        fault_r;
+  logic                        ahead_fault_r;
+  logic                        bad_issue;
+  logic                        bad_answer;
+  logic                        pending;
 
-  logic                            issued_all;
-  logic                            all_checked;
-  logic                            known;
-  logic                            active;
-  logic                            index_ready;
-  logic        [              1:0] index_lane;
-  logic                            index_last;
-  logic        [         EG_W-1:0] index_word;
-  logic        [         XLEN-1:0] index_value;
-  logic        [       ADDR_W-1:0] addr;
-  logic                            misaligned;
-  logic                            room;
-  logic                            issue;
-  elem_check_t                     checked;
+  logic                     issued_all;
+  logic                     all_checked;
+  logic                     known;
+  logic                     active;
+  logic                     index_ready;
+  logic        [       1:0] index_lane;
+  logic                     index_last;
+  logic        [  EG_W-1:0] index_word;
+  logic        [  XLEN-1:0] index_value;
+  logic        [ADDR_W-1:0] addr;
+  logic                     misaligned;
+  logic                     room;
+  logic                     issue;
+  elem_check_t              checked;
 
   always_comb begin
-    start = i_start && !started_r;
-    issued_all = (elem_r >= access.vl);
-    pending = (sent_r.valid && !sent_r.ahead) || (answer_r.valid && !answer_r.ahead);
+    start       = i_start && !started_r;
+    issued_all  = (elem_r >= access.vl);
+    pending     = (sent_r.valid && !sent_r.ahead) || (answer_r.valid && !answer_r.ahead);
     all_checked = live && (ahead_r || issued_all) && !fault_r && !pending;
-    start_next = live && !ahead_r && issued_all && !fault_r && i_next_valid;
-    known = !access.masked || (i_rd_limit[access.entry][OPND_VM] > (elem_r >> 5));
-    active = !access.masked || i_v0[elem_r[ELEM_IDX_W-1:0]];
+    start_next  = live && !ahead_r && issued_all && !fault_r && i_next_valid;
+    known       = !access.masked || (i_rd_limit[access.entry][OPND_VM] > (elem_r >> 5));
+    active      = !access.masked || i_v0[elem_r[ELEM_IDX_W-1:0]];
     index_ready = !access.indexed || (index_count != '0);
 
     // Index of the element in the head EG, zero-extended. The head EG is

@@ -124,68 +124,68 @@ module chv_lsu_data
   // Word walker
   // ===========================================================================
 
-  logic        [      STEP_W-1:0]                step_count_r;
-  logic                                          close_wait_r;
-  logic                                          halt_r;
-  logic        [      BYTE_W-1:0]                halt_byte_r;
-  logic                                          word_wrote_r;
+  logic [STEP_W-1:0] step_count_r;
+  logic              close_wait_r;
+  logic              halt_r;
+  logic [BYTE_W-1:0] halt_byte_r;
+  logic              word_wrote_r;
 
-  logic                                          p_valid_r;
-  step_token_t                                   p_token_r;
-  logic                                          p_read_r;
+  logic        p_valid_r;
+  step_token_t p_token_r;
+  logic        p_read_r;
 
-  logic        [ REQ_COUNT_W-1:0]                req_count;
-  logic        [STEP_COUNT_W-1:0]                step_fifo_count;
+  logic [ REQ_COUNT_W-1:0] req_count;
+  logic [STEP_COUNT_W-1:0] step_fifo_count;
 
-  logic                                          word_run;
-  logic                                          halt_now;
-  logic        [      BYTE_W-1:0]                bound_byte;
-  logic                                          bound_final;
-  logic                                          bound_fault;
-  logic                                          rot_nonzero;
-  logic        [      STEP_W-1:0]                step;
-  logic        [      BYTE_W-1:0]                step_byte;
-  logic        [      BYTE_W-1:0]                step_top;
-  logic        [      BYTE_W-1:0]                last_step;
-  logic                                          tail;
-  logic                                          covered;
-  logic                                          is_last;
-  logic        [             3:0]                lane_en;
-  logic        [      BYTE_W-1:0]                high_byte;
-  logic        [      BYTE_W-1:0]                high_elem;
-  logic                                          mask_ready;
-  logic                                          needs_read;
-  logic                                          credit;
-  logic                                          go;
-  logic                                          word_ready;
-  logic                                          word_advance;
-  logic                                          word_release;
-  logic                                          advance;
-  logic        [        BYTE_W:0]                cover_byte;
-  logic        [      BYTE_W-1:0]                halt_byte;
-  logic                                          word_read_r;
-  logic        [   EG_ADDR_W-1:0]                word_read_addr_r;
-  logic                                          read_take;
-  logic                                          word_read_nxt;
-  logic        [   EG_ADDR_W-1:0]                word_read_addr_nxt;
-  logic        [             1:0]                ahead_ready;
-  logic        [             1:0][EG_ADDR_W-1:0] ahead_addr;
-  logic                                          credit_token_req;
-  logic                                          credit_token_noreq;
-  logic                                          credit_idle;
+  logic                                word_run;
+  logic                                halt_now;
+  logic [   BYTE_W-1:0]                bound_byte;
+  logic                                bound_final;
+  logic                                bound_fault;
+  logic                                rot_nonzero;
+  logic [   STEP_W-1:0]                step;
+  logic [   BYTE_W-1:0]                step_byte;
+  logic [   BYTE_W-1:0]                step_top;
+  logic [   BYTE_W-1:0]                last_step;
+  logic                                tail;
+  logic                                covered;
+  logic                                is_last;
+  logic [          3:0]                lane_en;
+  logic [   BYTE_W-1:0]                high_byte;
+  logic [   BYTE_W-1:0]                high_elem;
+  logic                                mask_ready;
+  logic                                needs_read;
+  logic                                credit;
+  logic                                go;
+  logic                                word_ready;
+  logic                                word_advance;
+  logic                                word_release;
+  logic                                advance;
+  logic [     BYTE_W:0]                cover_byte;
+  logic [   BYTE_W-1:0]                halt_byte;
+  logic                                word_read_r;
+  logic [EG_ADDR_W-1:0]                word_read_addr_r;
+  logic                                read_take;
+  logic                                word_read_nxt;
+  logic [EG_ADDR_W-1:0]                word_read_addr_nxt;
+  logic [          1:0]                ahead_ready;
+  logic [          1:0][EG_ADDR_W-1:0] ahead_addr;
+  logic                                credit_token_req;
+  logic                                credit_token_noreq;
+  logic                                credit_idle;
 
   always_comb begin
-    word_run = i_stream_valid && !i_stream_elem && !i_flush_mask[i_stream_entry];
+    word_run    = i_stream_valid && !i_stream_elem && !i_flush_mask[i_stream_entry];
     rot_nonzero = (i_stream_rot != 2'd0);
-    step = STEP_W'(i_stream_start_byte >> 2) + step_count_r;
-    step_byte = BYTE_W'(step) << 2;
-    step_top = step_byte + BYTE_W'(32'd4) - BYTE_W'(i_stream_rot);
+    step        = STEP_W'(i_stream_start_byte >> 2) + step_count_r;
+    step_byte   = BYTE_W'(step) << 2;
+    step_top    = step_byte + BYTE_W'(32'd4) - BYTE_W'(i_stream_rot);
 
     // A halt lowers the checked bound to the bytes already stepped over
-    bound_byte = (halt_r && (halt_byte_r < i_check_byte)) ? halt_byte_r : i_check_byte;
+    bound_byte  = (halt_r && (halt_byte_r < i_check_byte)) ? halt_byte_r : i_check_byte;
     bound_final = halt_r || i_check_final;
     bound_fault = i_check_fault && !halt_r;
-    last_step = ((bound_byte - BYTE_W'(32'd1)) >> 2) + BYTE_W'(rot_nonzero);
+    last_step   = ((bound_byte - BYTE_W'(32'd1)) >> 2) + BYTE_W'(rot_nonzero);
 
     // Word steps run until the bound; a final bound adds a closing token
     tail = bound_final && ((bound_byte <= i_stream_start_byte) || (BYTE_W'(step) > last_step));

@@ -87,13 +87,13 @@ module chv_lsu_elem
   // Walker state
   // ===========================================================================
 
-  logic                            init_r;
-  logic        [         VL_W-1:0] elem_r;
-  logic                            store_valid_r;
-  logic        [    EG_ADDR_W-1:0] store_eg_r;
-  logic                            wrote_r;
-  logic                            store_req_r;
-  logic        [    EG_ADDR_W-1:0] store_addr_r;
+  logic                 init_r;
+  logic [     VL_W-1:0] elem_r;
+  logic                 store_valid_r;
+  logic [EG_ADDR_W-1:0] store_eg_r;
+  logic                 wrote_r;
+  logic                 store_req_r;
+  logic [EG_ADDR_W-1:0] store_addr_r;
 
   logic                            run;
   logic                            clear;
@@ -118,12 +118,12 @@ module chv_lsu_elem
   logic        [              3:0] elem_mask;
 
   always_comb begin
-    run        = i_stream_valid && i_stream_elem && !i_flush_mask[i_stream_entry];
-    go         = run && init_r && !i_close_wait && i_credit && i_may_write[i_stream_entry];
-    at_end     = (elem_r >= i_stream_vl);
+    run    = i_stream_valid && i_stream_elem && !i_flush_mask[i_stream_entry];
+    go     = run && init_r && !i_close_wait && i_credit && i_may_write[i_stream_entry];
+    at_end = (elem_r >= i_stream_vl);
 
     // Once every element is stepped the access completes instead of halting
-    halting    = run && init_r && !at_end && i_halt && (i_halt_entry == i_stream_entry);
+    halting = run && init_r && !at_end && i_halt && (i_halt_entry == i_stream_entry);
 
     head_valid = (check_count != '0);
     head_bad   = head.misaligned || !head.allowed;
@@ -249,7 +249,7 @@ module chv_lsu_elem
   // passed, which is before the walker steps the last ones
   assign o_trap_free = run && init_r && i_stream_trap_free_due && checked && !trap_free_sent_r;
 
-  assign o_release   = o_advance && o_tail;
+  assign o_release = o_advance && o_tail;
 
   // ===========================================================================
   // Store data reads
@@ -284,7 +284,7 @@ module chv_lsu_elem
     ahead_base[1] = (elem_r + VL_W'(32'd1) < i_stream_vl) && (32'(check_count) > 1) && next.active
                     && !next_bad;
 
-    now_needs = i_stream_store && !(store_valid_r && (store_eg_r == ahead_data_eg[0]));
+    now_needs             = i_stream_store && !(store_valid_r && (store_eg_r == ahead_data_eg[0]));
     next_needs_after_read = i_stream_store && (data_eg != ahead_data_eg[1]);
     next_needs_after_step = i_stream_store && !(store_valid_r && (store_eg_r == ahead_data_eg[1]));
 

@@ -125,8 +125,8 @@ module chv_lsu_write
   logic [     EG_W-1:0] wr_bit_en_r;
   logic                 wr_last_r;
 
-  logic [         31:0] window_data_r;
-  logic [          3:0] window_en_r;
+  logic [31:0] window_data_r;
+  logic [ 3:0] window_en_r;
 
   // Element loads gather the elements of one EG before its single write
   logic                 asm_valid_r;
@@ -135,28 +135,28 @@ module chv_lsu_write
   logic [     EG_W-1:0] asm_data_r;
   logic [          3:0] asm_en_r;
 
-  logic                 wr_leaving;
-  logic                 wr_free;
-  logic                 resp_ok;
-  logic                 closing;
-  logic                 makes_write;
-  logic                 elem_load;
-  logic                 asm_same;
-  logic                 asm_spill;
-  logic [         31:0] cur_data;
-  logic [          3:0] cur_en;
-  logic [          2:0] shift;
-  logic [         63:0] pair_data;
-  logic [          7:0] pair_en;
-  logic [         31:0] eg_data;
-  logic [          3:0] eg_en;
-  logic [         31:0] elem_data;
-  logic [          3:0] elem_en;
-  logic [          3:0] elem_mask;
-  logic                 token_allowed;
-  logic                 asm_allowed;
-  logic                 held_allowed;
-  logic                 wr_req_nxt;
+  logic        wr_leaving;
+  logic        wr_free;
+  logic        resp_ok;
+  logic        closing;
+  logic        makes_write;
+  logic        elem_load;
+  logic        asm_same;
+  logic        asm_spill;
+  logic [31:0] cur_data;
+  logic [ 3:0] cur_en;
+  logic [ 2:0] shift;
+  logic [63:0] pair_data;
+  logic [ 7:0] pair_en;
+  logic [31:0] eg_data;
+  logic [ 3:0] eg_en;
+  logic [31:0] elem_data;
+  logic [ 3:0] elem_en;
+  logic [ 3:0] elem_mask;
+  logic        token_allowed;
+  logic        asm_allowed;
+  logic        held_allowed;
+  logic        wr_req_nxt;
 
   always_comb begin
     o_wr_req        = '0;
@@ -196,19 +196,19 @@ module chv_lsu_write
 
     // Error responses leave the load bytes of the word unwritten
     cur_data = resp_head.rdata;
-    cur_en = (token.requested && !resp_head.err) ? token.be : 4'b0000;
+    cur_en   = (token.requested && !resp_head.err) ? token.be : 4'b0000;
 
     // Realign: EG bytes start at byte rot of the older word, or at the newer word when aligned
-    shift = (token.rot == 2'd0) ? 3'd4 : {1'b0, token.rot};
+    shift     = (token.rot == 2'd0) ? 3'd4 : {1'b0, token.rot};
     pair_data = {cur_data, window_data_r};
-    pair_en = {cur_en, window_en_r};
-    eg_data = 32'(pair_data >> (8 * int'(shift)));
-    eg_en = 4'(pair_en >> shift);
+    pair_en   = {cur_en, window_en_r};
+    eg_data   = 32'(pair_data >> (8 * int'(shift)));
+    eg_en     = 4'(pair_en >> shift);
 
     // Element: from its memory lane to its lane in the EG
     elem_mask = 4'((5'd1 << (5'd1 << token.eew)) - 5'd1);
     elem_data = (cur_data >> (8 * int'(token.mem_lane))) << (8 * int'(token.eg_lane));
-    elem_en = (token.requested && !resp_head.err) ? (elem_mask << token.eg_lane) : 4'b0000;
+    elem_en   = (token.requested && !resp_head.err) ? (elem_mask << token.eg_lane) : 4'b0000;
   end
 
   // Write request for the next cycle
@@ -306,24 +306,24 @@ module chv_lsu_write
   end
 
   // A trap reached while its entry is being halted is reported as the halt
-  assign halt_claims     = i_halt && (i_halt_entry == token.entry);
+  assign halt_claims = i_halt && (i_halt_entry == token.entry);
 
-  assign o_trap          = close_pop && (token.kind == TOKEN_TRAP) && !halt_claims;
-  assign o_trap_entry    = token.entry;
-  assign o_trap_cause    = i_close_cause;
-  assign o_trap_tval     = i_close_tval;
-  assign o_trap_vstart   = i_close_vstart;
+  assign o_trap        = close_pop && (token.kind == TOKEN_TRAP) && !halt_claims;
+  assign o_trap_entry  = token.entry;
+  assign o_trap_cause  = i_close_cause;
+  assign o_trap_tval   = i_close_tval;
+  assign o_trap_vstart = i_close_vstart;
 
   assign o_halted        = close_pop && ((token.kind == TOKEN_HALT) || halt_claims);
   assign o_halted_entry  = token.entry;
   assign o_halted_wrote  = i_close_wrote;
   assign o_halted_vstart = i_close_vstart;
 
-  assign o_bus_err       = resp_pop && resp_head.err;
-  assign o_bus_err_addr  = {token.word_addr, 2'b00};
+  assign o_bus_err      = resp_pop && resp_head.err;
+  assign o_bus_err_addr = {token.word_addr, 2'b00};
 
-  assign o_close_pop     = close_pop;
-  assign o_busy          = !step_empty || !resp_empty || wr_valid_r || asm_valid_r;
+  assign o_close_pop = close_pop;
+  assign o_busy      = !step_empty || !resp_empty || wr_valid_r || asm_valid_r;
 
   // ===========================================================================
   // Assertions

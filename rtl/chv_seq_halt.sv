@@ -42,7 +42,7 @@ module chv_seq_halt
 
   // Only the fields that set the restart point are read
   /* verilator lint_off UNUSEDSIGNAL */
-  uop_t                target;
+  uop_t target;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

@@ -191,11 +191,11 @@ module chv_sequencer
     end
   end
 
-  assign live         = live_mask(head_idx, count);
-  assign older        = age_order(head_idx, live);
+  assign live  = live_mask(head_idx, count);
+  assign older = age_order(head_idx, live);
 
-  assign free_head    = live[head_idx] && done_r[head_idx] && committed_r[head_idx];
-  assign alloc_fire   = i_alloc_valid && o_alloc_ready && !i_flush;
+  assign free_head  = live[head_idx] && done_r[head_idx] && committed_r[head_idx];
+  assign alloc_fire = i_alloc_valid && o_alloc_ready && !i_flush;
 
   // A flush pulls the tail back to the flush pointer and drops any allocation
   // offered in the same cycle, because that instruction is younger still.
@@ -204,8 +204,8 @@ module chv_sequencer
   assign count_nxt    = tail_ptr_nxt - head_ptr_nxt;
   assign head_idx_nxt = head_ptr_nxt[WIN_IDX_W-1:0];
 
-  assign live_nxt     = live_mask(head_idx_nxt, count_nxt);
-  assign older_nxt    = age_order(head_idx_nxt, live_nxt);
+  assign live_nxt  = live_mask(head_idx_nxt, count_nxt);
+  assign older_nxt = age_order(head_idx_nxt, live_nxt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -493,7 +493,7 @@ module chv_sequencer
       end
       wr_hit[NUM_PTRS] = !(&wr_hit[NUM_PTRS-1:0]);
 
-      wr_min           = '0;
+      wr_min = '0;
       for (int unsigned t = 0; t < NUM_TERMS; t++) begin
         if (wr_hit[t] && &(~wr_hit | term_first[t])) wr_min |= term_ptr[t];
       end
