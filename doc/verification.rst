@@ -816,10 +816,11 @@ The figures measured on the current design by ``make coverage`` are listed in th
 =================  ==========================================================================================
 Figure             Result
 =================  ==========================================================================================
-Lines              98.9 % (4963 of 5018)
-Branches           98.0 % (10451 of 10668)
+Lines              99.0 % (5018 of 5067)
+Branches           98.0 % (10613 of 10827)
 Cover bins         210 of 210 hit
-Runs               199 of 234 pass, and the others stop on known failures or on faults under triage
+Time               3.6 minutes of wall-clock time on a shared 8-core machine, builds included
+Runs               231 of 238 pass, and the other 7 stop on known failures or on a fault under triage
 =================  ==========================================================================================
 
 10. Mutation testing
