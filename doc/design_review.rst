@@ -155,6 +155,15 @@ programs in ``dv/tests/cases`` unless stated otherwise.
        commits at a bound of 18 (architecture specification, sections 3.3 and 3.4). The forward kernel stays below
        1.6 (see the known failures).
      - ``gemm_fwd``, ``gemm_bwd`` (FMAs per cycle), ``test-unit-seq``
+   * - DR-18
+     - A halt reaches a ``vmadc.vvm`` at e8 with vl 9 after the integer unit has gathered mask bits 0 to 7 and before
+       it loads the step of element 8. The extra step that writes the gathered bits takes the place of the last step
+       and carries its completion flag. The unit reports the instruction done instead of halted, and mask bit 8
+       keeps its old value. A narrowing instruction halted before an odd last step loses that step the same way.
+     - high
+     - The closing step of a halt never completes the instruction, so the unit reports the halt with element 8 as
+       the resume point.
+     - ``test-unit-alu`` with Verilator seed 2 (run ``unit-alu-2`` of ``make coverage``)
 
 2. Review of the work bound change
 ==================================

@@ -333,11 +333,14 @@ module chv_alu
     step.red_phase = phase_r;
     step.done      = final_step;
 
-    // Close step of a halt: no read and no element, only the gathered write
+    // Close step of a halt: no read and no element, only the gathered write.
+    // It never completes the instruction, even in place of the last step,
+    // because the elements of that step are left for the resumed run.
     if (halting) begin
       step.read     = 1'b0;
       step.active   = '0;
       step.grp_last = 1'b1;
+      step.done     = 1'b0;
     end
   end
 
