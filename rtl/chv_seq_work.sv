@@ -150,24 +150,19 @@ module chv_seq_work
   // Finish time
   // ===========================================================================
 
-  // Own work behind every older entry this one waits on. Ports are granted
-  // oldest first, so the port allowance is added only while an older entry is
-  // unfinished. An entry that has not started keeps it as well, to cover its
-  // dispatch and first access, which the fixed cycles do not count in full.
+  // Own work behind every older entry this one waits on, plus the port
+  // allowance. The allowance stays even for the oldest entry, because a unit
+  // can lose cycles that the rates do not count (an FP16 mask compare at half
+  // width took three cycles more than its own work).
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       logic [BOUND_W-1:0] wait_on;
-      logic               shared;
       wait_on = '0;
-      shared  = !started[e];
       for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
         logic linked;
         linked = (i_uop[o].unit == i_uop[e].unit) || i_overlap[e][o];
-        if (i_older[e][o] && !i_done[o]) begin
-          shared = 1'b1;
-          if (linked && (bound_r[o] > wait_on)) begin
-            wait_on = bound_r[o];
-          end
+        if (i_older[e][o] && !i_done[o] && linked && (bound_r[o] > wait_on)) begin
+          wait_on = bound_r[o];
         end
       end
 
@@ -176,8 +171,7 @@ module chv_seq_work
       end else if (i_done[e]) begin
         bound_nxt[e] = '0;
       end else begin
-        bound_nxt[e] = saturate(
-            WORK_W'(own_work_r[e]) + WORK_W'(wait_on) + (shared ? WORK_W'(PORT_LOSS) : '0));
+        bound_nxt[e] = saturate(WORK_W'(own_work_r[e]) + WORK_W'(wait_on) + WORK_W'(PORT_LOSS));
       end
     end
   end

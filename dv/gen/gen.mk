@@ -37,10 +37,11 @@ GEN_RESET_SEEDS   ?= $(call gen_seeds,201,24)
 
 # Seeds that once exposed design faults, kept as they were found: a kill in
 # the cycle of a rising stop request, FP16 sum reductions without an active
-# element, and a 25-cycle stop behind a committed masked load
+# element, a 25-cycle stop behind a committed masked load, and committed work
+# that overran the work bound
 GEN_FAULT_STOP_SEEDS ?= 3003 3006 3013 3015 3016 3019 3022
 GEN_FP_FAULT_SEEDS   ?= 5014 5022
-GEN_FOUND_LATENCY    ?= 63
+GEN_FOUND_LATENCY    ?= 51 63 81 82
 
 GEN_SEEDS         := $(sort $(GEN_SEEDS))
 GEN_ILLEGAL_SEEDS := $(sort $(GEN_ILLEGAL_SEEDS))

@@ -270,7 +270,6 @@ module chv_sequencer_tb;
 
   function automatic int exp_bound(int e);
     int dep = 0;
-    bit ports = !started(e);
     if (!m_live[e]) return BMAX;
     if (m_done[e]) return 0;
     for (int o = 0; o < W; o++) begin
@@ -279,10 +278,9 @@ module chv_sequencer_tb;
       for (int k = 0; k < NUM_SRC; k++) begin
         linked |= meet(m_uop[o].dst, m_uop[e].src[k]) || meet(m_uop[o].src[k], m_uop[e].dst);
       end
-      if (is_older(o, e) && !m_done[o]) ports = 1;
       if (is_older(o, e) && !m_done[o] && linked) dep = max_int(dep, m_bound[o]);
     end
-    return min_int(BMAX, m_own[e] + dep + (ports ? 3 : 0));
+    return min_int(BMAX, m_own[e] + dep + 3);
   endfunction
 
   // Two cycles of write permission behind the bound's pointers allow two
