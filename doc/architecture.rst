@@ -204,13 +204,13 @@ Permutation              2, or 7 for gathers                5
 
 A divide has no per-EG rate that fits the bound, so it commits only once it is done.
 
-The three port cycles are the allowance for register-file ports that older instructions can take. Ports are granted
-oldest first, so the allowance is dropped once every older entry is done. It is kept until the entry has written its
-first EG, because it also covers the dispatch and the first access, which the fixed cycles do not count in full (a
-unit-stride load takes left + 6 cycles from its write permission to done). A unit-stride load that is trap-free and
-has written its first EG streams one word per cycle with its memory latency already paid, so its own work is left +
-2, one cycle for the extra word of a base that is not word-aligned and one to report done. A load whose range check
-failed is not trap-free until its last element is checked, so the streaming rate never applies to it.
+The three port cycles are the allowance for register-file ports and other cycles that the rates do not count. It
+is added for every entry, the oldest included. A version of the bound that dropped it once every older entry was
+done let a committed FP16 mask compare at half width finish 19 cycles after its commit, so it was taken back. A
+unit-stride load that is trap-free and has written its first EG streams one word per cycle with its memory latency
+already paid, so its own work is left + 2, one cycle for the extra word of a base that is not word-aligned and one
+to report done. A load whose range check failed is not trap-free until its last element is checked, so the
+streaming rate never applies to it.
 
 The commit check is registered. An entry is ready to commit when its bound is at most 16. Because the bound trails
 the pointers by two cycles, an entry that was allowed to write in both of those cycles has been running since the
@@ -223,10 +223,9 @@ the commit rule and the stop budget of section 2.5 hold unchanged.
 The GEMM kernels load each LMUL-4 row with one ``vle16.v`` of 16 EGs between the multiply-adds of the previous row.
 The multiply-add after the load may write only once the load is committed. With the bound as first built, the
 multiply-add ahead of the load committed with about two EGs left, the load wrote its first EG five cycles after its
-write permission and committed only after seven writes, and the FP16 unit idled 14 cycles per row. The port
-allowance that ends with the older entries, the streaming rate of a unit-stride load and the credit for the bound's
-two cycles of lag let the multiply-add ahead commit with about four EGs left and the load commit three cycles after
-its first write, which leaves 7 idle cycles per row.
+write permission and committed only after seven writes, and the FP16 unit idled 14 cycles per row. The
+streaming rate of a unit-stride load and the credit for the bound's two cycles of lag let the multiply-add ahead
+commit earlier and the load commit sooner after its first write.
 
 The remaining cycles are the start-up of the load, which sends no memory request before its write permission. The
 FMA rates measured with one-cycle memory are listed in the table below.
@@ -234,9 +233,12 @@ FMA rates measured with one-cycle memory are listed in the table below.
 ==========  =============================  ================================
 Kernel      Bound as first built           Current bound
 ==========  =============================  ================================
-gemm_fwd    1.429 (17198 cycles)           1.557 (15782 cycles)
-gemm_bwd    1.493 (16460 cycles)           1.632 (15063 cycles)
+gemm_fwd    1.429 (17198 cycles)           1.517 (16197 cycles)
+gemm_bwd    1.493 (16460 cycles)           1.589 (15462 cycles)
 ==========  =============================  ================================
+
+Both kernels stay below the target of 1.6 FMAs per cycle (``make test-top-gemm_fwd``, ``make test-top-gemm_bwd``).
+Without the port allowance for the oldest entry the backward kernel reached 1.632, but that bound was not safe.
 
 4. Register file
 ================

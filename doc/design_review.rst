@@ -8,7 +8,8 @@ Chimayo-VPU Design Review
 The architecture was reviewed before design work by working concrete cases through it: operations meeting on the
 same state, full queues, errors and resets in mid-operation, and the cycle budgets. A second review later worked
 three more cases through the revised plan, and one more case was found when the interrupt stop first ran under random
-traffic. Every fault that could be shown with a failing case is listed in the
+traffic. The later rows are faults that the unit testbenches, the random regression and its larger run found, and
+the review of a change to the work bound. Every fault that could be shown with a failing case is listed in the
 table below, with the fix now in the design and the test or run that covers it. Tests named here are top-level
 programs in ``dv/tests/cases`` unless stated otherwise.
 
@@ -150,10 +151,10 @@ programs in ``dv/tests/cases`` unless stated otherwise.
        commits with two EGs left, the load writes its first EG five cycles later and commits only after seven
        writes, so the next multiply-add waits 14 cycles per row: 1.43 FMAs per cycle forward, 1.49 backward.
      - medium
-     - The port allowance ends once every older entry is done and the entry has written its first EG, a streaming
-       unit-stride load counts left + 2, and an entry that could write through the two cycles of the bound's lag
-       commits at a bound of 18 (architecture specification, sections 3.3 and 3.4). The forward kernel stays below
-       1.6 (see the known failures).
+     - A streaming unit-stride load counts left + 2, and an entry that could write through the two cycles of the
+       bound's lag commits at a bound of 18 (architecture specification, sections 3.3 and 3.4). A third part, which
+       ended the port allowance once every older entry was done, was built and taken back (DR-19). Both kernels
+       stay below 1.6 (see the known failures).
      - ``gemm_fwd``, ``gemm_bwd`` (FMAs per cycle), ``test-unit-seq``
    * - DR-18
      - A halt reaches a ``vmadc.vvm`` at e8 with vl 9 after the integer unit has gathered mask bits 0 to 7 and before
@@ -164,6 +165,14 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - The closing step of a halt never completes the instruction, so the unit reports the halt with element 8 as
        the resume point.
      - ``test-unit-alu`` with Verilator seed 2 (run ``unit-alu-2`` of ``make coverage``)
+   * - DR-19
+     - With the port allowance dropped for an entry that has started and has no unfinished older entry, a
+       ``vmfgt`` at e16 with the unit at half width committed with a bound of 15 and finished 19 cycles later, so
+       the progress assertion failed (random latency seeds 51, 81 and 82 of ``make regress``, one-cycle grants,
+       width toggling).
+     - high
+     - The allowance is added for every entry again, as before DR-17.
+     - ``random-latency-51``, ``-81`` and ``-82`` in ``make test-random`` with the progress assertion
 
 2. Review of the work bound change
 ==================================
