@@ -430,21 +430,22 @@ A last ``FIGURE`` line gives the number of runs and the wall-clock time. The sha
 about 8 minutes.
 
 ``make regress`` runs the same groups with ten times the seeds (``GEN_SCALE=10``) into ``build/regress``. It is not
-part of CI. It was run once, on the design of main as merged at 12:40, with 20 reset seeds per ten (2,282 runs), and stopped
-by hand after 1,709 runs because of the load on the shared machine. The reset, fault and trim groups had not
-started, so it gives no reset figure. The figures of the runs that finished are listed in the table below.
+part of CI. Its last complete run was made on the design before the fixes DR-18 and DR-19. The figures are listed in
+the table below.
 
 ====================  ========================================================================================
-Total                 ``make regress``, 1,709 of 2,282 runs
+Total                 ``make regress``, 2,378 runs
 ====================  ========================================================================================
-Traps                 47,528: illegal 24,522, load-misaligned 3,109, load-fault 12,149, store-misaligned 1,299,
-                      store-fault 6,449
-Stops                 28,131 with one-cycle grants, worst latency 24 cycles
-Compared              848,078 program instructions
-Runs                  1,699 pass and 10 fail. Six fail on FP16 results in the dump area that differ from the model
-                      in a NaN (as the listed ``random-fp-fault-N`` runs), three on a stop done that names a
-                      restart while nothing is unacknowledged, and ``random-nofault-334`` on one data byte
-                      (0xFF in place of 0x0F at 0x82A3).
+Traps                 67,279: illegal 37,898, load-misaligned 5,950, load-fault 13,566, store-misaligned 2,444,
+                      store-fault 7,421
+Stops                 27,490 with one-cycle grants, worst latency 24 cycles
+Resets                2,880 in traffic: store outstanding 710, load outstanding 634, stop 683, width switch 695,
+                      fof trim 253
+Compared              1,566,928 program instructions
+Runs                  2,376 pass. ``random-latency-51`` and ``random-latency-81`` fail on the progress assertion
+                      (DR-19), and both now run in ``make test-random``. ``random-nofault-334`` of an earlier,
+                      partial run on an older design had one data byte wrong (0xFF in place of 0x0F at 0x82A3).
+                      It passes on the current design, and its cause was not found.
 ====================  ========================================================================================
 
 ``make random-report`` prints the verdicts and totals of the runs already in ``GEN_BUILD`` again, with
@@ -455,14 +456,14 @@ The totals measured on the current design are listed in the table below.
 ====================  ========================================================================================
 Total                 ``make test-random``
 ====================  ========================================================================================
-Traps                 6,612: illegal 3,761, load-misaligned 589, load-fault 1,342, store-misaligned 224,
-                      store-fault 696
-Stops                 2,646 with one-cycle grants, worst latency 21 cycles
-Resets in traffic     288: store outstanding 73, load outstanding 57, stop 77, width switch 68, fault-only-first
-                      trim 33
-Compared              166,267 program instructions
-Runs                  249, every one passing, in 108 s of wall-clock time on a shared 8-core machine with other
-                      work running, and 14 minutes of processor time
+Traps                 6,991: illegal 3,753, load-misaligned 671, load-fault 1,508, store-misaligned 263,
+                      store-fault 796
+Stops                 4,713 with one-cycle grants, worst latency 24 cycles
+Resets in traffic     288: store outstanding 89, load outstanding 55, stop 70, width switch 69, fault-only-first
+                      trim 27
+Compared              186,314 program instructions
+Runs                  269, every one passing, in 176 s of wall-clock time on the 8-core machine with other work
+                      running
 ====================  ========================================================================================
 
 3.2 Reference-simulator comparison
@@ -551,14 +552,14 @@ below.
 ==========  ====================================================================================================
 Figure      Result (seed 1)
 ==========  ====================================================================================================
-Chain       First consumer read at cycle 198, last producer write at 226, lead 28 cycles
-Chain port  Acknowledge 34 cycles after the last load response, first store request 38 cycles after it
+Chain       First consumer read at cycle 191, last producer write at 219, lead 28 cycles
+Chain port  Acknowledge 30 cycles after the last load response, first store request 34 cycles after it
 Stream      128 read grants in 128 cycles, longest run 128 words
 Work        9 cycles
-Stop        13 cycles in ``stop_masked``, 21 cycles over the 2646 stops with one-cycle grants of ``make
-            test-random`` (32 cycles in ``stop_indexed`` with long delays)
-FMA         1.557 per cycle in ``gemm_fwd`` (24576 in 15782 cycles), 1.632 in ``gemm_bwd`` (24576 in 15063 cycles)
-Elements    0.856 per cycle in ``indexed_stream`` (256 in 299 cycles), 0.670 in ``strided_stream`` (128 in 191
+Stop        13 cycles in ``stop_masked``, 24 cycles over the 4713 stops with one-cycle grants of ``make
+            test-random`` (27 cycles in ``stop_indexed`` with long delays)
+FMA         1.517 per cycle in ``gemm_fwd`` (24576 in 16197 cycles), 1.589 in ``gemm_bwd`` (24576 in 15462 cycles)
+Elements    0.845 per cycle in ``indexed_stream`` (256 in 303 cycles), 0.643 in ``strided_stream`` (128 in 199
             cycles)
 ==========  ====================================================================================================
 
