@@ -813,8 +813,10 @@ assertion section (``ifndef SYNTHESIS``) is bracketed this way.
 
 The target fails below 90 % of lines or of branches, when a report is missing or cannot be read, and when a cover
 bin of section 5 was never hit. A run that does not pass still gives its coverage up to its failure and is named
-in the report. The missed bins are written to ``build/coverage/missed-bins.txt``. Verilator 5.052 places the counter of an arm that ends in ``return`` after the return, so such arms count as
-missed although they run.
+in the report. The unit testbenches have no known failures, so ``coverage-unit-runs`` fails when any of their runs
+under Verilator does not pass, because their seeds differ from the simulator's (seed 2 of the integer unit found
+DR-18). The missed bins are written to ``build/coverage/missed-bins.txt``. Verilator 5.052 places the counter of an
+arm that ends in ``return`` after the return, so such arms count as missed although they run.
 
 The figures measured on the current design by ``make coverage`` are listed in the table below.
 

@@ -159,14 +159,24 @@ COV_STATUS := $(foreach t,$(COV_TOP_TESTS),$(foreach s,$(COV_TOP_SEEDS),$(COV_LO
 # Targets
 # =============================================================================
 
-.PHONY: coverage coverage-runs coverage-report coverage-annotate
+.PHONY: coverage coverage-runs coverage-report coverage-unit-runs coverage-annotate
 
 coverage:
 	@rm -rf $(COV_DATA) $(COV_LOGS)
 	@$(MAKE) --no-print-directory -j $(COV_JOBS) coverage-runs
-	@$(MAKE) --no-print-directory coverage-report
+	@status=0; $(MAKE) --no-print-directory coverage-report || status=1; \
+	 $(MAKE) --no-print-directory coverage-unit-runs || status=1; exit $$status
 
 coverage-runs: $(COV_STATUS)
+
+# The unit testbenches have no known failures, so every one of their runs under
+# Verilator must pass. Their seeds differ from the simulator's and have found
+# faults that the simulator's seed did not (DR-18, seed 2 of the integer unit).
+coverage-unit-runs:
+	@bad=0; for status in $(COV_LOGS)/unit-*.status; do \
+	  [ "$$(cat $$status 2> /dev/null)" = pass ] || { echo "unit run did not pass: $$(basename $$status .status)"; bad=1; }; \
+	done; \
+	if [ $$bad = 0 ]; then echo "PASS coverage-unit-runs"; else echo "FAIL coverage-unit-runs"; exit 1; fi
 
 coverage-report:
 	@for status in $(COV_LOGS)/*.status; do \
