@@ -79,8 +79,9 @@ GEN_TRIM_ARGS   := +GEN_TRIMS=100 +GEN_BUS_ERR=5 +GEN_ILLEGAL=5
 GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
 
 # Stops among repaired faults, and FP16 programs with faults
-GEN_FAULT_STOP_ARGS := +GEN_FAULTS=30 +STOP_PCT=4
-GEN_FP_FAULT_ARGS   := +GEN_FAULTS=20 +GEN_FP=50
+GEN_FAULT_STOP_SHARE := +GEN_FAULTS=30
+GEN_FAULT_STOP_ARGS  := $(GEN_FAULT_STOP_SHARE) +STOP_PCT=4
+GEN_FP_FAULT_ARGS    := +GEN_FAULTS=20 +GEN_FP=50
 
 # =============================================================================
 # Targets of the totals
@@ -132,7 +133,7 @@ $(foreach s,$(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-reset-$(s),\
 $(foreach s,$(GEN_RESET_SEEDS),$(eval $(call GEN_RUN_RULE,random-reset-trim-$(s),\
   +GEN_SEED=$(s) $(GEN_RESET_ARGS) $(GEN_TRIM_ARGS))))
 $(foreach s,$(GEN_FAULT_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-nofault-stop-$(s),\
-  +GEN_SEED=$(s) +GEN_FAULTS=30 +FAULTS_OFF)))
+  +GEN_SEED=$(s) $(GEN_FAULT_STOP_SHARE) +FAULTS_OFF)))
 $(foreach s,$(GEN_FAULT_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-fault-stop-$(s),\
   +GEN_SEED=$(s) $(GEN_FAULT_STOP_ARGS),random-nofault-stop-$(s))))
 $(foreach s,$(GEN_FP_FAULT_SEEDS),$(eval $(call GEN_RUN_RULE,random-fp-fault-$(s),+GEN_SEED=$(s) $(GEN_FP_FAULT_ARGS))))
