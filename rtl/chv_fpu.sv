@@ -321,7 +321,6 @@ module chv_fpu
   logic                       pair_enter;
   logic                       red_elem_ready;
   logic     [      1:0]       adv;
-  logic                       phase_r;
   logic     [     15:0]       red_scalar;
   logic     [LANES-1:0][15:0] opnd_a;
   logic     [LANES-1:0][15:0] opnd_b;
@@ -369,23 +368,17 @@ module chv_fpu
   fpu_tag_t [    LANES-1:0]                fma_tag_in;
   logic     [    LANES-1:0][WIN_IDX_W-1:0] in_entry;
 
-  // Alternate the pipes after a switch to half width while pipe 1 drains,
-  // giving pipe 0 the cycle when new work waits for it.
+  // After a switch to half width pipe 1 drains alone, and pipe 0 and the
+  // beats in the operand stage wait, so that the switch costs no more cycles
+  // than pipe 1 is deep. Reduction additions keep pipe 0, because their
+  // requests count on it advancing.
   always_comb begin
     if (!i_half || !pipe1_busy || pair_enter) begin
       adv = 2'b11;
-    end else if (beat_wants || red_fma_req) begin
+    end else if (red_fma_req) begin
       adv = 2'b01;
     end else begin
-      adv = {!phase_r, phase_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      phase_r <= 1'b0;
-    end else begin
-      phase_r <= !phase_r;
+      adv = 2'b10;
     end
   end
 
@@ -731,6 +724,12 @@ module chv_fpu
   chv_fpu_half_one_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_half && !pair_enter && pipe1_busy |-> !(adv[0] && adv[1]));
+
+  // A beat waits only while pipe 1 drains after a switch, when no request
+  // can be presented
+  chv_fpu_beat_waits_for_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_wants && !adv[0] |-> i_half && pipe1_busy && !o_rd_req.valid);
 
   // Reductions use pipe 0 only
   chv_fpu_pipe1_no_red :
