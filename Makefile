@@ -80,8 +80,10 @@ test: test-unit test-top test-random test-spike
 UNIT_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_ram_2r1w.sv chv_vrf_bank.sv chv_vrf.sv)
 
 .PHONY: test-unit test-unit-vrf test-unit-lsu test-unit-alu test-unit-mul test-unit-fpu test-unit-perm test-model-fp16 test-unit-seq
+.PHONY: test-unit-bound
 
 test-unit: test-unit-vrf test-unit-lsu test-unit-alu test-unit-seq test-unit-mul test-unit-fpu test-unit-perm test-model-fp16
+test-unit: test-unit-bound
 
 test-unit-vrf:
 	$(call check,test-unit-vrf,$(call UNIT_SIM_CMD,chv_vrf_tb,$(UNIT_RTL) dv/unit/chv_vrf_tb.sv))
@@ -151,6 +153,16 @@ $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py
 
 test-unit-fpu: $(FPU_VECTORS)
 	$(call check,test-unit-fpu,$(call UNIT_SIM_CMD,chv_fpu_tb,$(FPU_RTL) dv/unit/chv_fpu_tb.sv +VECTORS=$(FPU_VECTORS)))
+
+# The integer unit, the multiplier and the FP16 unit behind the sequencer,
+# with the progress check of the work bound
+BOUND_RTL := $(addprefix $(RTL_DIR)/,chv_decode_pkg.sv chv_decode_rows.sv chv_decode_table.sv chv_decode.sv \
+               chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv) formal/chv_seq_props.sv formal/chv_seq_bind.sv
+
+test-unit-bound:
+	$(call check,test-unit-bound,$(call UNIT_SIM_CMD,chv_bound_tb,+define+CHV_SEQ_PROGRESS $(ALU_RTL) \
+	  $(filter-out $(RTL_DIR)/chv_pkg.sv $(RTL_DIR)/chv_unit_pkg.sv $(RTL_DIR)/chv_unit_events.sv,$(MUL_RTL)) \
+	  $(filter-out $(RTL_DIR)/chv_pkg.sv,$(FPU_RTL)) $(BOUND_RTL) dv/unit/chv_bound_tb.sv))
 
 PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_permute_pkg.sv chv_unit_events.sv \
               chv_write_queue.sv chv_permute_decode.sv chv_permute_exec.sv chv_permute.sv)
