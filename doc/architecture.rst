@@ -205,9 +205,15 @@ Permutation              2, or 7 for gathers                5
 A divide has no per-EG rate that fits the bound, so it commits only once it is done.
 
 The three port cycles are the allowance for register-file ports and other cycles that the rates do not count. It
-is added for every entry, the oldest included. A version of the bound that dropped it once every older entry was
-done let a committed FP16 mask compare at half width finish 19 cycles after its commit, so it was taken back. A
-unit-stride load that is trap-free and has written its first EG streams one word per cycle with its memory latency
+is added for every entry, the oldest included, because it also covers a switch of the FP16 unit to half width. A
+switch with full-width work in pipe 1 stops the unit until pipe 1 has drained, for at most three cycles (section 6).
+The rates do not count these cycles, and a version of the bound that dropped the allowance once every older entry was
+done let a committed FP16 mask compare finish 19 cycles after its commit (DR-19). The sweep of every switch time in
+``test-unit-bound``, run once on that version with the drain as now built, still found FP16 instructions done 17
+cycles after their commit, so the allowance stays for the oldest entry. The integer unit and the multiplier were done
+within 14 cycles in that run and in the test as it stands.
+
+A unit-stride load that is trap-free and has written its first EG streams one word per cycle with its memory latency
 already paid, so its own work is left + 2, one cycle for the extra word of a base that is not word-aligned and one
 to report done. A load whose range check failed is not trap-free until its last element is checked, so the
 streaming rate never applies to it.
@@ -432,10 +438,11 @@ input of slices 2 and 3 is held, the carry and equality chained from slice 1 and
 from the first step issued at half width and whenever stage 1 is empty at half width. The multiplier enables no
 upper slice from the first beat after the switch. A multi-pass SEW 32 multiply
 keeps its partial sum across a change. When the FP16 unit switches to half width with full-width work still inside
-its pipes, the two pipes advance on alternate cycles until the second pipe is empty, so that both are never active
-together after the switch, and no new step starts before that. The load-store unit, the permutation unit and the
-register file are not affected. Results are bit-identical at both widths, because every operation's order of
-evaluation is fixed.
+its pipes, the second pipe advances alone until it is empty while the first pipe and the operand stage wait, so that
+both are never active together after the switch. No new step starts before that, so the switch costs at most three
+cycles, the depth of the second pipe. The additions of a reduction keep the first pipe. The load-store unit, the
+permutation unit and the register file are not affected. Results are bit-identical at both widths, because every
+operation's order of evaluation is fixed.
 
 7. Reset
 ========

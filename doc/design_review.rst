@@ -171,8 +171,14 @@ programs in ``dv/tests/cases`` unless stated otherwise.
        the progress assertion failed (random latency seeds 51, 81 and 82 of ``make regress``, one-cycle grants,
        width toggling).
      - high
-     - The allowance is added for every entry again, as before DR-17.
-     - ``random-latency-51``, ``-81`` and ``-82`` in ``make test-random`` with the progress assertion
+     - The allowance is added for every entry again, as before DR-17. The cause was the FP16 unit's switch to half
+       width. With full-width results still in pipe 1, no new step started until pipe 1 was empty, and pipe 1
+       advanced only on alternate cycles and not at all while pipe 0 took the two beats of the step granted at the
+       switch. Even with the allowance, a committed ``vfmacc.vv`` at m1 was done 21 cycles after its commit and a
+       mask compare 19. Pipe 1 now drains alone while pipe 0 waits, so a switch costs at most the three cycles of
+       its depth, which the allowance covers. The allowance therefore stays for the oldest entry.
+     - ``test-unit-bound`` (every switch time, worst 16 cycles from commit to done), ``random-latency-51``,
+       ``-81`` and ``-82`` in ``make test-random`` with the progress assertion
 
 2. Review of the work bound change
 ==================================

@@ -769,12 +769,23 @@ Testbench                    Target                    Checks
 ``chv_permute_tb``           ``test-unit-perm``        Every permutation and mask-scan operation, halts
 ``chv_fp16_check``           ``test-model-fp16``       The reference model's binary16 arithmetic against
                                                        softfloatpy vectors
+``chv_bound_tb``             ``test-unit-bound``       Commit-to-done time of FP16, integer and multiply
+                                                       instructions at the oldest entry, under the progress
+                                                       assertion, for every width-switch time
 ===========================  ========================  ===========================================================
 
 The integer, multiply and permutation testbenches share the window, the register-file ports, the halts and the
 retire checks, which are kept in ``dv/unit/chv_unit_harness.svh`` and included inside each testbench module. Each
 testbench supplies its own model, stimulus and the few rules that differ between units, such as the operations that
 start again after a halt.
+
+``chv_bound_tb`` runs the real sequencer, decoder and units with a register file that grants every request in its
+own cycle. Each case allocates one instruction, or an FP16 mask compare behind an older FP16 instruction, commits it
+as soon as the sequencer allows, and flips the width a chosen number of cycles after the allocation. The switch time
+is swept from the allocation to past the last step, on both parities of the cycle count, for LMUL 1 to 8, full and
+short vl, masked and unmasked. A case fails when an instruction is done more than 16 cycles after the cycle of its
+commit, one cycle stricter than ``chv_seq_progress``, which also runs. The test prints the worst time as a
+``FIGURE`` line.
 
 9. Coverage
 ===========
