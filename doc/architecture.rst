@@ -16,7 +16,8 @@ The units of the block are listed in the table below. Every module carries the `
 Unit                            Modules                              Job
 ==============================  ===================================  ==================================================
 Issue and CSR                   ``chv_decode``, ``chv_issue``,       Issue handshake, decode and legality, vsetvl
-                                ``chv_issue_csr``, ``chv_issue_rq``  family, CSRs, snapshots, report queue
+                                ``chv_issue_accept``,                family, CSRs, snapshots, report queue
+                                ``chv_issue_csr``, ``chv_issue_rq``
 Sequencer                       ``chv_sequencer``,                   Four-entry window, EG hazards, dispatch, commit
                                 ``chv_seq_work``, ``chv_seq_halt``   inputs, work bound and halt answer
 Register file                   ``chv_vrf``, ``chv_vrf_bank``,       Four banks of two reads and one write,

@@ -16,6 +16,7 @@ chv_decode.sv
 chv_trap_ctrl.sv
 chv_issue_csr.sv
 chv_issue_rq.sv
+chv_issue_accept.sv
 chv_issue.sv
 chv_seq_work.sv
 chv_seq_halt.sv

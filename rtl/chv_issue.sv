@@ -99,26 +99,18 @@ module chv_issue
   logic   [    XLEN-1:0] serial_old;
   logic   [VSTART_W-1:0] head_vstart;
 
-  // Decode register D
-  logic             d_valid_r;
-  logic [TAG_W-1:0] d_tag_r;
-  logic [     31:0] d_instr_r;
-  logic [ XLEN-1:0] d_rs1_r;
-  logic [ XLEN-1:0] d_rs2_r;
-  logic [ XLEN-1:0] d_frs1_r;
-  logic             d_access_r;
-  logic             d_store_r;
-
-  // Skid register S in front of D
-  logic             s_valid_r;
-  logic [TAG_W-1:0] s_tag_r;
-  logic [     31:0] s_instr_r;
-  logic [ XLEN-1:0] s_rs1_r;
-  logic [ XLEN-1:0] s_rs2_r;
-  logic [ XLEN-1:0] s_frs1_r;
-  logic             s_access_r;
-  logic             s_store_r;
-  logic             ready_r;
+  // Decode register D and the skid register S in front of it
+  logic             d_valid;
+  logic             s_valid;
+  logic [TAG_W-1:0] d_tag;
+  logic [     31:0] d_instr;
+  logic [ XLEN-1:0] d_rs1;
+  logic [ XLEN-1:0] d_rs2;
+  logic [ XLEN-1:0] d_frs1;
+  logic             d_leave;
+  logic             d_remove;
+  logic             accept;
+  logic             ff_done;
 
   // Registered resolve
   logic             resolve_valid_r;
@@ -139,12 +131,6 @@ module chv_issue
   rq_kind_e                 resolve_kind;
   logic     [    TAG_W-1:0] resolve_tag;
   logic     [WIN_PTR_W-1:0] resolve_seq_ptr;
-
-  // Holds at D
-  logic                 ff_wait_r;
-  logic [WIN_IDX_W-1:0] ff_entry_r;
-  logic                 serial_wait_r;
-  logic                 illegal_wait_r;
 
   // Resolve of an instruction that was still in D when it was resolved
   logic                 late_resolve_r;
@@ -173,10 +159,10 @@ module chv_issue
   logic         dec_csr_serial;
 
   chv_decode u_decode (
-    .i_instr      (d_instr_r),
-    .i_rs1        (d_rs1_r),
-    .i_rs2        (d_rs2_r),
-    .i_frs1       (d_frs1_r),
+    .i_instr      (d_instr),
+    .i_rs1        (d_rs1),
+    .i_rs2        (d_rs2),
+    .i_frs1       (d_frs1),
     .i_vtype      (vtype),
     .i_vl         (vl),
     .i_vstart     (vstart),
@@ -229,9 +215,9 @@ module chv_issue
   // D and S hold the youngest slots, S the youngest of all
   assign rq_count     = tail_r - head_r;
   assign unresolved   = tail_r - resolve_r;
-  assign unissued     = rq_ptr_t'(d_valid_r) + rq_ptr_t'(s_valid_r);
+  assign unissued     = rq_ptr_t'(d_valid) + rq_ptr_t'(s_valid);
   assign rq_empty     = head_r == tail_r;
-  assign d_slot       = rq_idx_t'(tail_r - rq_ptr_t'(1) - rq_ptr_t'(s_valid_r));
+  assign d_slot       = rq_idx_t'(tail_r - rq_ptr_t'(1) - rq_ptr_t'(s_valid));
   assign head_slot    = head_r[RQ_IDX_W-1:0];
   assign resolve_slot = resolve_r[RQ_IDX_W-1:0];
 
@@ -351,8 +337,8 @@ module chv_issue
   assign resolve_pass     = resolve_hit && !resolve_kill_r;
   assign kill_hit         = resolve_hit && resolve_kill_r;
   assign resolve_unissued = unresolved <= unissued;
-  assign resolve_in_s     = s_valid_r && unresolved == rq_ptr_t'(1);
-  assign resolve_in_d     = d_valid_r && unresolved == rq_ptr_t'(1) + rq_ptr_t'(s_valid_r);
+  assign resolve_in_s     = s_valid && unresolved == rq_ptr_t'(1);
+  assign resolve_in_d     = d_valid && unresolved == rq_ptr_t'(1) + rq_ptr_t'(s_valid);
   assign kill_restore     = kill_hit && !resolve_unissued;
 
   // A kill sent just before stop done reaches the oldest slot in the
@@ -362,7 +348,7 @@ module chv_issue
                     && resolve_tag_match;
 
   assign direct_resolve = resolve_pass && !resolve_unissued && resolve_kind == RQ_VEC;
-  assign d_resolved     = unresolved <= rq_ptr_t'(s_valid_r) || (resolve_pass && resolve_in_d);
+  assign d_resolved     = unresolved <= rq_ptr_t'(s_valid) || (resolve_pass && resolve_in_d);
 
   // Stop: younger slots go when the stop is taken, the oldest at stop done.
   // Its sequencer entry, if any, is flushed once the halt is answered.
@@ -414,120 +400,64 @@ module chv_issue
   assign o_flush_ptr = flush_ptr_r;
 
   // ===========================================================================
-  // Issue handshake and leaving D
+  // Issue handshake, decode register and holds
   // ===========================================================================
 
-  logic d_hold;
-  logic d_can_leave;
-  logic d_remove;
-  logic s_remove;
-  logic d_leave;
-  logic s_to_d;
-  logic accept;
-  logic accept_to_d;
-  logic accept_to_s;
-  logic issue_access;
-  logic issue_store;
-  logic d_valid_nxt;
-  logic s_valid_nxt;
-  logic ready_nxt;
-  logic accept_block;
-
-  assign d_hold      = ff_wait_r || serial_wait_r || illegal_wait_r || (d_serial && !i_seq_empty)
-                    || stop_hold;
-
-  assign d_can_leave = d_valid_r && !d_hold && (!d_vec || i_alloc_ready);
-
-  // S is never the head, so a stop removes it when taken. A kill that names
-  // the instruction in S leaves D in place.
-  assign s_remove = kill_hit || trap_report || stop_done || stop_trim;
-
-  assign d_remove = (kill_hit && !resolve_in_s) || trap_report || stop_done
-                 || (stop_trim && head_issued);
-
-  assign d_leave = i_rst_n && d_can_leave && !d_remove;
-  // An instruction in S that is removed in this cycle must not move into D
-  assign s_to_d  = s_valid_r && d_leave && !s_remove;
-
-  // Ready is registered and only gated here by flip-flop state. A trap can
-  // only be reported while an illegal instruction waits or an entry is
-  // trapped, and a registered kill is processed in this cycle.
-  assign accept_block  = stop_hold || illegal_wait_r || (|i_trapped)
-                      || (resolve_valid_r && resolve_kill_r);
-
-  assign o_issue_ready = i_rst_n && ready_r && !accept_block;
-  assign accept        = i_issue_valid && o_issue_ready;
-  assign accept_to_d   = accept && !s_valid_r && (!d_valid_r || d_leave);
-  assign accept_to_s   = accept && d_valid_r && !d_leave;
-
-  assign o_alloc_valid = i_rst_n && d_valid_r && d_vec && !d_hold && !d_remove;
+  chv_issue_accept u_accept (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_issue_valid   (i_issue_valid),
+    .o_issue_ready   (o_issue_ready),
+    .i_issue_tag     (i_issue_tag),
+    .i_issue_instr   (i_issue_instr),
+    .i_issue_rs1     (i_issue_rs1),
+    .i_issue_rs2     (i_issue_rs2),
+    .i_issue_frs1    (i_issue_frs1),
+    .o_d_valid       (d_valid),
+    .o_s_valid       (s_valid),
+    .o_d_tag         (d_tag),
+    .o_d_instr       (d_instr),
+    .o_d_rs1         (d_rs1),
+    .o_d_rs2         (d_rs2),
+    .o_d_frs1        (d_frs1),
+    .i_vec           (d_vec),
+    .i_serial        (d_serial),
+    .i_illegal       (dec_illegal),
+    .i_fault_first   (dec_fault_first),
+    .i_mem           (dec_mem),
+    .i_store         (dec_store),
+    .i_room_next     (rq_room_next),
+    .i_head_issued   (head_issued),
+    .i_trap          (trap_report),
+    .i_kill          (kill_hit),
+    .i_kill_in_s     (resolve_in_s),
+    .i_kill_restore  (kill_restore),
+    .i_kill_pending  (resolve_valid_r && resolve_kill_r),
+    .i_serial_report (serial_report),
+    .i_stop_hold     (stop_hold),
+    .i_stop_trim     (stop_trim),
+    .i_stop_done     (stop_done),
+    .i_alloc_ready   (i_alloc_ready),
+    .i_alloc_entry   (i_alloc_ptr[WIN_IDX_W-1:0]),
+    .i_trapped_any   (|i_trapped),
+    .i_seq_empty     (i_seq_empty),
+    .i_ff_vl_valid   (i_ff_vl_valid),
+    .i_ff_vl_entry   (i_ff_vl_entry),
+    .o_alloc_valid   (o_alloc_valid),
+    .o_accept        (accept),
+    .o_leave         (d_leave),
+    .o_remove        (d_remove),
+    .o_ff_done       (ff_done),
+    .o_store_pending (o_store_pending),
+    .o_access_pending(o_access_pending)
+  );
 
   always_comb begin
     o_alloc_uop     = dec_uop;
-    o_alloc_uop.tag = d_tag_r;
+    o_alloc_uop.tag = d_tag;
   end
 
-  // Vector memory access from the major opcode alone
-  assign issue_access = (i_issue_instr[6:0] == OPC_LOAD_FP || i_issue_instr[6:0] == OPC_STORE_FP)
-                     && (i_issue_instr[14:12] == 3'b000
-                         || (i_issue_instr[14] && i_issue_instr[13:12] != 2'b00));
-
-  assign issue_store = issue_access && i_issue_instr[5];
-
-  assign d_valid_nxt = !d_remove && ((d_valid_r && !d_leave) || s_to_d || accept_to_d);
-  assign s_valid_nxt = !s_remove && ((s_valid_r && !d_leave) || accept_to_s);
-  assign ready_nxt   = !s_valid_nxt && rq_room_next;
-
-  // Ready resets to its idle value, so that an instruction can be accepted in
-  // the first cycle after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d_valid_r <= 1'b0;
-      s_valid_r <= 1'b0;
-      ready_r   <= 1'b1;
-    end else begin
-      d_valid_r <= d_valid_nxt;
-      s_valid_r <= s_valid_nxt;
-      ready_r   <= ready_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s_to_d) begin
-      d_tag_r    <= s_tag_r;
-      d_instr_r  <= s_instr_r;
-      d_rs1_r    <= s_rs1_r;
-      d_rs2_r    <= s_rs2_r;
-      d_frs1_r   <= s_frs1_r;
-      d_access_r <= s_access_r;
-      d_store_r  <= s_store_r;
-    end else if (accept_to_d) begin
-      d_tag_r    <= i_issue_tag;
-      d_instr_r  <= i_issue_instr;
-      d_rs1_r    <= i_issue_rs1;
-      d_rs2_r    <= i_issue_rs2;
-      d_frs1_r   <= i_issue_frs1;
-      d_access_r <= issue_access;
-      d_store_r  <= issue_store;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept_to_s) begin
-      s_tag_r    <= i_issue_tag;
-      s_instr_r  <= i_issue_instr;
-      s_rs1_r    <= i_issue_rs1;
-      s_rs2_r    <= i_issue_rs2;
-      s_frs1_r   <= i_issue_frs1;
-      s_access_r <= issue_access;
-      s_store_r  <= issue_store;
-    end
-  end
-
-  // An illegal access counts as pending until its trap is reported
-  assign o_store_pending  = (d_valid_r && d_store_r) || (s_valid_r && s_store_r);
-  assign o_access_pending = (d_valid_r && d_access_r) || (s_valid_r && s_access_r);
-  assign o_empty          = rq_empty;
+  assign o_empty = rq_empty;
 
   // ===========================================================================
   // Report queue
@@ -537,7 +467,7 @@ module chv_issue
 
   always_comb begin
     if (dec_illegal) begin
-      d_payload = d_instr_r;
+      d_payload = d_instr;
     end else if (d_setvl) begin
       d_payload = XLEN'(setvl_vl);
     end else begin
@@ -578,48 +508,8 @@ module chv_issue
   );
 
   // ===========================================================================
-  // Holds at D
+  // Late resolve
   // ===========================================================================
-
-  logic restore;
-  logic ff_done;
-
-  assign restore = trap_report || kill_restore || stop_done;
-  assign ff_done = ff_wait_r && i_ff_vl_valid && i_ff_vl_entry == ff_entry_r && !restore;
-
-  // Any restore removes the youngest slot that left D, which is the
-  // fault-only-first load, the serial access or the illegal instruction while
-  // its hold is up. An illegal instruction has no sequencer entry, so nothing
-  // younger may reach the sequencer, where it could write before the trap.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ff_wait_r      <= 1'b0;
-      serial_wait_r  <= 1'b0;
-      illegal_wait_r <= 1'b0;
-    end else begin
-      if (restore) begin
-        illegal_wait_r <= 1'b0;
-      end else if (d_leave && dec_illegal) begin
-        illegal_wait_r <= 1'b1;
-      end
-      if (restore || ff_done) begin
-        ff_wait_r <= 1'b0;
-      end else if (d_leave && d_vec && dec_fault_first) begin
-        ff_wait_r <= 1'b1;
-      end
-      if (restore || serial_report) begin
-        serial_wait_r <= 1'b0;
-      end else if (d_leave && d_serial) begin
-        serial_wait_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (d_leave && d_vec && dec_fault_first) begin
-      ff_entry_r <= i_alloc_ptr[WIN_IDX_W-1:0];
-    end
-  end
 
   // The sequencer sees the entry only after the allocation edge, so a resolve
   // that reached the instruction in D is passed on one cycle after it leaves.
@@ -671,9 +561,9 @@ module chv_issue
     .i_rst_n        (i_rst_n),
     .i_hart_id      (i_hart_id),
     .i_half_active  (i_half_active),
-    .i_instr        (d_instr_r),
-    .i_rs1          (d_rs1_r),
-    .i_rs2          (d_rs2_r),
+    .i_instr        (d_instr),
+    .i_rs1          (d_rs1),
+    .i_rs2          (d_rs2),
     .i_leave        (d_leave),
     .i_leave_slot   (d_slot),
     .i_vec          (d_vec),
@@ -765,7 +655,7 @@ module chv_issue
     !i_rst_n |-> !o_issue_ready && !o_report_valid && !o_alloc_valid && !o_flush);
 
   chv_issue_d_has_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    d_valid_r |-> !rq_empty);
+    d_valid |-> !rq_empty);
 
   chv_issue_one_report_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({commit_vec, trap_report, serial_report,
@@ -784,16 +674,10 @@ module chv_issue
     o_alloc_valid |-> !o_flush && !flush_nxt);
 
   chv_issue_no_leave_before_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_flush |-> !d_valid_r);
+    o_flush |-> !d_valid);
 
   chv_issue_resolve_ok_single : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(direct_resolve && late_resolve_r));
-
-  chv_issue_serial_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    d_leave && d_serial |-> i_seq_empty);
-
-  chv_issue_ff_vl_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ff_done |-> !d_leave);
 
   chv_issue_stop_frozen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_hold |-> !o_issue_ready && !o_alloc_valid && !o_resolve_ok
@@ -801,16 +685,13 @@ module chv_issue
                       || (stop_ack_done && head_kind == RQ_SCALAR)));
 
   chv_issue_stop_done_clear : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stop_done |=> rq_empty && !d_valid_r);
+    stop_done |=> rq_empty && !d_valid);
 
   chv_issue_stop_trim : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_hold && !stop_take && !stop_ack_done |-> rq_count <= rq_ptr_t'(1));
 
   chv_issue_skid_behind_d : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s_valid_r |-> d_valid_r && rq_count >= unissued);
-
-  chv_issue_access_predecode : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    d_valid_r |-> (!dec_mem || d_access_r) && (!dec_store || d_store_r));
+    s_valid |-> d_valid && rq_count >= unissued);
 
   chv_issue_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({o_issue_ready, o_report_valid, o_alloc_valid, o_resolve_ok, o_commit,
