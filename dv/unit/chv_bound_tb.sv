@@ -332,8 +332,11 @@ module chv_bound_tb;
   int unsigned errors;
 
   function automatic string describe(instr_t item);
-    return $sformatf("%s e%0d m%0d vl %0d%s", item.form.name, 8 << item.form.sew,
-                     1 << item.lmul_log2, item.length, item.masked ? " masked" : "");
+    string text;
+    text = $sformatf("%s e%0d m%0d vl %0d", item.form.name, 8 << item.form.sew, 1 << item.lmul_log2,
+                     item.length);
+    if (item.masked) text = {text, " masked"};
+    return text;
   endfunction
 
   // Random FP16 values, a few of them NaN or signed zero
