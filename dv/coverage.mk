@@ -60,7 +60,7 @@ COV_GEN_MODE_ARGS   := +GEN_FAULTS=50 +GEN_MODES=90
 COV_GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
 
 # Unit testbenches, each on a few seeds of its random stimulus
-COV_UNITS      := vrf lsu alu sequencer mul fpu permute
+COV_UNITS      := vrf lsu alu sequencer mul fpu permute bound
 COV_UNIT_SEEDS ?= 1 2 3 4
 COV_FP16_VECTORS := $(COV_BUILD)/fp16_vectors.txt
 
