@@ -146,6 +146,11 @@ module chv_lsu_check
     index_addr_r  <= read_next_eg;
   end
 
+  // Nothing is cut, and only the head is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INDEX_DEPTH-1:0][EG_W-1:0] index_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   chv_lsu_queue #(
     .WIDTH(EG_W),
     .DEPTH(INDEX_DEPTH)
@@ -153,11 +158,13 @@ module chv_lsu_check
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_clear    (clear_all),
+    .i_cut      ('0),
     .i_push     (index_pend_r),
     .i_push_data(i_index_data),
     .i_pop      (index_pop),
     .o_head     (index_head),
     .o_next     (index_next),
+    .o_slots    (index_slots),
     .o_count    (index_count)
   );
 
@@ -325,6 +332,11 @@ module chv_lsu_check
     checked.allowed = answer_r.elem.allowed || i_pmp_allow;
   end
 
+  // The walker reads the head and the next element only
+  /* verilator lint_off UNUSEDSIGNAL */
+  elem_check_t [CHECK_DEPTH-1:0] check_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   chv_lsu_queue #(
     .WIDTH($bits(elem_check_t)),
     .DEPTH(CHECK_DEPTH)
@@ -332,11 +344,13 @@ module chv_lsu_check
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_clear    (clear_all),
+    .i_cut      ('0),
     .i_push     (answer_r.valid),
     .i_push_data(checked),
     .i_pop      (i_pop),
     .o_head     (o_head),
     .o_next     (o_next),
+    .o_slots    (check_slots),
     .o_count    (check_count)
   );
 

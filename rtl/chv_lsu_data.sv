@@ -47,6 +47,7 @@ module chv_lsu_data
   input logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
   input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 i_wr_limit,
   input logic [WIN_DEPTH-1:0]                                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                                 i_may_read,
   input logic [WIN_DEPTH-1:0]                                 i_flush_mask,
   input logic                                                 i_halt,
   input logic [WIN_IDX_W-1:0]                                 i_halt_entry,
@@ -106,19 +107,8 @@ module chv_lsu_data
   localparam int unsigned REQ_DEPTH = MEM_RESP_DEPTH;
   localparam int unsigned STEP_DEPTH = 8;
   localparam int unsigned WORD_W = LSU_WORD_W;
-  localparam int unsigned OUTST_W = $clog2(MEM_OUTSTANDING + 1);
-
-  typedef struct packed {
-    logic [WIN_IDX_W-1:0] entry;
-    logic [WORD_W-1:0]    word_addr;
-    logic                 we;
-    logic [3:0]           be;
-    logic [31:0]          wdata;
-  } mem_req_t;
-
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
   localparam int unsigned STEP_COUNT_W = $clog2(STEP_DEPTH + 1);
-  localparam int unsigned RESP_COUNT_W = $clog2(MEM_RESP_DEPTH + 1);
 
   // ===========================================================================
   // Word walker
@@ -156,6 +146,8 @@ module chv_lsu_data
   logic                                mask_ready;
   logic                                needs_read;
   logic                                credit;
+  logic                                read_ahead;
+  logic                                may_close;
   logic                                go;
   logic                                word_ready;
   logic                                word_advance;
@@ -221,17 +213,21 @@ module chv_lsu_data
     credit = (32'(req_count) + 32'(p_valid_r && p_token_r.requested) < REQ_DEPTH)
              && (32'(step_fifo_count) + 32'(p_valid_r) < STEP_DEPTH);
 
-    // A halted access that has requested nothing may close without may_write
+    // A resolved load steps its checked words before it may write. A halted
+    // access that has requested nothing may close without may_write.
+    read_ahead = !i_stream_store && !halt_r && i_may_read[i_stream_entry];
+    may_close = i_may_write[i_stream_entry] || (halt_r && !word_wrote_r);
     go         = word_run && !close_wait_r && credit
-                 && (i_may_write[i_stream_entry] || (halt_r && !word_wrote_r));
-    word_ready = go && !tail && covered && mask_ready && !needs_read && i_may_write[i_stream_entry];
+                 && (i_may_write[i_stream_entry] || (halt_r && !word_wrote_r) || read_ahead);
+    word_ready = go && !tail && covered && mask_ready && !needs_read
+                 && (i_may_write[i_stream_entry] || read_ahead);
   end
 
   // Steps that read store data advance on the grant of the registered request.
   // A fault found at the first element turns the step into the closing one,
   // and its granted read is then left unused.
   assign read_take    = word_read_r && i_rd_gnt && go && !tail;
-  assign word_advance = (go && tail) || word_ready || read_take;
+  assign word_advance = (go && tail && may_close) || word_ready || read_take;
   assign word_release = word_advance && (tail || is_last);
 
   // ===========================================================================
@@ -389,6 +385,7 @@ module chv_lsu_data
     .i_next                (i_next),
     .i_rd_limit            (i_rd_limit),
     .i_may_write           (i_may_write),
+    .i_may_read            (i_may_read),
     .i_flush_mask          (i_flush_mask),
     .i_v0                  (i_v0),
     .i_halt                (i_halt),
@@ -570,17 +567,11 @@ module chv_lsu_data
   end
 
   // ===========================================================================
-  // Request queue and memory port
+  // Queue room
   // ===========================================================================
 
-  mem_req_t                    req_push_data;
-  mem_req_t                    req_head;
-  logic                        req_push;
-  logic                        req_pop;
-  logic                        req_empty;
-  logic                        req_full;
-  logic     [     OUTST_W-1:0] outstanding_r;
-  logic     [RESP_COUNT_W-1:0] resp_count;
+  logic req_push;
+  logic req_pop;
 
   assign req_push = p_valid_r && p_token_r.requested;
 
@@ -597,47 +588,9 @@ module chv_lsu_data
     credit_token_noreq = (32'(req_level) < REQ_DEPTH) && (32'(step_level) + 1 < STEP_DEPTH);
     credit_idle = (32'(req_level) < REQ_DEPTH) && (32'(step_level) < STEP_DEPTH);
   end
-  assign req_push_data.entry     = p_token_r.entry;
-  assign req_push_data.word_addr = p_token_r.word_addr;
-  assign req_push_data.we        = p_token_r.store;
-  assign req_push_data.be        = p_token_r.be;
-  assign req_push_data.wdata     = store_word;
-
-  chv_fifo #(
-    .WIDTH($bits(mem_req_t)),
-    .DEPTH(REQ_DEPTH)
-  ) u_req_fifo (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (req_push),
-    .i_push_data(req_push_data),
-    .i_pop      (req_pop),
-    .o_pop_data (req_head),
-    .o_empty    (req_empty),
-    .o_full     (req_full),
-    .o_count    (req_count)
-  );
-
-  // Every granted request has a response place reserved, so responses are never refused
-  assign o_mem_req   = !req_empty && i_may_write[req_head.entry]
-                       && (32'(outstanding_r) < MEM_OUTSTANDING)
-                       && (32'(outstanding_r) + 32'(resp_count) < MEM_RESP_DEPTH);
-  assign o_mem_addr = {req_head.word_addr, 2'b00};
-  assign o_mem_we = req_head.we;
-  assign o_mem_be = req_head.be;
-  assign o_mem_wdata = req_head.wdata;
-  assign req_pop = o_mem_req && i_mem_gnt;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      outstanding_r <= '0;
-    end else begin
-      outstanding_r <= outstanding_r + OUTST_W'(req_pop) - OUTST_W'(i_mem_rvalid);
-    end
-  end
 
   // ===========================================================================
-  // Response buffer and register writer
+  // Memory port and register writer
   // ===========================================================================
 
   logic write_busy;
@@ -647,7 +600,10 @@ module chv_lsu_data
     .i_rst_n        (i_rst_n),
     .i_token_valid  (p_valid_r),
     .i_token        (p_token_r),
+    .i_store_word   (store_word),
     .o_step_count   (step_fifo_count),
+    .o_req_count    (req_count),
+    .o_req_pop      (req_pop),
     .i_close_cause  (close_cause_r),
     .i_close_tval   (close_tval_r),
     .i_close_vstart (close_vstart_r),
@@ -655,13 +611,19 @@ module chv_lsu_data
     .o_close_pop    (close_pop),
     .i_wr_limit     (i_wr_limit),
     .i_may_write    (i_may_write),
+    .i_may_read     (i_may_read),
     .i_flush_mask   (i_flush_mask),
     .i_halt         (i_halt),
     .i_halt_entry   (i_halt_entry),
+    .o_mem_req      (o_mem_req),
+    .i_mem_gnt      (i_mem_gnt),
+    .o_mem_addr     (o_mem_addr),
+    .o_mem_we       (o_mem_we),
+    .o_mem_be       (o_mem_be),
+    .o_mem_wdata    (o_mem_wdata),
     .i_mem_rvalid   (i_mem_rvalid),
     .i_mem_rdata    (i_mem_rdata),
     .i_mem_err      (i_mem_err),
-    .o_resp_count   (resp_count),
     .o_wr_req       (o_wr_req),
     .i_wr_gnt       (i_wr_gnt),
     .o_done         (o_done),
@@ -680,7 +642,7 @@ module chv_lsu_data
     .o_busy         (write_busy)
   );
 
-  assign o_busy = p_valid_r || !req_empty || (outstanding_r != '0) || close_wait_r || write_busy;
+  assign o_busy = p_valid_r || close_wait_r || write_busy;
 
   // ===========================================================================
   // Assertions
@@ -689,40 +651,6 @@ module chv_lsu_data
   // Assertions are not design logic
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_lsu_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_mem_req && !i_mem_gnt) |=>
-      o_mem_req && $stable(
-      o_mem_addr
-  ) && $stable(
-      o_mem_we
-  ) && $stable(
-      o_mem_be
-  ) && $stable(
-      o_mem_wdata
-  ));
-
-  chv_lsu_outstanding_max :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding_r) <= MEM_OUTSTANDING);
-
-  chv_lsu_req_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push |-> !req_full);
-
-  chv_lsu_resp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rvalid |-> (outstanding_r != '0));
-
-  chv_lsu_req_may_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mem_req |-> i_may_write[req_head.entry]);
-
-  chv_lsu_close_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    close_pop |-> (outstanding_r == '0) && req_empty);
-
-  chv_lsu_no_flush_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !req_empty |-> !i_flush_mask[req_head.entry]);
-
   chv_lsu_word_read_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (word_read_r && word_run && !tail) |->
@@ -730,6 +658,12 @@ module chv_lsu_data
 
   chv_lsu_one_walker :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(word_advance && elem_advance));
+
+  // Closing steps and store steps wait for the write permission
+  chv_lsu_word_close_may_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (word_advance && (tail || i_stream_store)) |->
+      i_may_write[i_stream_entry] || (halt_r && !word_wrote_r));
 `endif
   // verilator coverage_on
 

@@ -35,6 +35,7 @@ module chv_lsu_elem
   // Sequencer state
   input logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] i_rd_limit,
   input logic [WIN_DEPTH-1:0]                              i_may_write,
+  input logic [WIN_DEPTH-1:0]                              i_may_read,
   input logic [WIN_DEPTH-1:0]                              i_flush_mask,
   input logic [     VLEN-1:0]                              i_v0,
   input logic                                              i_halt,
@@ -98,6 +99,7 @@ module chv_lsu_elem
   logic                            run;
   logic                            clear;
   logic                            halting;
+  logic                            may_close;
   logic                            go;
   logic                            at_end;
   elem_check_t                     head;
@@ -118,8 +120,13 @@ module chv_lsu_elem
   logic        [              3:0] elem_mask;
 
   always_comb begin
-    run    = i_stream_valid && i_stream_elem && !i_flush_mask[i_stream_entry];
-    go     = run && init_r && !i_close_wait && i_credit && i_may_write[i_stream_entry];
+    run = i_stream_valid && i_stream_elem && !i_flush_mask[i_stream_entry];
+
+    // A resolved load steps its checked elements before it may write, but
+    // closes only with the permission
+    may_close = i_may_write[i_stream_entry];
+    go        = run && init_r && !i_close_wait && i_credit
+                && (i_may_write[i_stream_entry] || (!i_stream_store && i_may_read[i_stream_entry]));
     at_end = (elem_r >= i_stream_vl);
 
     // Once every element is stepped the access completes instead of halting
@@ -222,7 +229,7 @@ module chv_lsu_elem
         o_tail_halt = 1'b1;
       end
     end else if (at_end) begin
-      if (go) begin
+      if (go && may_close) begin
         o_advance = 1'b1;
         o_tail    = 1'b1;
       end
@@ -230,7 +237,7 @@ module chv_lsu_elem
       if (!head.active) begin
         o_advance = go;
       end else if (head_bad) begin
-        o_advance   = go;
+        o_advance   = go && may_close;
         o_tail      = 1'b1;
         o_tail_trap = 1'b1;
       end else if (!needs_read) begin
@@ -407,6 +414,10 @@ module chv_lsu_elem
   chv_lsu_elem_request_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_advance && o_requested) |-> head.active && !head.misaligned && (o_be != 4'b0000));
+
+  chv_lsu_elem_close_may_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_advance && (o_tail || i_stream_store)) |-> i_may_write[i_stream_entry] || o_tail_halt);
 
   chv_lsu_elem_request_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,5 +1,5 @@
 // =============================================================================
-// chv_lsu_queue.sv : shifting queue with clear and two visible entries
+// chv_lsu_queue.sv : shifting queue with clear, cut and two visible entries
 // =============================================================================
 
 module chv_lsu_queue #(
@@ -7,26 +7,37 @@ module chv_lsu_queue #(
   parameter  int unsigned DEPTH   = 2,
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic               i_clear,
-  input  logic               i_push,
-  input  logic [  WIDTH-1:0] i_push_data,
-  input  logic               i_pop,
-  output logic [  WIDTH-1:0] o_head,
-  output logic [  WIDTH-1:0] o_next,
-  output logic [COUNT_W-1:0] o_count
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic                          i_clear,
+  input  logic [  DEPTH-1:0]            i_cut,
+  input  logic                          i_push,
+  input  logic [  WIDTH-1:0]            i_push_data,
+  input  logic                          i_pop,
+  output logic [  WIDTH-1:0]            o_head,
+  output logic [  WIDTH-1:0]            o_next,
+  output logic [  DEPTH-1:0][WIDTH-1:0] o_slots,
+  output logic [COUNT_W-1:0]            o_count
 );
 
   logic [  DEPTH-1:0][WIDTH-1:0] slot_r;
   logic [  DEPTH-1:0][WIDTH-1:0] shifted;
   logic [COUNT_W-1:0]            count_r;
+  logic [COUNT_W-1:0]            kept;
   logic [COUNT_W-1:0]            fill;
 
-  // Entries move down on a pop, and a push lands above the last kept entry
+  // A cut drops the entries from the lowest cut slot up, which the caller
+  // only asks for a tail of the queue. Entries move down on a pop, and a push
+  // lands above the last kept entry.
   always_comb begin
+    kept = count_r;
+    for (int slot = DEPTH - 1; slot >= 0; slot--) begin
+      if (i_cut[slot] && (COUNT_W'(slot) < kept)) begin
+        kept = COUNT_W'(slot);
+      end
+    end
     shifted = i_pop ? (slot_r >> WIDTH) : slot_r;
-    fill    = count_r - COUNT_W'(i_pop);
+    fill    = kept - COUNT_W'(i_pop && (kept != '0));
   end
 
   always_ff @(posedge i_clk) begin
@@ -49,6 +60,7 @@ module chv_lsu_queue #(
 
   assign o_head  = slot_r[0];
   assign o_next  = slot_r[1];
+  assign o_slots = slot_r;
   assign o_count = count_r;
 
   // ===========================================================================
@@ -64,6 +76,12 @@ module chv_lsu_queue #(
 
   chv_lsu_queue_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_pop |-> (count_r != '0));
+
+  for (genvar slot = 0; slot + 1 < DEPTH; slot++) begin : g_cut_tail
+    chv_lsu_queue_cut_tail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (i_cut[slot] && (32'(count_r) > slot + 1)) |-> i_cut[slot+1]);
+  end
 `endif
   // verilator coverage_on
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// chv_lsu_write.sv : load-store response buffer and register writer
+// chv_lsu_write.sv : load-store memory port and register writer
 // =============================================================================
 
 module chv_lsu_write
@@ -8,7 +8,8 @@ module chv_lsu_write
 #(
   localparam int unsigned STEP_DEPTH   = 8,
   localparam int unsigned STEP_COUNT_W = $clog2(STEP_DEPTH + 1),
-  localparam int unsigned RESP_COUNT_W = $clog2(MEM_RESP_DEPTH + 1)
+  localparam int unsigned REQ_DEPTH    = MEM_RESP_DEPTH,
+  localparam int unsigned REQ_COUNT_W  = $clog2(REQ_DEPTH + 1)
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -16,7 +17,10 @@ module chv_lsu_write
   // Tokens in walk order
   input  logic                           i_token_valid,
   input  step_token_t                    i_token,
+  input  logic        [            31:0] i_store_word,
   output logic        [STEP_COUNT_W-1:0] o_step_count,
+  output logic        [ REQ_COUNT_W-1:0] o_req_count,
+  output logic                           o_req_pop,
 
   // Closing token details
   input  cause_e                i_close_cause,
@@ -28,15 +32,21 @@ module chv_lsu_write
   // Sequencer state
   input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
   input logic [WIN_DEPTH-1:0]                 i_may_write,
+  input logic [WIN_DEPTH-1:0]                 i_may_read,
   input logic [WIN_DEPTH-1:0]                 i_flush_mask,
   input logic                                 i_halt,
   input logic [WIN_IDX_W-1:0]                 i_halt_entry,
 
-  // Memory responses
-  input  logic                    i_mem_rvalid,
-  input  logic [            31:0] i_mem_rdata,
-  input  logic                    i_mem_err,
-  output logic [RESP_COUNT_W-1:0] o_resp_count,
+  // Memory
+  output logic              o_mem_req,
+  input  logic              i_mem_gnt,
+  output logic [ADDR_W-1:0] o_mem_addr,
+  output logic              o_mem_we,
+  output logic [       3:0] o_mem_be,
+  output logic [      31:0] o_mem_wdata,
+  input  logic              i_mem_rvalid,
+  input  logic [      31:0] i_mem_rdata,
+  input  logic              i_mem_err,
 
   // Register file
   output vrf_wr_req_t o_wr_req,
@@ -59,59 +69,217 @@ module chv_lsu_write
   output logic                   o_busy
 );
 
+  localparam int unsigned PLACE_COUNT_W = $clog2(MEM_RESP_DEPTH + 1);
+
   typedef struct packed {
-    logic        err;
-    logic [31:0] rdata;
-  } mem_resp_t;
+    logic [WIN_IDX_W-1:0]  entry;
+    logic [LSU_WORD_W-1:0] word_addr;
+    logic                  we;
+    logic [3:0]            be;
+    logic [31:0]           wdata;
+  } mem_req_t;
+
+  // Response place, reserved at the grant and filled by the response
+  typedef struct packed {
+    logic [WIN_IDX_W-1:0] entry;
+    logic                 dead;
+    logic                 err;
+    logic [31:0]          rdata;
+  } resp_place_t;
 
   // ===========================================================================
-  // Response buffer and step queue
+  // Request queue and memory port
   // ===========================================================================
 
-  logic      close_pop;
-  mem_resp_t resp_push_data;
-  mem_resp_t resp_head;
-  logic      resp_pop;
-  logic      resp_empty;
-  logic      resp_full;
+  // Work of a removed entry is a tail of each queue, because accesses walk in
+  // program order and a flush removes an entry with every younger one. The
+  // queues cut that tail in the flush cycle, so no entry number is ever
+  // matched after it has been freed.
+  mem_req_t                     req_push_data;
+  mem_req_t                     req_head;
+  mem_req_t                     req_next;
+  mem_req_t [    REQ_DEPTH-1:0] req_slots;
+  logic     [    REQ_DEPTH-1:0] req_cut;
+  logic                         req_push;
+  logic                         req_pop;
+  logic     [  REQ_COUNT_W-1:0] req_count;
+  logic     [PLACE_COUNT_W-1:0] reserved_r;
+  logic     [PLACE_COUNT_W-1:0] filled_r;
+  logic     [PLACE_COUNT_W-1:0] outstanding;
+  logic                         head_may_send;
+  logic                         presented_r;
+  logic                         head_dead_r;
 
-  assign resp_push_data.err   = i_mem_err;
-  assign resp_push_data.rdata = i_mem_rdata;
+  assign req_push = i_token_valid && i_token.requested && !i_flush_mask[i_token.entry];
+  assign req_push_data.entry = i_token.entry;
+  assign req_push_data.word_addr = i_token.word_addr;
+  assign req_push_data.we = i_token.store;
+  assign req_push_data.be = i_token.be;
+  assign req_push_data.wdata = i_store_word;
 
-  chv_fifo #(
-    .WIDTH($bits(mem_resp_t)),
-    .DEPTH(MEM_RESP_DEPTH)
-  ) u_resp_fifo (
+  // A presented request stays until granted, even if its load is removed
+  // meanwhile, because the port may not withdraw it. Its response is then
+  // dropped.
+  always_comb begin
+    for (int unsigned slot = 0; slot < REQ_DEPTH; slot++) begin
+      req_cut[slot] = i_flush_mask[req_slots[slot].entry];
+    end
+    req_cut[0] = req_cut[0] && !o_mem_req;
+  end
+
+  chv_lsu_queue #(
+    .WIDTH($bits(mem_req_t)),
+    .DEPTH(REQ_DEPTH)
+  ) u_req_queue (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_push     (i_mem_rvalid),
-    .i_push_data(resp_push_data),
-    .i_pop      (resp_pop),
-    .o_pop_data (resp_head),
-    .o_empty    (resp_empty),
-    .o_full     (resp_full),
-    .o_count    (o_resp_count)
+    .i_clear    (1'b0),
+    .i_cut      (req_cut),
+    .i_push     (req_push),
+    .i_push_data(req_push_data),
+    .i_pop      (req_pop),
+    .o_head     (req_head),
+    .o_next     (req_next),
+    .o_slots    (req_slots),
+    .o_count    (req_count)
   );
 
-  step_token_t token;
-  logic        step_pop;
-  logic        step_empty;
-  logic        step_full;
+  // Stores wait for the write permission. A load reads once it is resolved,
+  // and its responses wait in their places until it may write. Every granted
+  // request has a place reserved, so responses are never refused.
+  always_comb begin
+    outstanding   = reserved_r - filled_r;
+    head_may_send = i_may_write[req_head.entry] || (!req_head.we && i_may_read[req_head.entry]);
+  end
 
-  chv_fifo #(
+  assign o_mem_req   = (req_count != '0)
+                       && (presented_r
+                           || (head_may_send && (32'(outstanding) < MEM_OUTSTANDING)
+                               && (32'(reserved_r) < MEM_RESP_DEPTH)));
+  assign o_mem_addr = {req_head.word_addr, 2'b00};
+  assign o_mem_we = req_head.we;
+  assign o_mem_be = req_head.be;
+  assign o_mem_wdata = req_head.wdata;
+  assign req_pop = o_mem_req && i_mem_gnt;
+
+  assign o_req_count = req_count;
+  assign o_req_pop   = req_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      presented_r <= 1'b0;
+      head_dead_r <= 1'b0;
+    end else begin
+      presented_r <= o_mem_req && !i_mem_gnt;
+      head_dead_r <= o_mem_req && !i_mem_gnt && (head_dead_r || i_flush_mask[req_head.entry]);
+    end
+  end
+
+  // ===========================================================================
+  // Response places
+  // ===========================================================================
+
+  // Responses of a removed load keep their places, marked dead, until they
+  // arrive, and then leave without a write or a bus error
+  resp_place_t [MEM_RESP_DEPTH-1:0] place_r;
+  resp_place_t [MEM_RESP_DEPTH-1:0] place_nxt;
+  logic                             resp_err;
+  logic        [              31:0] resp_data;
+  logic                             resp_ready;
+  logic                             resp_pop;
+  logic                             resp_drop;
+  logic                             resp_leave;
+  logic        [ PLACE_COUNT_W-1:0] fill_at;
+  logic        [ PLACE_COUNT_W-1:0] reserve_at;
+
+  always_comb begin
+    resp_err   = place_r[0].err;
+    resp_data  = place_r[0].rdata;
+    resp_ready = (filled_r != '0) && !place_r[0].dead;
+    resp_drop  = (filled_r != '0) && place_r[0].dead;
+    resp_leave = resp_pop || resp_drop;
+    fill_at    = filled_r - PLACE_COUNT_W'(resp_leave);
+    reserve_at = reserved_r - PLACE_COUNT_W'(resp_leave);
+
+    place_nxt = place_r;
+    for (int unsigned place = 0; place < MEM_RESP_DEPTH; place++) begin
+      if (i_flush_mask[place_r[place].entry]) begin
+        place_nxt[place].dead = 1'b1;
+      end
+    end
+    if (resp_leave) begin
+      place_nxt = place_nxt >> $bits(resp_place_t);
+    end
+    for (int unsigned place = 0; place < MEM_RESP_DEPTH; place++) begin
+      if (i_mem_rvalid && (32'(fill_at) == place)) begin
+        place_nxt[place].err   = i_mem_err;
+        place_nxt[place].rdata = i_mem_rdata;
+      end
+      if (req_pop && (32'(reserve_at) == place)) begin
+        place_nxt[place].entry = req_head.entry;
+        place_nxt[place].dead  = head_dead_r || i_flush_mask[req_head.entry];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r <= '0;
+      filled_r   <= '0;
+    end else begin
+      reserved_r <= reserve_at + PLACE_COUNT_W'(req_pop);
+      filled_r   <= fill_at + PLACE_COUNT_W'(i_mem_rvalid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    place_r <= place_nxt;
+  end
+
+  // ===========================================================================
+  // Step queue
+  // ===========================================================================
+
+  step_token_t                  token;
+  // Only the head token is looked at
+  /* verilator lint_off UNUSEDSIGNAL */
+  step_token_t                  token_next;
+  mem_req_t                     req_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  step_token_t [STEP_DEPTH-1:0] step_slots;
+  logic        [STEP_DEPTH-1:0] step_cut;
+  logic                         step_push;
+  logic                         step_pop;
+  logic                         step_empty;
+  logic                         close_pop;
+
+  assign step_push  = i_token_valid && !i_flush_mask[i_token.entry];
+  assign req_unused = req_next;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < STEP_DEPTH; slot++) begin
+      step_cut[slot] = i_flush_mask[step_slots[slot].entry];
+    end
+  end
+
+  chv_lsu_queue #(
     .WIDTH($bits(step_token_t)),
     .DEPTH(STEP_DEPTH)
-  ) u_step_fifo (
+  ) u_step_queue (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_push     (i_token_valid),
+    .i_clear    (1'b0),
+    .i_cut      (step_cut),
+    .i_push     (step_push),
     .i_push_data(i_token),
     .i_pop      (step_pop),
-    .o_pop_data (token),
-    .o_empty    (step_empty),
-    .o_full     (step_full),
+    .o_head     (token),
+    .o_next     (token_next),
+    .o_slots    (step_slots),
     .o_count    (o_step_count)
   );
+
+  assign step_empty = (o_step_count == '0);
 
   // ===========================================================================
   // Register writer
@@ -138,6 +306,7 @@ module chv_lsu_write
   logic        wr_leaving;
   logic        wr_free;
   logic        resp_ok;
+  logic        load_ok;
   logic        closing;
   logic        makes_write;
   logic        elem_load;
@@ -169,9 +338,12 @@ module chv_lsu_write
 
   always_comb begin
     wr_leaving = wr_req_r && i_wr_gnt;
-    wr_free = !wr_valid_r || wr_leaving;
-    resp_ok = !token.requested || !resp_empty;
-    closing = (token.kind != TOKEN_WORD);
+    wr_free    = !wr_valid_r || wr_leaving;
+    resp_ok    = !token.requested || resp_ready;
+    closing    = (token.kind != TOKEN_WORD);
+
+    // Load words read ahead wait here, unrealigned, for the write permission
+    load_ok = resp_ok && i_may_write[token.entry];
     makes_write = (token.kind == TOKEN_WORD) && !token.store && !token.elem
                   && !(token.first && (token.rot != 2'd0));
     elem_load = (token.kind == TOKEN_WORD) && !token.store && token.elem;
@@ -184,9 +356,9 @@ module chv_lsu_write
       end else if (token.store) begin
         step_pop = resp_ok && (!token.last || !wr_valid_r);
       end else if (elem_load) begin
-        step_pop = resp_ok && (!asm_valid_r || asm_same || wr_free);
+        step_pop = load_ok && (!asm_valid_r || asm_same || wr_free);
       end else begin
-        step_pop = resp_ok && (!makes_write || wr_free);
+        step_pop = load_ok && (!makes_write || wr_free);
       end
     end
     resp_pop = step_pop && token.requested;
@@ -195,8 +367,8 @@ module chv_lsu_write
                 && ((step_pop && elem_load && !asm_same) || closing);
 
     // Error responses leave the load bytes of the word unwritten
-    cur_data = resp_head.rdata;
-    cur_en   = (token.requested && !resp_head.err) ? token.be : 4'b0000;
+    cur_data = resp_data;
+    cur_en   = (token.requested && !resp_err) ? token.be : 4'b0000;
 
     // Realign: EG bytes start at byte rot of the older word, or at the newer word when aligned
     shift     = (token.rot == 2'd0) ? 3'd4 : {1'b0, token.rot};
@@ -208,7 +380,7 @@ module chv_lsu_write
     // Element: from its memory lane to its lane in the EG
     elem_mask = 4'((5'd1 << (5'd1 << token.eew)) - 5'd1);
     elem_data = (cur_data >> (8 * int'(token.mem_lane))) << (8 * int'(token.eg_lane));
-    elem_en   = (token.requested && !resp_head.err) ? (elem_mask << token.eg_lane) : 4'b0000;
+    elem_en   = (token.requested && !resp_err) ? (elem_mask << token.eg_lane) : 4'b0000;
   end
 
   // Write request for the next cycle
@@ -319,11 +491,12 @@ module chv_lsu_write
   assign o_halted_wrote  = i_close_wrote;
   assign o_halted_vstart = i_close_vstart;
 
-  assign o_bus_err      = resp_pop && resp_head.err;
+  assign o_bus_err      = resp_pop && resp_err;
   assign o_bus_err_addr = {token.word_addr, 2'b00};
 
   assign o_close_pop = close_pop;
-  assign o_busy      = !step_empty || !resp_empty || wr_valid_r || asm_valid_r;
+  assign o_busy      = !step_empty || (req_count != '0) || (reserved_r != '0) || wr_valid_r
+                       || asm_valid_r;
 
   // ===========================================================================
   // Assertions
@@ -332,8 +505,56 @@ module chv_lsu_write
   // Assertions are not design logic
   // verilator coverage_off
 `ifndef SYNTHESIS
-  chv_lsu_resp_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rvalid |-> !resp_full);
+  chv_lsu_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_req && !i_mem_gnt) |=>
+      o_mem_req && $stable(
+      o_mem_addr
+  ) && $stable(
+      o_mem_we
+  ) && $stable(
+      o_mem_be
+  ) && $stable(
+      o_mem_wdata
+  ));
+
+  chv_lsu_outstanding_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(outstanding) <= MEM_OUTSTANDING);
+
+  chv_lsu_resp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rvalid |-> (outstanding != '0));
+
+  chv_lsu_places_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) filled_r <= reserved_r);
+
+  chv_lsu_req_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mem_req && !presented_r) |->
+      i_may_write[req_head.entry] || (!o_mem_we && i_may_read[req_head.entry]));
+
+  chv_lsu_store_in_flight_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((req_count != '0) && req_head.we) |-> !i_flush_mask[req_head.entry]);
+
+  chv_lsu_close_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_pop |-> (outstanding == '0) && (req_count == '0));
+
+  chv_lsu_load_pop_may_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (step_pop && !closing && !token.store) |-> i_may_write[token.entry]);
+
+  chv_lsu_writer_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_valid_r |-> !i_flush_mask[wr_entry_r]);
+
+  chv_lsu_asm_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    asm_valid_r |-> !i_flush_mask[asm_entry_r]);
+
+  chv_lsu_halt_may_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_halt && !step_empty && (token.entry == i_halt_entry)) |-> i_may_write[i_halt_entry]);
 
   chv_lsu_write_may_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -350,7 +571,8 @@ module chv_lsu_write
   ));
 
   chv_lsu_token_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_token_valid |-> !step_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_token_valid |-> (32'(o_step_count) < STEP_DEPTH));
 
   chv_lsu_close_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -60,6 +60,7 @@ module chv_sequencer
   output logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] o_rd_limit,
   output logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 o_wr_limit,
   output logic [WIN_DEPTH-1:0]                                 o_may_write,
+  output logic [WIN_DEPTH-1:0]                                 o_may_read,
   output logic [WIN_DEPTH-1:0]                                 o_flush_mask
 );
 
@@ -125,6 +126,7 @@ module chv_sequencer
   logic [NUM_TERMS-1:0][EG_LIMIT_W-1:0] term_ptr;
   logic [NUM_TERMS-1:0][ NUM_TERMS-1:0] term_first;
   logic [WIN_DEPTH-1:0] may_write_r, may_write_nxt;
+  logic [WIN_DEPTH-1:0] may_read_r, may_read_nxt;
   logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0] overlap;
   logic [WIN_DEPTH-1:0]                bound_ready;
 
@@ -505,6 +507,10 @@ module chv_sequencer
   // Write permission
   // ===========================================================================
 
+  // A resolved entry can no longer be killed, so its loads may read. An older
+  // trap or a stop can still remove it.
+  assign may_read_nxt = live_nxt & resolved_nxt;
+
   always_comb begin
     for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
       may_write_nxt[e] = live_nxt[e] && resolved_nxt[e];
@@ -578,6 +584,7 @@ module chv_sequencer
       rd_limit_r    <= '0;
       wr_limit_r    <= '0;
       may_write_r   <= '0;
+      may_read_r    <= '0;
       ff_vl_valid_r <= 1'b0;
       ff_vl_entry_r <= '0;
       ff_vl_value_r <= '0;
@@ -585,6 +592,7 @@ module chv_sequencer
       rd_limit_r    <= rd_limit_nxt;
       wr_limit_r    <= wr_limit_nxt;
       may_write_r   <= may_write_nxt;
+      may_read_r    <= may_read_nxt;
       ff_vl_valid_r <= ff_vl_valid_nxt;
       ff_vl_entry_r <= ff_vl_entry_nxt;
       ff_vl_value_r <= ff_vl_value_nxt;
@@ -649,6 +657,7 @@ module chv_sequencer
   assign o_rd_limit    = rd_limit_r;
   assign o_wr_limit    = wr_limit_r;
   assign o_may_write   = may_write_r;
+  assign o_may_read    = may_read_r;
 
   // ===========================================================================
   // Assertions
@@ -675,6 +684,14 @@ module chv_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush |-> ((o_flush_mask & committed_r) == '0));
 
+  // A load that reads ahead is flushed only before it may write
+  chv_seq_flush_keeps_writers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_flush |-> ((o_flush_mask & may_write_r) == '0));
+
+  chv_seq_read_before_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (may_write_r & ~may_read_r) == '0);
+
   chv_seq_commit_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit |-> o_commit_ok[i_commit_entry]);
@@ -696,6 +713,7 @@ module chv_sequencer
         o_commit_ok,
         o_trapped,
         o_may_write,
+        o_may_read,
         o_flush_mask,
         o_ff_vl_valid,
         o_empty

@@ -21,6 +21,7 @@ module chv_lsu_tb;
   logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit;
   logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              wr_limit;
   logic [WIN_DEPTH-1:0]                              may_write;
+  logic [WIN_DEPTH-1:0]                              may_read;
   logic [WIN_DEPTH-1:0]                              flush_mask;
   logic                                              halt;
   logic [WIN_IDX_W-1:0]                              halt_entry;
@@ -62,6 +63,7 @@ module chv_lsu_tb;
     .i_rd_limit     (rd_limit),
     .i_wr_limit     (wr_limit),
     .i_may_write    (may_write),
+    .i_may_read     (may_read),
     .i_flush_mask   (flush_mask),
     .i_halt         (halt),
     .i_halt_entry   (halt_entry),
@@ -395,6 +397,7 @@ module chv_lsu_tb;
       end
       may_write[entry] <= rst_n && live[entry] && older_ok && (cycle >= resolve_at[entry])
                           && !flush_mask[entry];
+      may_read[entry]  <= rst_n && live[entry] && (cycle >= resolve_at[entry]) && !flush_mask[entry];
     end
   end
 
