@@ -134,6 +134,7 @@ module chv_top
   logic [WIN_DEPTH-1:0][   NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit;
   logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]                 wr_limit;
   logic [WIN_DEPTH-1:0]                                 may_write;
+  logic [WIN_DEPTH-1:0]                                 may_read;
   logic [WIN_DEPTH-1:0]                                 flush_mask;
   logic                                                 halt;
   logic [WIN_IDX_W-1:0]                                 halt_entry;
@@ -284,6 +285,7 @@ module chv_top
     .o_rd_limit      (rd_limit),
     .o_wr_limit      (wr_limit),
     .o_may_write     (may_write),
+    .o_may_read      (may_read),
     .o_flush_mask    (flush_mask)
   );
 
@@ -435,6 +437,7 @@ module chv_top
     .i_rd_limit    (rd_limit),
     .i_wr_limit    (wr_limit),
     .i_may_write   (may_write),
+    .i_may_read    (may_read),
     .i_flush_mask  (flush_mask),
     .i_halt        (halt),
     .i_halt_entry  (halt_entry),
