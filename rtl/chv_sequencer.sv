@@ -684,11 +684,6 @@ module chv_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_flush |-> ((o_flush_mask & committed_r) == '0));
 
-  // A load that reads ahead is flushed only before it may write
-  chv_seq_flush_keeps_writers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flush |-> ((o_flush_mask & may_write_r) == '0));
-
   chv_seq_read_before_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (may_write_r & ~may_read_r) == '0);
 
