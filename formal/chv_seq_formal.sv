@@ -98,6 +98,7 @@ module chv_seq_formal
   logic [W-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0]         rd_limit;
   logic [W-1:0][EG_LIMIT_W-1:0]                      wr_limit;
   logic [W-1:0]                                      may_write;
+  logic [W-1:0]                                      may_read;
   logic [W-1:0]                                      flush_mask;
 
   always_ff @(posedge i_clk) rst_n_r <= 1'b1;
@@ -146,6 +147,7 @@ module chv_seq_formal
     .o_rd_limit       (rd_limit),
     .o_wr_limit       (wr_limit),
     .o_may_write      (may_write),
+    .o_may_read       (may_read),
     .o_flush_mask     (flush_mask)
   );
 

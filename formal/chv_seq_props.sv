@@ -48,6 +48,7 @@ module chv_seq_props
   input logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] o_rd_limit,
   input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              o_wr_limit,
   input logic [WIN_DEPTH-1:0]                              o_may_write,
+  input logic [WIN_DEPTH-1:0]                              o_may_read,
   input logic [WIN_DEPTH-1:0]                              o_flush_mask,
 
   // Sequencer state
@@ -343,6 +344,7 @@ module chv_seq_props
   logic [W-1:0] committed_prev_r;
   logic [W-1:0] stayed_r;
   logic         permit_ok;
+  logic         read_ok;
   logic         order_ok;
   logic         one_writer_ok;
   logic         monotonic_ok;
@@ -362,11 +364,17 @@ module chv_seq_props
 
   always_comb begin
     permit_ok    = 1'b1;
+    read_ok      = 1'b1;
     order_ok     = 1'b1;
     monotonic_ok = 1'b1;
     for (int unsigned e = 0; e < W; e++) begin
       if (o_may_write[e] && !(model_live[e] && model_resolved_r[e])) begin
         permit_ok = 1'b0;
+      end
+
+      // Loads read ahead exactly while resolved and live
+      if (o_may_read[e] != (model_live[e] && model_resolved_r[e])) begin
+        read_ok = 1'b0;
       end
       for (int unsigned o = 0; o < W; o++) begin
         if (o_may_write[e] && ahead[e][o] && !model_committed_r[o]) begin
@@ -566,6 +574,7 @@ module chv_seq_props
       if (GROUPS[1]) assert (waw_ok);
       if (GROUPS[1]) assert (wr_limit_ok);
       if (GROUPS[2]) assert (permit_ok);
+      if (GROUPS[2]) assert (read_ok);
       if (GROUPS[2]) assert (order_ok);
       if (GROUPS[2]) assert (one_writer_ok);
       if (GROUPS[2]) assert (monotonic_ok);
@@ -588,6 +597,7 @@ module chv_seq_props
   chv_seq_wr_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_limit_ok);
 
   chv_seq_permit : assert property (@(posedge i_clk) disable iff (!i_rst_n) permit_ok);
+  chv_seq_read_permit : assert property (@(posedge i_clk) disable iff (!i_rst_n) read_ok);
   chv_seq_commit_order : assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok);
   chv_seq_single_writer : assert property (@(posedge i_clk) disable iff (!i_rst_n) one_writer_ok);
   chv_seq_commit_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n) monotonic_ok);

@@ -536,9 +536,27 @@ module chv_lsu_write
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((req_count != '0) && req_head.we) |-> !i_flush_mask[req_head.entry]);
 
+  // A closing access has nothing left on the port, although the next one
+  // may already read ahead
+  logic close_clean;
+
+  always_comb begin
+    close_clean = 1'b1;
+    for (int unsigned slot = 0; slot < REQ_DEPTH; slot++) begin
+      if ((32'(req_count) > slot) && (req_slots[slot].entry == token.entry)) begin
+        close_clean = 1'b0;
+      end
+    end
+    for (int unsigned place = 0; place < MEM_RESP_DEPTH; place++) begin
+      if ((32'(reserved_r) > place) && !place_r[place].dead
+          && (place_r[place].entry == token.entry)) begin
+        close_clean = 1'b0;
+      end
+    end
+  end
+
   chv_lsu_close_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    close_pop |-> (outstanding == '0) && (req_count == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_pop |-> close_clean);
 
   chv_lsu_load_pop_may_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -118,6 +118,8 @@ module chv_lsu_tb;
   int unsigned count_ff_full;
   int unsigned count_stride_zero;
   int unsigned count_stride_negative;
+  int unsigned count_read_ahead;
+  int unsigned count_dropped;
 
   // ===========================================================================
   // Memory, PMP and register file models
@@ -829,6 +831,46 @@ module chv_lsu_tb;
     end
   end
 
+  // Reads granted before the permission of their load, and responses of
+  // removed loads dropped by the unit (coverage only, taken from inside)
+  logic [WIN_IDX_W-1:0] probe_entry;
+  int unsigned          ahead_reads;
+  int unsigned          permit_cycle;
+  int unsigned          first_write;
+  logic                 permit_seen;
+  logic                 write_seen;
+  logic                 halt_on_ahead;
+
+  always @(posedge clk) begin
+    if (rst_n && mem_req && mem_gnt && !mem_we
+        && !may_write[u_dut.u_data.u_write.req_head.entry]) begin
+      count_read_ahead++;
+    end
+    if (rst_n && u_dut.u_data.u_write.resp_drop) begin
+      count_dropped++;
+    end
+    if (mem_req && mem_gnt && !mem_we && !may_write[probe_entry]
+        && (u_dut.u_data.u_write.req_head.entry == probe_entry)) begin
+      ahead_reads++;
+    end
+    if (may_write[probe_entry] && !permit_seen) begin
+      permit_cycle = cycle;
+      permit_seen  = 1'b1;
+    end
+    if (wr_gnt && (wr_req.entry == probe_entry) && !write_seen) begin
+      first_write = cycle;
+      write_seen  = 1'b1;
+    end
+
+    // One halt of the oldest entry once the probed load has read ahead
+    if (halt_on_ahead && halt) begin
+      halt_pct      = 0;
+      halt_on_ahead = 1'b0;
+    end else if (halt_on_ahead && ahead_reads >= 2) begin
+      halt_pct = 1000;
+    end
+  end
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -965,6 +1007,10 @@ module chv_lsu_tb;
     range_seen     = 1'b0;
     halt_pct       = 0;
     commit_on_done = 1'b0;
+    probe_entry    = WIN_IDX_W'(1);
+    ahead_reads    = 0;
+    permit_seen    = 1'b0;
+    write_seen     = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
   endtask
@@ -1186,6 +1232,74 @@ module chv_lsu_tb;
     compare_state("strided range check");
   endtask
 
+  // A load behind a store that it may not pass: the load reads ahead while the
+  // store finishes, and writes its first EG in the cycle after its permission
+  task automatic read_ahead_start();
+    reset_state();
+    fast_ports();
+    commit_on_done = 1'b1;
+    prog[0]  = '{op: LSU_STRIDED, store: 1'b1, eew: 2'd2, index_eew: 2'd0, regs: 4'd4,
+                 index_regs: 4'd1, vd: 5'd4, vs2: 5'd0, vm: 1'b1, base: 32'h9000,
+                 stride: 32'd8, vl: 8'd16, vstart: '0};
+    prog[1]  = '{op: LSU_UNIT, store: 1'b0, eew: 2'd2, index_eew: 2'd0, regs: 4'd4,
+                 index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b1, base: 32'hA000,
+                 stride: 32'd0, vl: 8'd16, vstart: '0};
+    prog_len = 2;
+    run_program(600);
+    checks++;
+    $display("FIGURE read ahead: %0d words read before the permission, first write %0d cycles after it",
+             ahead_reads, first_write - permit_cycle);
+    if (!permit_seen || !write_seen || ahead_reads != MEM_RESP_DEPTH
+        || first_write - permit_cycle != 1) begin
+      $error("read ahead: %0d words before the permission, first write %0d cycles after it, expected %0d and 1",
+             ahead_reads, first_write - permit_cycle, MEM_RESP_DEPTH);
+      errors++;
+    end
+    compare_state("read ahead");
+  endtask
+
+  // Loads that read ahead behind a slow strided load are removed by a halt
+  // of that load, with reads on error words outstanding or buffered. Nothing
+  // of the removed loads may be written or strobed, and when they run again
+  // they must see only their own responses.
+  task automatic ahead_flush(int unsigned latency);
+    int unsigned dropped_before;
+    reset_state();
+    fast_ports();
+    lat_max        = latency;
+    vrf_gnt_pct    = 15;
+    commit_on_done = 1'b1;
+    dropped_before = count_dropped;
+    prog[0]  = '{op: LSU_STRIDED, store: 1'b0, eew: 2'd2, index_eew: 2'd0, regs: 4'd4,
+                 index_regs: 4'd1, vd: 5'd4, vs2: 5'd0, vm: 1'b1, base: 32'h9000,
+                 stride: 32'd12, vl: 8'd16, vstart: '0};
+    for (int index = 1; index < WIN_DEPTH; index++) begin
+      prog[index] = '{op: LSU_UNIT, store: 1'b0, eew: 2'd2, index_eew: 2'd0, regs: 4'd4,
+                      index_regs: 4'd1, vd: 5'(4 * index + 4), vs2: 5'd0, vm: 1'b1,
+                      base: 32'hA000 + 32'(index) * 32'h100, stride: 32'd0, vl: 8'd16,
+                      vstart: '0};
+    end
+    prog_len = WIN_DEPTH;
+    for (int word = 0; word < MEM_BYTES / 4; word++) begin
+      err_word[word] = (word >= 32'hA100 / 4) && (word < 32'hA108 / 4);
+    end
+    halt_on_ahead = 1'b1;
+    run_program(3000);
+    halt_on_ahead = 1'b0;
+    halt_pct      = 0;
+    checks++;
+    $display("FIGURE ahead flush, latency up to %0d: %0d responses of removed loads dropped",
+             latency, count_dropped - dropped_before);
+    if (count_dropped == dropped_before) begin
+      $error("ahead flush: no response of a removed load was dropped");
+      errors++;
+    end
+    compare_state($sformatf("ahead flush %0d", latency));
+    for (int word = 0; word < MEM_BYTES / 4; word++) begin
+      err_word[word] = 1'b0;
+    end
+  endtask
+
   // Picks a PMP hole at an element of a random instruction
   task automatic place_pmp_hole();
     instr_t      instr;
@@ -1239,6 +1353,8 @@ module chv_lsu_tb;
     count_ff_full         = 0;
     count_stride_zero     = 0;
     count_stride_negative = 0;
+    count_read_ahead      = 0;
+    count_dropped         = 0;
     foreach (count_trap[cause]) begin
       count_trap[cause] = 0;
     end
@@ -1251,6 +1367,7 @@ module chv_lsu_tb;
     halt       = 1'b0;
     halt_entry = '0;
     halt_before = 1'b0;
+    halt_on_ahead = 1'b0;
     rst_n      = 1'b0;
     gnt_pct    = 100;
     lat_max    = 0;
@@ -1281,6 +1398,11 @@ module chv_lsu_tb;
     strided_check_time(32'd12);
     strided_check_time(-32'd40);
 
+    // Read-ahead start and the removal of loads that read ahead
+    read_ahead_start();
+    ahead_flush(0);
+    ahead_flush(6);
+
     // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
     for (int index = 0; index < 40; index++) begin
       random_test(index, 0, 0, 0, 0);
@@ -1305,6 +1427,8 @@ module chv_lsu_tb;
     $display("halts: %0d (%0d after a write), %0d finished first", count_halted,
              count_halted_wrote, count_halt_done);
     $display("bus errors %0d, element checks %0d", count_bus_err, count_element_checks);
+    $display("reads ahead of the permission %0d, responses of removed loads dropped %0d",
+             count_read_ahead, count_dropped);
     if (errors == 0) begin
       $display("chv_lsu_tb: %0d checks passed", checks);
     end else begin
