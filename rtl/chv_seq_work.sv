@@ -32,9 +32,10 @@ module chv_seq_work
   localparam int unsigned PORT_LOSS = 3;
   localparam int unsigned LSU_LAT = 2;
 
-  // A unit-stride load that streams has its memory latency behind it. One
-  // word more for a base that is not word aligned, one cycle to report done.
-  localparam int unsigned LSU_STREAM = 2;
+  // A unit-stride load that streams has its memory latency behind it, and
+  // the extra word of a base that is not word aligned fills the realignment
+  // window before the first EG is written. One cycle to report done.
+  localparam int unsigned LSU_STREAM = 1;
 
   // Cycles by which the bound trails the write pointers
   localparam int unsigned BOUND_LAG = 2;

@@ -261,10 +261,11 @@ module chv_sequencer_tb;
     for (int k = 0; k < RD_SLOTS; k++) begin
       if (m_uop[e].src[k].valid) left = max_int(left, int'(m_uop[e].src[k].hi) + 1 - m_rd_ptr[e][k]);
     end
-    // A unit-stride load that is trap-free and streaming: latency paid
+    // A unit-stride load that is trap-free and streaming: latency and the
+    // extra word of a misaligned base paid, one cycle to report done
     if (m_uop[e].unit == UNIT_LSU && m_uop[e].op == OP_W'(LSU_UNIT) && !m_uop[e].mem_store
         && m_trap_free[e] && started(e))
-      return min_int(BMAX, left + 2);
+      return min_int(BMAX, left + 1);
     return min_int(BMAX, left * beats(m_uop[e]) + fixed_cost(m_uop[e]));
   endfunction
 
