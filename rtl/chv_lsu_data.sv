@@ -296,6 +296,20 @@ module chv_lsu_data
     word_read_addr_r <= word_read_addr_nxt;
   end
 
+  // Lowest byte of the EG that the step writes. The first step of a
+  // realigned access writes none and takes the start.
+  logic [  BYTE_W:0] word_eg_byte;
+  logic [BYTE_W-1:0] word_first_byte;
+
+  always_comb begin
+    word_eg_byte = ((BYTE_W + 1)'(step) << 2) - ((BYTE_W + 1)'(rot_nonzero) << 2);
+    if (word_eg_byte[BYTE_W] || (word_eg_byte[BYTE_W-1:0] < i_stream_start_byte)) begin
+      word_first_byte = i_stream_start_byte;
+    end else begin
+      word_first_byte = word_eg_byte[BYTE_W-1:0];
+    end
+  end
+
   // Halt bound: bytes of every step issued up to this edge
   always_comb begin
     cover_byte = ((BYTE_W + 1)'(step) + (BYTE_W + 1)'(word_advance)) << 2;
@@ -488,37 +502,39 @@ module chv_lsu_data
 
   always_ff @(posedge i_clk) begin
     if (elem_advance) begin
-      p_token_r.kind      <= elem_kind;
-      p_token_r.entry     <= i_stream_entry;
-      p_token_r.store     <= i_stream_store;
-      p_token_r.requested <= elem_requested;
-      p_token_r.first     <= 1'b0;
-      p_token_r.last      <= 1'b0;
-      p_token_r.elem      <= 1'b1;
-      p_token_r.eew       <= i_stream_eew;
-      p_token_r.eg_lane   <= elem_eg_lane;
-      p_token_r.mem_lane  <= elem_mem_lane;
-      p_token_r.rot       <= 2'd0;
-      p_token_r.be        <= elem_be;
-      p_token_r.eg_addr   <= elem_eg_addr;
-      p_token_r.word_addr <= elem_word_addr;
-      p_read_r            <= elem_read;
+      p_token_r.kind       <= elem_kind;
+      p_token_r.entry      <= i_stream_entry;
+      p_token_r.store      <= i_stream_store;
+      p_token_r.requested  <= elem_requested;
+      p_token_r.first      <= 1'b0;
+      p_token_r.last       <= 1'b0;
+      p_token_r.elem       <= 1'b1;
+      p_token_r.eew        <= i_stream_eew;
+      p_token_r.eg_lane    <= elem_eg_lane;
+      p_token_r.mem_lane   <= elem_mem_lane;
+      p_token_r.rot        <= 2'd0;
+      p_token_r.be         <= elem_be;
+      p_token_r.eg_addr    <= elem_eg_addr;
+      p_token_r.word_addr  <= elem_word_addr;
+      p_token_r.first_elem <= elem_vstart;
+      p_read_r             <= elem_read;
     end else if (word_advance) begin
-      p_token_r.kind      <= word_kind;
-      p_token_r.entry     <= i_stream_entry;
-      p_token_r.store     <= i_stream_store;
-      p_token_r.requested <= !tail && (lane_en != 4'b0000);
-      p_token_r.first     <= (step_count_r == '0);
-      p_token_r.last      <= is_last;
-      p_token_r.elem      <= 1'b0;
-      p_token_r.eew       <= i_stream_eew;
-      p_token_r.eg_lane   <= 2'd0;
-      p_token_r.mem_lane  <= 2'd0;
-      p_token_r.rot       <= i_stream_rot;
-      p_token_r.be        <= tail ? 4'b0000 : lane_en;
-      p_token_r.eg_addr   <= {i_stream_vd, 2'b00} + EG_ADDR_W'(step) - EG_ADDR_W'(rot_nonzero);
-      p_token_r.word_addr <= i_stream_word_base + WORD_W'(step);
-      p_read_r            <= !tail && needs_read;
+      p_token_r.kind       <= word_kind;
+      p_token_r.entry      <= i_stream_entry;
+      p_token_r.store      <= i_stream_store;
+      p_token_r.requested  <= !tail && (lane_en != 4'b0000);
+      p_token_r.first      <= (step_count_r == '0);
+      p_token_r.last       <= is_last;
+      p_token_r.elem       <= 1'b0;
+      p_token_r.eew        <= i_stream_eew;
+      p_token_r.eg_lane    <= 2'd0;
+      p_token_r.mem_lane   <= 2'd0;
+      p_token_r.rot        <= i_stream_rot;
+      p_token_r.be         <= tail ? 4'b0000 : lane_en;
+      p_token_r.eg_addr    <= {i_stream_vd, 2'b00} + EG_ADDR_W'(step) - EG_ADDR_W'(rot_nonzero);
+      p_token_r.word_addr  <= i_stream_word_base + WORD_W'(step);
+      p_token_r.first_elem <= VSTART_W'(word_first_byte >> i_stream_eew);
+      p_read_r             <= !tail && needs_read;
     end
 
     if (elem_advance && elem_tail) begin

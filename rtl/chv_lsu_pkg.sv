@@ -17,7 +17,8 @@ package chv_lsu_pkg;
   } token_kind_e;
 
   // One token per word step or element, in order, plus one closing token for
-  // accesses that end without a last word
+  // accesses that end without a last word. first_elem is the lowest element
+  // of the EG that a word step writes, or the element of an element step.
   typedef struct packed {
     token_kind_e           kind;
     logic [WIN_IDX_W-1:0]  entry;
@@ -33,6 +34,7 @@ package chv_lsu_pkg;
     logic [3:0]            be;
     logic [EG_ADDR_W-1:0]  eg_addr;
     logic [LSU_WORD_W-1:0] word_addr;
+    logic [VSTART_W-1:0]   first_elem;
   } step_token_t;
 
   // Fields of a strided or indexed access that its element addresses need

@@ -292,6 +292,7 @@ module chv_lsu_write
   logic [     EG_W-1:0] wr_data_r;
   logic [     EG_W-1:0] wr_bit_en_r;
   logic                 wr_last_r;
+  logic [ VSTART_W-1:0] wr_elem_r;
 
   logic [31:0] window_data_r;
   logic [ 3:0] window_en_r;
@@ -302,6 +303,18 @@ module chv_lsu_write
   logic [EG_ADDR_W-1:0] asm_eg_r;
   logic [     EG_W-1:0] asm_data_r;
   logic [          3:0] asm_en_r;
+  logic [ VSTART_W-1:0] asm_elem_r;
+
+  // Halt of a load: words whose write request is not out are dropped, and the
+  // first element of the first dropped EG is the restart point
+  logic                dropped_r;
+  logic [VSTART_W-1:0] restart_r;
+  logic                halt_claims;
+  logic                skip;
+  logic                drop_wr;
+  logic                drop_asm;
+  logic                dropped;
+  logic [VSTART_W-1:0] restart;
 
   logic        wr_leaving;
   logic        wr_free;
@@ -349,9 +362,18 @@ module chv_lsu_write
     elem_load = (token.kind == TOKEN_WORD) && !token.store && token.elem;
     asm_same = asm_valid_r && (asm_eg_r == token.eg_addr);
 
+    // A load halted as the restart candidate does not wait for its write
+    // limit, which an older committed instruction may hold closed
+    halt_claims = i_halt && (i_halt_entry == token.entry);
+    skip        = halt_claims && (token.kind == TOKEN_WORD) && !token.store;
+    drop_wr     = wr_valid_r && !wr_req_r && i_halt && (i_halt_entry == wr_entry_r);
+    drop_asm    = asm_valid_r && i_halt && (i_halt_entry == asm_entry_r);
+
     step_pop = 1'b0;
     if (!step_empty) begin
-      if (closing) begin
+      if (skip) begin
+        step_pop = resp_ok && (!token.last || (!wr_valid_r && !asm_valid_r));
+      end else if (closing) begin
         step_pop = !wr_valid_r && !asm_valid_r;
       end else if (token.store) begin
         step_pop = resp_ok && (!token.last || !wr_valid_r);
@@ -363,8 +385,21 @@ module chv_lsu_write
     end
     resp_pop = step_pop && token.requested;
     close_pop = step_pop && closing && (token.kind != TOKEN_END);
-    asm_spill = asm_valid_r && wr_free && !step_empty
-                && ((step_pop && elem_load && !asm_same) || closing);
+    asm_spill = asm_valid_r && wr_free && !step_empty && !drop_asm
+                && ((step_pop && elem_load && !skip && !asm_same) || closing);
+
+    // The held write is older than the assembled EG, which is older than
+    // every queued token
+    dropped = dropped_r || drop_wr || drop_asm || (step_pop && skip);
+    if (dropped_r) begin
+      restart = restart_r;
+    end else if (drop_wr) begin
+      restart = wr_elem_r;
+    end else if (drop_asm) begin
+      restart = asm_elem_r;
+    end else begin
+      restart = token.first_elem;
+    end
 
     // Error responses leave the load bytes of the word unwritten
     cur_data = resp_data;
@@ -395,12 +430,12 @@ module chv_lsu_write
                     && (wr_req_r || (i_may_write[wr_entry_r]
                                      && ({1'b0, wr_addr_r} < i_wr_limit[wr_entry_r])));
 
-    if (step_pop && makes_write) begin
+    if (step_pop && makes_write && !skip) begin
       wr_req_nxt = token_allowed;
     end else if (asm_spill) begin
       wr_req_nxt = asm_allowed;
     end else begin
-      wr_req_nxt = wr_valid_r && !wr_leaving && held_allowed;
+      wr_req_nxt = wr_valid_r && !wr_leaving && !drop_wr && held_allowed;
     end
   end
 
@@ -411,21 +446,32 @@ module chv_lsu_write
       asm_valid_r <= 1'b0;
     end else begin
       wr_req_r <= wr_req_nxt;
-      if ((step_pop && makes_write) || asm_spill) begin
+      if ((step_pop && makes_write && !skip) || asm_spill) begin
         wr_valid_r <= 1'b1;
-      end else if (wr_leaving) begin
+      end else if (wr_leaving || drop_wr) begin
         wr_valid_r <= 1'b0;
       end
-      if (step_pop && elem_load) begin
+      if (step_pop && elem_load && !skip) begin
         asm_valid_r <= 1'b1;
-      end else if (asm_spill) begin
+      end else if (asm_spill || drop_asm) begin
         asm_valid_r <= 1'b0;
+      end
+      if (!i_halt) begin
+        dropped_r <= 1'b0;
+      end else if (dropped) begin
+        dropped_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (step_pop && makes_write) begin
+    if (dropped && !dropped_r) begin
+      restart_r <= restart;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_pop && makes_write && !skip) begin
       wr_entry_r <= token.entry;
       wr_addr_r  <= token.eg_addr;
       wr_data_r  <= eg_data;
@@ -433,6 +479,7 @@ module chv_lsu_write
         wr_bit_en_r[8*lane+:8] <= {8{eg_en[lane]}};
       end
       wr_last_r <= token.last;
+      wr_elem_r <= token.first_elem;
     end else if (asm_spill) begin
       wr_entry_r <= asm_entry_r;
       wr_addr_r  <= asm_eg_r;
@@ -441,14 +488,18 @@ module chv_lsu_write
         wr_bit_en_r[8*lane+:8] <= {8{asm_en_r[lane]}};
       end
       wr_last_r <= 1'b0;
+      wr_elem_r <= asm_elem_r;
     end
     if (step_pop && (token.kind == TOKEN_WORD) && !token.store) begin
       window_data_r <= cur_data;
       window_en_r   <= cur_en;
     end
-    if (step_pop && elem_load) begin
+    if (step_pop && elem_load && !skip) begin
       asm_entry_r <= token.entry;
       asm_eg_r    <= token.eg_addr;
+      if (!asm_same) begin
+        asm_elem_r <= token.first_elem;
+      end
       for (int unsigned lane = 0; lane < EG_BYTES; lane++) begin
         if (elem_en[lane]) begin
           asm_data_r[8*lane+:8] <= elem_data[8*lane+:8];
@@ -464,32 +515,40 @@ module chv_lsu_write
   // Events
   // ===========================================================================
 
-  logic halt_claims;
+  logic halt_at_end;
+  logic halt_at_last;
+  logic halt_at_drop;
 
+  // A halted load whose words were dropped reports the halt where it would
+  // have reported done: at its end token, its last word, or its last held write
   always_comb begin
+    halt_at_end  = step_pop && (token.kind == TOKEN_END) && halt_claims && dropped;
+    halt_at_last = step_pop && skip && token.last;
+    halt_at_drop = drop_wr && wr_last_r;
+
     o_done       = 1'b0;
     o_done_entry = wr_entry_r;
     if (wr_leaving && wr_last_r) begin
       o_done = 1'b1;
-    end else if (step_pop && ((token.kind == TOKEN_END) || (token.store && token.last))) begin
+    end else if (step_pop && ((token.kind == TOKEN_END) || (token.store && token.last))
+                 && !halt_at_end) begin
       o_done       = 1'b1;
       o_done_entry = token.entry;
     end
   end
 
   // A trap reached while its entry is being halted is reported as the halt
-  assign halt_claims = i_halt && (i_halt_entry == token.entry);
-
   assign o_trap        = close_pop && (token.kind == TOKEN_TRAP) && !halt_claims;
   assign o_trap_entry  = token.entry;
   assign o_trap_cause  = i_close_cause;
   assign o_trap_tval   = i_close_tval;
   assign o_trap_vstart = i_close_vstart;
 
-  assign o_halted        = close_pop && ((token.kind == TOKEN_HALT) || halt_claims);
-  assign o_halted_entry  = token.entry;
-  assign o_halted_wrote  = i_close_wrote;
-  assign o_halted_vstart = i_close_vstart;
+  assign o_halted        = (close_pop && ((token.kind == TOKEN_HALT) || halt_claims))
+                           || halt_at_end || halt_at_last || halt_at_drop;
+  assign o_halted_entry = halt_at_drop ? wr_entry_r : token.entry;
+  assign o_halted_wrote = dropped || i_close_wrote;
+  assign o_halted_vstart = dropped ? restart : i_close_vstart;
 
   assign o_bus_err      = resp_pop && resp_err;
   assign o_bus_err_addr = {token.word_addr, 2'b00};
@@ -560,7 +619,7 @@ module chv_lsu_write
 
   chv_lsu_load_pop_may_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (step_pop && !closing && !token.store) |-> i_may_write[token.entry]);
+    (step_pop && !closing && !token.store && !skip) |-> i_may_write[token.entry]);
 
   chv_lsu_writer_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -612,6 +671,7 @@ module chv_lsu_write
       end
       for (int unsigned entry = 0; entry < WIN_DEPTH; entry++) begin
         if (i_flush_mask[entry] || (o_done && (32'(o_done_entry) == entry))
+            || (o_halted && (32'(o_halted_entry) == entry))
             || (close_pop && (32'(token.entry) == entry))) begin
           written_r[entry] <= '0;
         end

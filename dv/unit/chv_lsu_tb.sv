@@ -144,6 +144,18 @@ module chv_lsu_tb;
   logic [31:0] bus_err_seen[$];
   logic [31:0] bus_err_expected[$];
 
+  // Every error response of an access that is not removed gets one strobe, in
+  // order. The entry of each request is taken from the unit's request queue,
+  // and a flush marks the responses of removed entries as discarded.
+  typedef struct {
+    logic [31:0]          addr;
+    logic [WIN_IDX_W-1:0] entry;
+    logic                 discarded;
+  } err_record_t;
+
+  err_record_t err_records[$];
+  logic        exact_bus_err;
+
   function automatic logic pmp_check(logic [31:0] addr, logic [31:0] len);
     logic [32:0] last;
     last = {1'b0, addr} + {1'b0, len};
@@ -190,6 +202,10 @@ module chv_lsu_tb;
                       mem[{mem_addr[15:2], 2'd1}], mem[{mem_addr[15:2], 2'd0}]};
         item.due   = start + $urandom_range(lat_max);
         pending.push_back(item);
+        if (err_word[mem_addr[15:2]]) begin
+          err_records.push_back('{addr: {mem_addr[31:2], 2'b00},
+                                  entry: u_dut.u_data.u_write.req_head.entry, discarded: 1'b0});
+        end
         if (mem_we && !err_word[mem_addr[15:2]]) begin
           for (int lane = 0; lane < 4; lane++) begin
             if (mem_be[lane]) begin
@@ -211,6 +227,24 @@ module chv_lsu_tb;
       if (bus_err) begin
         count_bus_err++;
         bus_err_seen.push_back(bus_err_addr);
+        while (err_records.size() != 0 && err_records[0].discarded) begin
+          void'(err_records.pop_front());
+        end
+        if (err_records.size() == 0) begin
+          $error("bus error at %h without an error response", bus_err_addr);
+          errors++;
+        end else begin
+          if (err_records[0].addr != bus_err_addr) begin
+            $error("bus error at %h, expected %h", bus_err_addr, err_records[0].addr);
+            errors++;
+          end
+          void'(err_records.pop_front());
+        end
+      end
+      foreach (err_records[index]) begin
+        if (flush_mask[err_records[index].entry]) begin
+          err_records[index].discarded = 1'b1;
+        end
       end
     end
   end
@@ -372,6 +406,10 @@ module chv_lsu_tb;
             limit_wr = 0;
           end
         end
+      end
+      // An older writer that holds the write limit of the probed entry
+      if (limit_hold && entry == probe_entry) begin
+        limit_wr = min_of(limit_hold_eg, limit_wr);
       end
       // Limits only grow for a live entry, as in the sequencer, so a stall holds them
       if (!live[entry]) begin
@@ -840,6 +878,8 @@ module chv_lsu_tb;
   logic                 permit_seen;
   logic                 write_seen;
   logic                 halt_on_ahead;
+  logic                 limit_hold;
+  int unsigned          limit_hold_eg;
 
   always @(posedge clk) begin
     if (rst_n && mem_req && mem_gnt && !mem_we
@@ -1007,6 +1047,8 @@ module chv_lsu_tb;
     range_seen     = 1'b0;
     halt_pct       = 0;
     commit_on_done = 1'b0;
+    exact_bus_err  = 1'b1;
+    err_records.delete();
     probe_entry    = WIN_IDX_W'(1);
     ahead_reads    = 0;
     permit_seen    = 1'b0;
@@ -1065,16 +1107,28 @@ module chv_lsu_tb;
         break;
       end
     end
-    if (bus_err_seen.size() != bus_err_expected.size()) begin
-      $error("%s: %0d bus errors, expected %0d", name, bus_err_seen.size(),
-             bus_err_expected.size());
-      errors++;
-    end else begin
-      foreach (bus_err_seen[index]) begin
-        if (bus_err_seen[index] != bus_err_expected[index]) begin
-          $error("%s: bus error at %h, expected %h", name, bus_err_seen[index],
-                 bus_err_expected[index]);
-          errors++;
+    foreach (err_records[index]) begin
+      if (!err_records[index].discarded) begin
+        $error("%s: error response at %h without a strobe", name, err_records[index].addr);
+        errors++;
+      end
+    end
+    err_records.delete();
+
+    // A halted load drops the words whose write was not out and reads them
+    // again when it restarts, so runs with halts are checked per response only
+    if (exact_bus_err) begin
+      if (bus_err_seen.size() != bus_err_expected.size()) begin
+        $error("%s: %0d bus errors, expected %0d", name, bus_err_seen.size(),
+               bus_err_expected.size());
+        errors++;
+      end else begin
+        foreach (bus_err_seen[index]) begin
+          if (bus_err_seen[index] != bus_err_expected[index]) begin
+            $error("%s: bus error at %h, expected %h", name, bus_err_seen[index],
+                   bus_err_expected[index]);
+            errors++;
+          end
         end
       end
     end
@@ -1258,6 +1312,58 @@ module chv_lsu_tb;
     compare_state("read ahead");
   endtask
 
+  // Halt input to the halted event of a load that has nothing in flight
+  localparam int unsigned HALT_ANSWER_CYCLES = 8;
+
+  // A load whose third EG waits on a write limit held by an older writer is
+  // halted. It must answer at once, restart at the first element of that EG,
+  // and complete after the restart.
+  task automatic halt_on_limit(logic [1:0] eew, logic [31:0] base);
+    int unsigned   halt_cycle;
+    int unsigned   answer_cycle;
+    int unsigned   expected;
+    logic [6:0]    answer_vstart;
+    logic          answer_wrote;
+    reset_state();
+    fast_ports();
+    commit_on_done = 1'b1;
+    probe_entry    = '0;
+    prog[0]  = '{op: LSU_UNIT, store: 1'b0, eew: eew, index_eew: 2'd0, regs: 4'd4,
+                 index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b1, base: base,
+                 stride: 32'd0, vl: 8'((4 * VLENB) >> eew), vstart: '0};
+    prog_len      = 1;
+    limit_hold_eg = 8 * 4 + 2;
+    limit_hold    = 1'b1;
+    prog_next     = 0;
+    fork
+      run_program(600);
+      begin
+        wait (write_seen);
+        repeat (12) @(posedge clk);
+        halt_pct = 1000;
+        wait (halt);
+        halt_cycle = cycle;
+        halt_pct   = 0;
+        wait (evt.halted);
+        answer_cycle = cycle;
+        answer_vstart = evt.halted_vstart;
+        answer_wrote  = evt.halted_wrote;
+        limit_hold    = 1'b0;
+      end
+    join
+    expected = (2 * 4) >> eew;
+    checks++;
+    $display("FIGURE halt on a held write limit, eew %0d: answered %0d cycles after the halt, restart %0d",
+             8 << eew, answer_cycle - halt_cycle, answer_vstart);
+    if (answer_cycle - halt_cycle > HALT_ANSWER_CYCLES || answer_vstart != expected
+        || !answer_wrote) begin
+      $error("halt on limit: answer after %0d cycles at %0d (wrote %0b), expected at most %0d and %0d",
+             answer_cycle - halt_cycle, answer_vstart, answer_wrote, HALT_ANSWER_CYCLES, expected);
+      errors++;
+    end
+    compare_state($sformatf("halt on limit %0d", 8 << eew));
+  endtask
+
   // Loads that read ahead behind a slow strided load are removed by a halt
   // of that load, with reads on error words outstanding or buffered. Nothing
   // of the removed loads may be written or strobed, and when they run again
@@ -1284,6 +1390,7 @@ module chv_lsu_tb;
       err_word[word] = (word >= 32'hA100 / 4) && (word < 32'hA108 / 4);
     end
     halt_on_ahead = 1'b1;
+    exact_bus_err = 1'b0;
     run_program(3000);
     halt_on_ahead = 1'b0;
     halt_pct      = 0;
@@ -1321,6 +1428,7 @@ module chv_lsu_tb;
     resolve_max    = $urandom_range(12);
     disp_wait      = $urandom_range(50);
     halt_pct       = halt_rate;
+    exact_bus_err  = (halt_rate == 0);
     commit_on_done = (halt_rate != 0);
     prog_len       = 4 + $urandom_range(PROG_MAX - 4);
     for (int index = 0; index < prog_len; index++) begin
@@ -1368,6 +1476,8 @@ module chv_lsu_tb;
     halt_entry = '0;
     halt_before = 1'b0;
     halt_on_ahead = 1'b0;
+    limit_hold    = 1'b0;
+    limit_hold_eg = 0;
     rst_n      = 1'b0;
     gnt_pct    = 100;
     lat_max    = 0;
@@ -1402,6 +1512,8 @@ module chv_lsu_tb;
     read_ahead_start();
     ahead_flush(0);
     ahead_flush(6);
+    halt_on_limit(2'd2, 32'h9000);
+    halt_on_limit(2'd0, 32'h9001);
 
     // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
     for (int index = 0; index < 40; index++) begin
