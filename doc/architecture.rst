@@ -181,7 +181,7 @@ the bound trails the pointers by two cycles. Values saturate at 255.
 .. code-block:: text
 
    left  = max over the valid ranges r of {dst, vs1, vs2, vs3} of (hi_r + 1 - ptr_r)
-   own   = 0 when done, 255 for a divide, left + 2 for a streaming unit-stride load,
+   own   = 0 when done, 255 for a divide, left + 1 for a streaming unit-stride load,
            else min(255, left x beats + fixed)
    ports = 3 while an older entry is live and not done, or while the entry has not written its first EG, else 0
    bound = 0 when done, else min(255, own + max(bound of linked entries) + ports)
@@ -208,9 +208,10 @@ The three port cycles are the allowance for register-file ports and other cycles
 is added for every entry, the oldest included. A version of the bound that dropped it once every older entry was
 done let a committed FP16 mask compare at half width finish 19 cycles after its commit, so it was taken back. A
 unit-stride load that is trap-free and has written its first EG streams one word per cycle with its memory latency
-already paid, so its own work is left + 2, one cycle for the extra word of a base that is not word-aligned and one
-to report done. A load whose range check failed is not trap-free until its last element is checked, so the
-streaming rate never applies to it.
+already paid, so its own work is left + 1, the last cycle being the done report. The extra word of a base that is
+not word-aligned costs nothing here, because it is the first word of the access, which only fills the realignment
+window and is always taken before the first EG is written. A load whose range check failed is not trap-free until
+its last element is checked, so the streaming rate never applies to it.
 
 The commit check is registered. An entry is ready to commit when its bound is at most 16. Because the bound trails
 the pointers by two cycles, an entry that was allowed to write in both of those cycles has been running since the
@@ -223,22 +224,24 @@ the commit rule and the stop budget of section 2.5 hold unchanged.
 The GEMM kernels load each LMUL-4 row with one ``vle16.v`` of 16 EGs between the multiply-adds of the previous row.
 The multiply-add after the load may write only once the load is committed. With the bound as first built, the
 multiply-add ahead of the load committed with about two EGs left, the load wrote its first EG five cycles after its
-write permission and committed only after seven writes, and the FP16 unit idled 14 cycles per row. The
-streaming rate of a unit-stride load and the credit for the bound's two cycles of lag let the multiply-add ahead
-commit earlier and the load commit sooner after its first write.
+write permission and committed only after seven writes, and the FP16 unit idled 14 cycles per row.
 
-The remaining cycles are the start-up of the load, which sends no memory request before its write permission. The
-FMA rates measured with one-cycle memory are listed in the table below.
+The streaming rate of a unit-stride load and the credit for the bound's two cycles of lag let the multiply-add ahead
+commit earlier and the load commit sooner after its first write. The load now also reads ahead of its write
+permission (section 5.2), so its first three words are buffered when the permission comes and its first EG is
+written in the next cycle. It commits five cycles after the permission, once three EGs are written and the bound
+has caught up, and the FP16 unit idles three to four cycles per row. The FMA rates measured with one-cycle memory are
+listed in the table below.
 
-==========  =============================  ================================
-Kernel      Bound as first built           Current bound
-==========  =============================  ================================
-gemm_fwd    1.429 (17198 cycles)           1.517 (16197 cycles)
-gemm_bwd    1.493 (16460 cycles)           1.589 (15462 cycles)
-==========  =============================  ================================
+==========  ======================  ======================  ===========================
+Kernel      Bound as first built    Streaming rate only     Read-ahead, left + 1 stream
+==========  ======================  ======================  ===========================
+gemm_fwd    1.429 (17198 cycles)    1.517 (16197 cycles)    1.612 (15241 cycles)
+gemm_bwd    1.493 (16460 cycles)    1.589 (15462 cycles)    1.694 (14511 cycles)
+==========  ======================  ======================  ===========================
 
-Both kernels stay below the target of 1.6 FMAs per cycle (``make test-top-gemm_fwd``, ``make test-top-gemm_bwd``).
-Without the port allowance for the oldest entry the backward kernel reached 1.632, but that bound was not safe.
+Both kernels meet the target of 1.6 FMAs per cycle (``make test-top-gemm_fwd``, ``make test-top-gemm_bwd``, seeds 1
+and 2). Read-ahead alone, with a streaming load counted as left + 2, gave 1.593 and 1.672.
 
 4. Register file
 ================
@@ -313,8 +316,9 @@ port (``chv_lsu_data``). Accesses use the port one at a time in program order, w
 outstanding and a three-entry response buffer that takes every response. Unit-stride, whole-register and mask
 accesses move one aligned word per request with byte enables, and bytes are realigned between memory words and EGs
 in the unit, so the port carries one word per cycle. When the base is not a multiple of four an access of n EGs takes
-n + 1 words. A word without an enabled byte is not requested. The unit sends no request and writes no EG for an
-entry that may not yet write.
+n + 1 words. A word without an enabled byte is not requested. The unit writes no EG for an entry that may not yet
+write. A store also sends no request before it may write, and a load sends none before it is resolved without kill
+(read-ahead, described below).
 
 The address stage checks each access once over the bytes from its first element at or above vstart to its last
 element, masked-off elements included. A strided access needs stride x vstart and stride x (vl - 1) for its range.
@@ -351,10 +355,35 @@ which the walker reads store data, because a read bundle carries one entry. If t
 stage in any other way, what the pipeline has prepared for it is discarded when the current access releases the
 slot.
 
-Back-to-back element accesses are also limited by the commit rule, because a load or store sends no request before
-it may write. The timing of the checks and the element rates are listed in the table below, with every grant in the
-request cycle and one-cycle memory. The last row is the rate of the strided stream test, whose accesses are
-described in the verification document.
+A load reads ahead of its write permission. Once it is resolved without kill, which the sequencer signals per entry
+(``o_may_read``), its word or element steps advance and its read requests are sent as soon as every older access of
+the unit has sent its own. Only bytes below the checked bound are stepped (a passed range check, or the elements
+that passed their own checks), and the read limit of the mask still applies. The responses wait unrealigned in the
+response places, and a load step leaves the step queue for the writer only once its entry may write, so nothing is
+written, realigned or strobed before the permission, and the first EG is written in the cycle after it. At most three
+words are read ahead, because a request is sent only with a response place free. Closing steps (end, trap and
+halt) also wait for the permission, so traps and done reports keep program order.
+
+A resolved load can still be removed by a trap of an older instruction or by a stop. In the cycle of its flush mask
+its steps and unsent requests are cut from the step and request queues, and the response places it holds are
+marked dead. Accesses queue in program order, so the work of removed entries is always a tail of each queue. A dead
+response is dropped at the head of the buffer when it arrives, without a write or a bus-error strobe, and the unit
+stays busy until then. A request already presented on the port stays until its grant, because the port may not
+withdraw it, and its response is dropped. Entry numbers are reused after a flush, so nothing is matched by entry
+number after the flush cycle.
+
+A load halted as the restart candidate does not wait for its writes. It may write, but its write limit can still be
+held closed by an older committed instruction. At the halt the writer drops the held EG whose write request is not
+yet out, the EG being assembled by an element load, and each queued step of the load as it reaches the head,
+taking its response if it has one. The load then closes at once and reports as restart point the first element of
+the first dropped EG, or the walker's halt element when nothing was dropped, and every element below it has been
+written. An error response on a dropped word is still strobed, and the restarted load reads that word again.
+Stores are not dropped, because they have no write limit.
+
+Back-to-back element accesses are also limited by the commit rule, because a store sends no request before it may
+write, and an access may not close before it may write. The timing of the checks, the read-ahead and the element
+rates are listed in the table below, with every grant in the request cycle and one-cycle memory. The last row is
+the rate of the strided stream test, whose accesses are described in the verification document.
 
 ==============================================================  =================
 Event                                                           Cycles
@@ -363,6 +392,9 @@ Range check on the PMP port after dispatch, unit-stride         3
 Range check on the PMP port after dispatch, strided             6
 Element checks of one access, checked element by element        1 per element
 Memory requests of one indexed or strided access                1 per element
+Words read ahead of the write permission                        3
+First EG write of a load that read ahead, after the permission  1
+Halt answer of a load with no write out, after the halt          8 at most
 Strided stream, 16 accesses of eight elements back to back      1.55 per element
 ==============================================================  =================
 

@@ -173,6 +173,25 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - high
      - The allowance is added for every entry again, as before DR-17.
      - ``random-latency-51``, ``-81`` and ``-82`` in ``make test-random`` with the progress assertion
+   * - DR-21
+     - Review of the read-ahead proposal. A ``vdivu.vv`` is followed by a ``vsse32.v`` that faults at element 4 and a
+       ``vle32.v`` that was resolved during the divide. The load presents its first read, the grant is two cycles
+       late, and the store's trap flushes the load in between. The proposal dropped every dead request at the head
+       of the queue, so ``o_mem_req`` fell without a grant. A stop that removes the load does the same.
+     - high
+     - A request on the port is never cut. It stays until its grant, its response place is reserved dead and the
+       response is dropped (architecture specification, section 5.2). Only requests not yet presented are cut.
+     - Assertion ``chv_lsu_req_stable`` and ``chv_tb_mem_hold``; the reviewer's ``ahead_trap`` and
+       ``ahead_stop_slow``; ``ahead flush`` in ``test-unit-lsu``
+   * - DR-22
+     - A load is the restart candidate of a stop. Its next EG waits on a write limit that an older committed
+       instruction holds closed, and the halt is answered only after that limit opens and the load's queued words
+       are written, so the stop takes longer than 24 cycles (``random-latency-63``).
+     - high
+     - At a halt the load drops every EG whose write request is not out, takes the responses of its queued steps
+       without writing, closes at once and restarts from the first element of the first dropped EG.
+     - ``halt on a held write limit`` in ``test-unit-lsu`` (answer within eight cycles), the halted runs of
+       ``test-unit-lsu``, ``random-latency-63``
 
 2. Review of the work bound change
 ==================================

@@ -151,8 +151,11 @@ The core may issue speculatively. It must resolve every accepted instruction exa
 with ``i_resolve_valid``, the instruction's tag and ``i_resolve_kill``. The earliest resolve of an instruction is
 in the cycle after its acceptance. The block registers the resolve channel, so a resolve and a kill take effect in
 the cycle after the core sends them. A resolve with the kill bit removes the named instruction and every younger
-accepted instruction, and the core must not resolve those again. A removed instruction leaves no trace: it writes
-no register, no memory and no CSR, and it sends no memory request. The vl, vtype, vstart, vxrm and frm CSRs are
+accepted instruction, and the core must not resolve those again. A removed instruction writes no register, no
+memory and no CSR. The block sends the memory requests of an instruction only once it is resolved without kill, so
+a killed instruction sends none. A load that is resolved may read memory before it is acknowledged. If it is then
+removed by a trap of an older instruction or by a stop, the responses to its reads are discarded, an error
+response among them raises no bus-error strobe, and nothing of it is written. The vl, vtype, vstart, vxrm and frm CSRs are
 restored to their values before the oldest removed instruction. A store of an older instruction that is in
 progress when a younger instruction is killed completes normally.
 
@@ -282,6 +285,12 @@ A request is transferred in a cycle in which ``o_mem_req`` and ``i_mem_gnt`` are
 enable, byte enables and write data are held stable from the first cycle of the request until it is granted. The
 grant may come in the request cycle. Every request moves one aligned 32-bit word. At most two requests are
 outstanding (granted and not yet answered).
+
+The block sends its requests in program order, one access at a time. A store sends its writes only when every
+older instruction is committed. A load sends its reads once it is resolved without kill and every older access has
+sent all of its requests, which can be before the load may write its registers. A read of a load that is later
+removed is answered as usual, and the response is discarded. ``o_vaccess_pending`` and ``o_idle`` count such reads
+until they are answered, also after the trap report or ``o_stop_done`` that removed the load.
 
 Memory answers every request, read or write, with one ``i_mem_rvalid`` pulse, in request order, at the earliest in
 the cycle after the grant. The block never refuses a response. ``i_mem_rdata`` carries the read data of a read.
