@@ -49,6 +49,7 @@ module chv_sequencer_tb;
   logic [W-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit;
   logic [W-1:0][EG_LIMIT_W-1:0]              wr_limit;
   logic [W-1:0]                              may_write;
+  logic [W-1:0]                              may_read;
   logic [W-1:0]                              flush_mask;
   logic                                      halt_req;
   logic [WIN_IDX_W-1:0]                      halt_req_entry;
@@ -104,6 +105,7 @@ module chv_sequencer_tb;
     .o_rd_limit       (rd_limit),
     .o_wr_limit       (wr_limit),
     .o_may_write      (may_write),
+    .o_may_read       (may_read),
     .o_flush_mask     (flush_mask)
   );
 
@@ -592,6 +594,7 @@ module chv_sequencer_tb;
       expect_eq($sformatf("flush_mask[%0d]", e), flush_mask[e],
                 s_flush && m_live[e] && age_of(e) >= fdepth);
       expect_eq($sformatf("may_write[%0d]", e), may_write[e], exp_may_write(e));
+      expect_eq($sformatf("may_read[%0d]", e), may_read[e], m_live[e] && m_resolved[e]);
       expect_eq($sformatf("commit_ok[%0d]", e), commit_ok[e], exp_commit_ok(e));
       expect_eq($sformatf("bound[%0d]", e), dut.u_work.bound_r[e], m_bound[e]);
       expect_eq($sformatf("trapped[%0d]", e), trapped[e], m_live[e] && m_trapped[e]);
