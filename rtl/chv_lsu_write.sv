@@ -145,8 +145,9 @@ module chv_lsu_write
   );
 
   // Stores wait for the write permission. A load reads once it is resolved,
-  // and its responses wait in their places until it may write. Every granted
-  // request has a place reserved, so responses are never refused.
+  // and its responses wait in their places until it may write. No request
+  // starts in the cycle that removes its load. Every granted request has a
+  // place reserved, so responses are never refused.
   always_comb begin
     outstanding   = reserved_r - filled_r;
     head_may_send = i_may_write[req_head.entry] || (!req_head.we && i_may_read[req_head.entry]);
@@ -154,7 +155,8 @@ module chv_lsu_write
 
   assign o_mem_req   = (req_count != '0)
                        && (presented_r
-                           || (head_may_send && (32'(outstanding) < MEM_OUTSTANDING)
+                           || (head_may_send && !i_flush_mask[req_head.entry]
+                               && (32'(outstanding) < MEM_OUTSTANDING)
                                && (32'(reserved_r) < MEM_RESP_DEPTH)));
   assign o_mem_addr = {req_head.word_addr, 2'b00};
   assign o_mem_we = req_head.we;
