@@ -192,6 +192,14 @@ programs in ``dv/tests/cases`` unless stated otherwise.
        without writing, closes at once and restarts from the first element of the first dropped EG.
      - ``halt on a held write limit`` in ``test-unit-lsu`` (answer within eight cycles), the halted runs of
        ``test-unit-lsu``, ``random-latency-63``
+   * - DR-23
+     - Review of the built read-ahead. An older load faults while a younger load reads ahead. The flush mask of the
+       younger load comes in the cycle after the trap report, and in that cycle the load still presents a new read,
+       so a removed instruction starts a memory request after the core has seen its removal.
+     - medium
+     - A read not yet on the port is not presented in the cycle of its load's flush mask, and the interface
+       specification (section 3.3) states that no read of a removed load starts after its removal.
+     - The reviewer's ``ahead_trap`` and ``ahead_bus_err_removed`` with the request watch
 
 2. Review of the work bound change
 ==================================

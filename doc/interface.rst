@@ -154,8 +154,9 @@ the cycle after the core sends them. A resolve with the kill bit removes the nam
 accepted instruction, and the core must not resolve those again. A removed instruction writes no register, no
 memory and no CSR. The block sends the memory requests of an instruction only once it is resolved without kill, so
 a killed instruction sends none. A load that is resolved may read memory before it is acknowledged. If it is then
-removed by a trap of an older instruction or by a stop, the responses to its reads are discarded, an error
-response among them raises no bus-error strobe, and nothing of it is written. The vl, vtype, vstart, vxrm and frm CSRs are
+removed by a trap of an older instruction or by a stop, no further read of it starts, a read already on the port is
+completed, the responses to its reads are discarded, an error response among them raises no bus-error strobe, and
+nothing of it is written. The vl, vtype, vstart, vxrm and frm CSRs are
 restored to their values before the oldest removed instruction. A store of an older instruction that is in
 progress when a younger instruction is killed completes normally.
 
