@@ -228,14 +228,12 @@ module chv_lsu_write
     if (!i_rst_n) begin
       reserved_r <= '0;
       filled_r   <= '0;
+      place_r    <= '0;
     end else begin
       reserved_r <= reserve_at + PLACE_COUNT_W'(req_pop);
       filled_r   <= fill_at + PLACE_COUNT_W'(i_mem_rvalid);
+      place_r    <= place_nxt;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    place_r <= place_nxt;
   end
 
   // ===========================================================================
