@@ -25,6 +25,7 @@ TB_SOURCES := dv/model/chv_ref_pkg.sv \
               dv/tb/chv_tb_if.sv \
               dv/tb/chv_tb_pkg.sv \
               dv/tb/chv_tb_top.sv \
+              dv/tb/chv_tb_request_watch.sv \
               formal/chv_seq_props.sv \
               formal/chv_seq_bind.sv
 

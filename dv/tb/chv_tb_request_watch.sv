@@ -1,0 +1,96 @@
+// =============================================================================
+// chv_tb_request_watch.sv : request and bus-error checks of directed tests
+// =============================================================================
+
+module chv_tb_request_watch (
+  chv_tb_if tb
+);
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  // Tests place in a quiet region only words that no request may touch: those
+  // of killed instructions, masked-off elements and elements past a fault
+  bit        quiet_enable;
+  bit [31:0] quiet_lo;
+  bit [31:0] quiet_hi;
+  bit        denied_check;
+  bit        strobe_count_enable;
+  int        strobes_expected;
+  int        strobes_seen;
+  int        requests_seen;
+  int        faults;
+
+  initial begin
+    quiet_enable        = $value$plusargs("QUIET_LO=%h", quiet_lo) &&
+                          $value$plusargs("QUIET_HI=%h", quiet_hi);
+    strobe_count_enable = $value$plusargs("BUS_ERR_EXPECT=%d", strobes_expected);
+    denied_check        = $test$plusargs("CHECK_DENIED");
+    if (quiet_enable) $display("tb: no request may touch %h..%h", quiet_lo, quiet_hi);
+    if (denied_check) $display("tb: no request may touch a byte that the PMP denies");
+    if (strobe_count_enable) $display("tb: exactly %0d bus-error strobes expected", strobes_expected);
+  end
+
+  // ===========================================================================
+  // Granted requests
+  // ===========================================================================
+
+  function automatic bit word_in_quiet(bit [31:0] word);
+    return quiet_enable && !(word + 32'd3 < quiet_lo || word > quiet_hi);
+  endfunction
+
+  function automatic bit byte_denied(bit [31:0] address);
+    for (int region = 0; region < tb.PMP_REGIONS; region++) begin
+      if (tb.pmp_deny_en[region] === 1'b1 && address >= tb.pmp_deny_lo[region] &&
+          address <= tb.pmp_deny_hi[region]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  always @(negedge tb.clk) begin
+    if (tb.rst_n === 1'b1 && tb.mem_req === 1'b1 && tb.mem_gnt === 1'b1) begin
+      requests_seen++;
+      if (word_in_quiet(tb.mem_addr)) begin
+        faults++;
+        $error("watch: %s request at %h inside the quiet region %h..%h",
+               tb.mem_we ? "write" : "read", tb.mem_addr, quiet_lo, quiet_hi);
+      end
+      if (denied_check) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (tb.mem_be[lane] && byte_denied(tb.mem_addr + 32'(lane))) begin
+            faults++;
+            $error("watch: %s request at %h enables byte %0d, which the PMP denies",
+                   tb.mem_we ? "write" : "read", tb.mem_addr, lane);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bus-error strobes
+  // ===========================================================================
+
+  // The count is set by the program, one strobe per error word of every load
+  // that completes, so a removed load that left a strobe shows up in it
+  always @(negedge tb.clk) begin
+    if (tb.rst_n === 1'b1 && tb.bus_err === 1'b1) strobes_seen++;
+  end
+
+  final begin
+    if (strobe_count_enable && strobes_seen != strobes_expected) begin
+      $error("watch: %0d bus-error strobes, expected %0d", strobes_seen, strobes_expected);
+    end
+    if (quiet_enable || denied_check || strobe_count_enable) begin
+      $display("tb: request watch saw %0d granted requests, %0d faults, %0d bus-error strobes",
+               requests_seen, faults, strobes_seen);
+    end
+  end
+
+endmodule
+
+bind chv_tb_top chv_tb_request_watch u_request_watch (.tb(tb_if));
