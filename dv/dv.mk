@@ -65,7 +65,9 @@ TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              fcsr_flags resolve_removed resolve_removed_kill work_war kill_store fof_trim \
              stop_masked stop_reduce stop_indexed stop_vxsat fir decimate gemm_fwd gemm_bwd \
              gemm_fwd_stop gemm_bwd_half \
-             pmp_vstart setvl_flags decode_forms whole_move_vstart indexed_stream strided_stream
+             pmp_vstart setvl_flags decode_forms whole_move_vstart indexed_stream strided_stream \
+             ahead_order ahead_kill ahead_trap ahead_bus_err ahead_bus_err_removed \
+             ahead_stop ahead_stop_half ahead_stop_slow
 
 TOP_SEEDS ?= 1 2
 
@@ -108,6 +110,26 @@ TEST_ARGS_stop_indexed           := +KILL_PCT=0 +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT
 # required
 TEST_ARGS_indexed_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=90
 TEST_ARGS_strided_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=64
+
+# Loads held behind an unfinished divide, with stores, kills, stops, older
+# faults and error responses around them. No request may touch a quiet
+# region, which holds only words of killed accesses, masked-off elements and
+# elements past a fault.
+TEST_ARGS_ahead_order            := +QUIET_LO=a0c0 +QUIET_HI=a0c3
+TEST_ARGS_ahead_kill             := $(ONE_CYCLE_MEMORY) +RESOLVE_MAX=8 +QUIET_LO=a200 +QUIET_HI=a2ff
+TEST_ARGS_ahead_trap             := +KILL_PCT=0 +GNT_MAX=2 +LAT_MIN=4 +LAT_MAX=8 \
+                                    +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f +PMP_DENY1_LO=a143 \
+                                    +PMP_DENY1_HI=a143 +QUIET_LO=a144 +QUIET_HI=a147 +CHECK_DENIED
+TEST_ARGS_ahead_stop             := $(ONE_CYCLE_MEMORY)
+TEST_PROG_ahead_stop_half        := ahead_stop
+TEST_ARGS_ahead_stop_half        := $(ONE_CYCLE_MEMORY) +HALF=2
+TEST_PROG_ahead_stop_slow        := ahead_stop
+TEST_ARGS_ahead_stop_slow        := +KILL_PCT=0 +GNT_MAX=3 +GNT_ZERO_PCT=30 +LAT_MAX=6
+
+# One strobe for every error word of a load that completes, and none for a
+# load that is removed
+TEST_ARGS_ahead_bus_err          := $(ONE_CYCLE_MEMORY) +ERR_LO=a100 +ERR_HI=a10f +BUS_ERR_EXPECT=7
+TEST_ARGS_ahead_bus_err_removed  := $(ONE_CYCLE_MEMORY) +ERR_LO=a100 +ERR_HI=a10f +BUS_ERR_EXPECT=8
 
 # Kernels: at least 1.6 of the peak 2 FMAs per cycle
 TEST_ARGS_gemm_fwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160
