@@ -507,6 +507,61 @@ the kernel stores after it with the final image, bit for bit. A mismatch, a miss
 fails the test. Accumulating in reverse order changes 782 of the 1024 forward outputs, so the check does
 depend on the order.
 
+3.4 Read-ahead tests
+--------------------
+
+The tests of this section hold a load back from its write permission, so that a load-store unit that reads ahead
+sends its reads while the load may still be removed. Most of them place an unsigned divide at SEW 32 ahead of the
+load, because a divide commits only once it is done and so keeps every younger instruction uncommitted for about 150
+cycles. Expected values come from the reference model as in every other test. The request watch
+(``chv_tb_request_watch``), which is bound into the testbench top, adds the checks listed in the table below when
+their plusargs are given.
+
+================================  ================================================================================
+Plusarg                           Check
+================================  ================================================================================
+``+QUIET_LO=h``, ``+QUIET_HI=h``  No granted request touches a word of the region. Tests place there only words of
+                                  killed accesses, of masked-off elements and of elements past a fault.
+``+CHECK_DENIED``                 No granted request enables a byte that a PMP deny region covers
+``+BUS_ERR_EXPECT=n``             Exactly n bus-error strobes in the run, one for every error word of a load that
+                                  completes and none for a load that is removed
+================================  ================================================================================
+
+The tests are listed in the table below. Long grants are grants of 0 to 3 cycles (30 % of them 0) and latencies
+of 1 to 6 cycles, without random kills.
+
+=========================  ===============================================================  =======================
+Test                       Checks                                                           Settings
+=========================  ===============================================================  =======================
+``ahead_stop``             Stops while an LMUL-8 load streams, while a load waits behind    one-cycle memory
+                           a divide that the stop halts, and around the end of the divide,
+                           where the load becomes the restart candidate
+``ahead_stop_half``        The same with the width toggling                                 one-cycle memory,
+                                                                                            width toggling
+``ahead_stop_slow``        The same with late grants, so that a stop can remove a load      long grants
+                           whose read waits for its grant
+``ahead_trap``             Older faults while a younger load waits: first element,          slow responses, deny
+                           misaligned base, strided store at element 4, indexed load at     0xA040-0xA07F and
+                           element 3, illegal instruction. A load that fails its range      0xA143, quiet
+                           check and faults at element 8, and a byte load that faults at    0xA144-0xA147
+                           element 11 while the two elements behind it pass their checks
+``ahead_bus_err``          Error responses on loads that wait behind a divide: whole        one-cycle memory, error
+                           words, bytes from an odd base, masked-off elements over the      0xA100-0xA10F, 7
+                           error words                                                      strobes
+``ahead_bus_err_removed``  A load over the error words removed by an older misaligned       one-cycle memory, error
+                           load and by a stop, each run once more afterwards                0xA100-0xA10F, 8
+                                                                                            strobes
+``ahead_order``            Vector stores before and after a load of the same words, with    default, quiet
+                           the older store ahead of and behind the divide, stores of parts  0xA0C0-0xA0C3
+                           of words, and a mask that a masked load reads, written behind
+                           the divide
+``ahead_kill``             Kills of loads and stores behind a load that waits and behind a  one-cycle memory,
+                           load that streams, and of the load behind the divide itself      resolve delay up to 8,
+                                                                                            quiet 0xA200-0xA2FF
+=========================  ===============================================================  =======================
+
+Every test passes on the design without read-ahead, where a load sends no request before its write permission.
+
 4. Figures
 ==========
 
