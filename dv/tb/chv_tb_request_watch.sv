@@ -16,10 +16,15 @@ module chv_tb_request_watch (
   bit [31:0] quiet_lo;
   bit [31:0] quiet_hi;
   bit        denied_check;
+  bit        trace;
+  int        trap_quiet_cycles;
+  int        since_trap;
+  bit        presented;
   bit        strobe_count_enable;
   int        strobes_expected;
   int        strobes_seen;
   int        requests_seen;
+  int        cycle;
   int        faults;
 
   initial begin
@@ -27,9 +32,15 @@ module chv_tb_request_watch (
                           $value$plusargs("QUIET_HI=%h", quiet_hi);
     strobe_count_enable = $value$plusargs("BUS_ERR_EXPECT=%d", strobes_expected);
     denied_check        = $test$plusargs("CHECK_DENIED");
+    trace               = $test$plusargs("REQUEST_TRACE");
+    since_trap          = -1;
+    if (!$value$plusargs("TRAP_QUIET=%d", trap_quiet_cycles)) trap_quiet_cycles = 0;
     if (quiet_enable) $display("tb: no request may touch %h..%h", quiet_lo, quiet_hi);
     if (denied_check) $display("tb: no request may touch a byte that the PMP denies");
     if (strobe_count_enable) $display("tb: exactly %0d bus-error strobes expected", strobes_expected);
+    if (trap_quiet_cycles > 0) begin
+      $display("tb: no request may start in the %0d cycles after a trap report", trap_quiet_cycles);
+    end
   end
 
   // ===========================================================================
@@ -50,9 +61,13 @@ module chv_tb_request_watch (
     return 0;
   endfunction
 
+  // Counted as the environment counts its cycles, so traces line up
+  always @(posedge tb.clk) cycle++;
+
   always @(negedge tb.clk) begin
     if (tb.rst_n === 1'b1 && tb.mem_req === 1'b1 && tb.mem_gnt === 1'b1) begin
       requests_seen++;
+      if (trace) $display("watch: cycle %0d %s %h", cycle, tb.mem_we ? "write" : "read", tb.mem_addr);
       if (word_in_quiet(tb.mem_addr)) begin
         faults++;
         $error("watch: %s request at %h inside the quiet region %h..%h",
@@ -72,6 +87,31 @@ module chv_tb_request_watch (
   end
 
   // ===========================================================================
+  // Requests after a trap report
+  // ===========================================================================
+
+  // The trap report removes every younger instruction, and an instruction
+  // accepted after it needs several cycles to reach the port, so a request that
+  // starts right after the report belongs to a removed load. Tests enable this
+  // only where no older store is still streaming at the trap.
+  always @(negedge tb.clk) begin
+    if (tb.rst_n !== 1'b1) begin
+      since_trap = -1;
+      presented  = 0;
+    end else begin
+      if (since_trap >= 0) since_trap++;
+      if (trap_quiet_cycles > 0 && since_trap > 0 && since_trap <= trap_quiet_cycles &&
+          tb.mem_req === 1'b1 && !presented) begin
+        faults++;
+        $error("watch: %s request at %h starts %0d cycles after a trap report",
+               tb.mem_we ? "write" : "read", tb.mem_addr, since_trap);
+      end
+      if (tb.report_valid === 1'b1 && tb.report_trap === 1'b1) since_trap = 0;
+      presented = tb.mem_req === 1'b1 && tb.mem_gnt !== 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Bus-error strobes
   // ===========================================================================
 
@@ -85,7 +125,7 @@ module chv_tb_request_watch (
     if (strobe_count_enable && strobes_seen != strobes_expected) begin
       $error("watch: %0d bus-error strobes, expected %0d", strobes_seen, strobes_expected);
     end
-    if (quiet_enable || denied_check || strobe_count_enable) begin
+    if (quiet_enable || denied_check || strobe_count_enable || trap_quiet_cycles > 0) begin
       $display("tb: request watch saw %0d granted requests, %0d faults, %0d bus-error strobes",
                requests_seen, faults, strobes_seen);
     end
