@@ -114,12 +114,14 @@ TEST_ARGS_strided_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=64
 # Loads held behind an unfinished divide, with stores, kills, stops, older
 # faults and error responses around them. No request may touch a quiet
 # region, which holds only words of killed accesses, masked-off elements and
-# elements past a fault.
+# elements past a fault, and no request may start in the two cycles after a
+# trap report, when only a removed load could send one.
 TEST_ARGS_ahead_order            := +QUIET_LO=a0c0 +QUIET_HI=a0c3
 TEST_ARGS_ahead_kill             := $(ONE_CYCLE_MEMORY) +RESOLVE_MAX=8 +QUIET_LO=a200 +QUIET_HI=a2ff
 TEST_ARGS_ahead_trap             := +KILL_PCT=0 +GNT_MAX=2 +LAT_MIN=4 +LAT_MAX=8 \
                                     +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f +PMP_DENY1_LO=a143 \
-                                    +PMP_DENY1_HI=a143 +QUIET_LO=a144 +QUIET_HI=a147 +CHECK_DENIED
+                                    +PMP_DENY1_HI=a143 +QUIET_LO=a144 +QUIET_HI=a147 +CHECK_DENIED \
+                                    +TRAP_QUIET=2
 TEST_ARGS_ahead_stop             := $(ONE_CYCLE_MEMORY)
 TEST_PROG_ahead_stop_half        := ahead_stop
 TEST_ARGS_ahead_stop_half        := $(ONE_CYCLE_MEMORY) +HALF=2
@@ -129,7 +131,8 @@ TEST_ARGS_ahead_stop_slow        := +KILL_PCT=0 +GNT_MAX=3 +GNT_ZERO_PCT=30 +LAT
 # One strobe for every error word of a load that completes, and none for a
 # load that is removed
 TEST_ARGS_ahead_bus_err          := $(ONE_CYCLE_MEMORY) +ERR_LO=a100 +ERR_HI=a10f +BUS_ERR_EXPECT=7
-TEST_ARGS_ahead_bus_err_removed  := $(ONE_CYCLE_MEMORY) +ERR_LO=a100 +ERR_HI=a10f +BUS_ERR_EXPECT=8
+TEST_ARGS_ahead_bus_err_removed  := $(ONE_CYCLE_MEMORY) +ERR_LO=a100 +ERR_HI=a10f +BUS_ERR_EXPECT=8 \
+                                    +TRAP_QUIET=2
 
 # Kernels: at least 1.6 of the peak 2 FMAs per cycle
 TEST_ARGS_gemm_fwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160

@@ -4,7 +4,9 @@
 
 #include "chv_test.h"
 
-# The testbench answers 0xa100-0xa10f with error responses
+# The testbench answers 0xa100-0xa10f with error responses. The loads start at
+# 0xa0fc, so that a load that reads ahead has two error words among its first
+# three.
 #define AREA  0xa000
 
         .text
@@ -23,8 +25,7 @@ fill:
         addi    t0, t0, 4
         bltu    t0, t1, fill
 
-        li      a2, AREA + 0xf0
-        li      a3, AREA + 0xe0
+        li      a2, AREA + 0xfc
         li      a4, AREA + 0x82
         la_data a5, result
         li      a0, 16
@@ -38,12 +39,14 @@ fill:
         vle32.v v12, (a2)
 
         # The same load behind a divide that a stop halts, removed by the stop
-        # and run once more after the restart
+        # and run once more after the restart. The scalar add keeps the stop
+        # hint from being fetched before the trap above.
+        addi    s0, s0, 1
         vsetivli x0, 4, e32, m1, ta, ma
         TB_STOP(40)
         vdivu.vv v3, v1, v2
         vsetvli x0, a0, e32, m4, ta, ma
-        vle32.v v16, (a3)
+        vle32.v v16, (a2)
 
         vs4r.v  v12, (a5)
         addi    t0, a5, 64
