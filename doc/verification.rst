@@ -121,7 +121,13 @@ stops must end with the same memory as a run of the same program without them.
 The memory responder grants a request after 0 to ``GNT_MAX`` cycles (0 with probability ``GNT_ZERO_PCT``) and
 answers 1 (``LAT_MIN``) to ``LAT_MAX`` cycles after the grant, in request order. Words inside the error region
 answer with ``i_mem_err``, leave memory unchanged, and must be followed by ``o_bus_err`` with the same word
-address. The responder reports an error when more than two requests are outstanding. The PMP denies every range
+address. The reads of a load that a trap or stop removes are the exception, because their responses are dropped
+without a strobe. At the trap report or stop done the core model gives the responder every word that the removed
+loads could touch (128 bytes from the base of a unit-stride load, 128 elements of a strided or indexed one), and
+the newest reads inside these words, together with a read presented at that moment, need no strobe. A strobe for
+one of them is still matched within 24 cycles, because a committed load that survives may strobe that late, and
+the rerun of a removed load comes only after the state check. The responder
+reports an error when more than two requests are outstanding. The PMP denies every range
 that touches a deny region. The reference model is given the same regions.
 
 Every PMP check is also matched against the checks that section 8 of the interface specification defines for the

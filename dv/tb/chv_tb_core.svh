@@ -97,6 +97,7 @@ class chv_tb_core;
   chv_mem_image      image;
   chv_tb_retire_hook hooks[$];
   chv_tb_pmp_checker pmp_checker;
+  chv_tb_mem         mem;
 
   bit [31:0] x[32];
   bit [31:0] f[32];
@@ -545,6 +546,7 @@ class chv_tb_core;
         end
         partial = scoreboard.stop(entry.pc, entry.instr, entry.rs1, entry.rs2, entry.frs1,
                                   vif.half_active === 1'b1, vif.stop_vstart);
+        removed_loads(1, cycle);
         drop_from(0);
         pc                = entry.pc;
         wrong_path        = entry.wrong_path;
@@ -560,6 +562,7 @@ class chv_tb_core;
                        window[0].accept_cycle));
       end
       entry = window[0];
+      removed_loads(0, cycle);
       drop_from(0);
       pc                = entry.pc;
       wrong_path        = entry.wrong_path;
@@ -578,6 +581,48 @@ class chv_tb_core;
                         7'(scoreboard.model.vstart));
       stop_state = STOP_CHECK;
     end
+  endfunction
+
+  // ===========================================================================
+  // Loads removed by a trap or stop
+  // ===========================================================================
+
+  // Words that the loads from window entry first on may have read ahead of
+  // their removal, whatever vl they would have run with: up to 128 bytes of a
+  // unit-stride body, and 128 elements of a strided or indexed one, with the
+  // indices of the model's registers
+  function void removed_loads(int first, int cycle);
+    bit words[bit [31:0]];
+
+    for (int i = first; i < window.size(); i++) begin
+      bit [31:0] instr = window[i].instr;
+      int        index_bytes;
+
+      if (instr[6:0] != OPC_LOAD_FP || !is_vector(instr)) continue;
+      index_bytes = instr[14:12] == 3'b000 ? 1 : instr[14:12] == 3'b101 ? 2 : 4;
+      for (int element = 0; element < 128; element++) begin
+        bit [31:0] address;
+        case (instr[27:26])
+          2'b00:   address = window[i].rs1 + 32'(element);
+          2'b10:   address = window[i].rs1 + 32'(element) * window[i].rs2;
+          default: address = window[i].rs1 + index_of(int'(instr[24:20]), element, index_bytes);
+        endcase
+        words[{address[31:2], 2'b00}] = 1;
+        address += 3;
+        words[{address[31:2], 2'b00}] = 1;
+      end
+    end
+    if (mem != null && words.size() != 0) mem.removal(cycle, words);
+  endfunction
+
+  function bit [31:0] index_of(int group, int element, int bytes);
+    int        offset   = element * bytes;
+    int        register = group + offset / 16;
+    bit [31:0] value    = 0;
+
+    if (register > 31) return 0;
+    for (int b = 0; b < bytes; b++) value[8*b +: 8] = scoreboard.model.vreg[register][8*(offset % 16 + b) +: 8];
+    return value;
   endfunction
 
   // Architectural state at the stop: CSR reads, then the register file to the
@@ -900,6 +945,7 @@ class chv_tb_core;
     meter.count_traps[vif.report_cause]++;
     $display("tb: cycle %0d pc %h trap cause %0d tval %h vstart %0d, %0d younger removed", cycle,
              entry.pc, vif.report_cause, vif.report_tval, vif.report_vstart, window.size() - 1);
+    removed_loads(1, cycle);
     window.delete();
     pmp_checker.removal(cycle);
     presenting        = 0;

@@ -85,6 +85,7 @@ class chv_tb_env;
     pmp        = new(vif, cfg, meter);
     scoreboard = new(model, dut_image);
     core       = new(vif, cfg, meter, scoreboard, dut_image);
+    core.mem   = mem;
     cov        = new(vif, core, model);
     pmp.apply(model);
     if (cfg.error_enable) model.set_error_region(cfg.error_lo, cfg.error_hi);

@@ -12,6 +12,18 @@ class chv_tb_mem;
     bit          error;
   } response_t;
 
+  typedef struct {
+    int          serial;
+    bit [31:0]   addr;
+    bit          write;
+  } grant_t;
+
+  localparam int GRANT_HISTORY = 32;
+
+  // A committed load may still strobe an error this long after a removal, while
+  // the rerun of a removed load comes only after the state check
+  localparam int EXCUSE_CYCLES = 24;
+
   virtual chv_tb_if vif;
   chv_tb_cfg        cfg;
   chv_tb_meter      meter;
@@ -19,6 +31,12 @@ class chv_tb_mem;
 
   response_t   responses[$];
   bit [31:0]   bus_errors[$];
+  int          bus_error_serials[$];
+  int          bus_error_deadlines[$];
+  grant_t      grants[$];
+  int          grant_serial;
+  bit          excuse_pending;
+  bit [31:0]   excuse_addr;
   bit          request_seen;
   int unsigned grant_delay;
   int unsigned waited;
@@ -38,6 +56,10 @@ class chv_tb_mem;
   function void reset();
     responses.delete();
     bus_errors.delete();
+    bus_error_serials.delete();
+    bus_error_deadlines.delete();
+    grants.delete();
+    excuse_pending = 0;
     request_seen   = 0;
     waited         = 0;
     last_due       = 0;
@@ -120,8 +142,16 @@ class chv_tb_mem;
         end
       end else begin
         entry.rdata = $urandom;
-        bus_errors.push_back({vif.mem_addr[31:2], 2'b00});
+        if (!(excuse_pending && !vif.mem_we && vif.mem_addr == excuse_addr)) begin
+          bus_errors.push_back({vif.mem_addr[31:2], 2'b00});
+          bus_error_serials.push_back(grant_serial);
+          bus_error_deadlines.push_back(-1);
+        end
       end
+      excuse_pending = 0;
+      grants.push_back('{serial: grant_serial, addr: {vif.mem_addr[31:2], 2'b00}, write: vif.mem_we});
+      if (grants.size() > GRANT_HISTORY) void'(grants.pop_front());
+      grant_serial++;
 
       // In-order responses, at least one cycle after the grant
       entry.due = cycle + $urandom_range(cfg.latency_max, cfg.latency_min);
@@ -143,19 +173,59 @@ class chv_tb_mem;
     end
     meter.outstanding = outstanding;
 
-    // Imprecise bus errors, in request order
+    // Imprecise bus errors, in request order. An excused error that the strobe
+    // does not name got no strobe of its own.
+    for (int i = bus_errors.size() - 1; i >= 0; i--) begin
+      if (bus_error_deadlines[i] >= 0 && cycle > bus_error_deadlines[i]) drop_bus_error(i);
+    end
     if (vif.bus_err === 1'b1) begin
+      while (bus_errors.size() > 0 && bus_error_deadlines[0] >= 0 && bus_errors[0] != vif.bus_err_addr) begin
+        drop_bus_error(0);
+      end
       if (bus_errors.size() == 0) begin
         $error("memory: bus error for %h without an error response", vif.bus_err_addr);
         errors++;
       end else begin
-        word = bus_errors.pop_front();
+        word = bus_errors[0];
+        drop_bus_error(0);
         if (vif.bus_err_addr != word) begin
           $error("memory: bus error address %h, expected %h", vif.bus_err_addr, word);
           errors++;
         end
       end
     end
+  endfunction
+
+  function void drop_bus_error(int index);
+    bus_errors.delete(index);
+    bus_error_serials.delete(index);
+    bus_error_deadlines.delete(index);
+  endfunction
+
+  // ===========================================================================
+  // Loads removed by a trap or stop
+  // ===========================================================================
+
+  // A resolved load may read before it may write, and a trap or stop that
+  // removes it drops its responses without a strobe. The port serves accesses
+  // in program order, so its requests are the newest reads. Those whose words
+  // lie in the footprint that the core model gives for the removed loads are
+  // excused from their strobe, and so is a read presented at the removal and
+  // granted later. An excused error that a surviving access still strobes
+  // within a few cycles is matched as usual.
+  function void removal(int cycle, const ref bit words[bit [31:0]]);
+    int first = grant_serial;
+
+    for (int i = grants.size() - 1; i >= 0; i--) begin
+      if (grants[i].write || !words.exists(grants[i].addr)) break;
+      first = grants[i].serial;
+    end
+    foreach (bus_errors[i]) begin
+      if (bus_error_serials[i] >= first) bus_error_deadlines[i] = cycle + EXCUSE_CYCLES;
+    end
+    excuse_pending = vif.mem_req === 1'b1 && vif.mem_gnt !== 1'b1 && vif.mem_we === 1'b0 &&
+                     words.exists({vif.mem_addr[31:2], 2'b00});
+    excuse_addr    = vif.mem_addr;
   endfunction
 
 endclass
