@@ -67,7 +67,7 @@ TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              gemm_fwd_stop gemm_bwd_half \
              pmp_vstart setvl_flags decode_forms whole_move_vstart indexed_stream strided_stream \
              ahead_order ahead_kill ahead_trap ahead_bus_err ahead_bus_err_removed \
-             ahead_stop ahead_stop_half ahead_stop_slow
+             ahead_stop ahead_stop_half ahead_stop_slow ahead_bound
 
 TOP_SEEDS ?= 1 2
 
@@ -127,6 +127,9 @@ TEST_PROG_ahead_stop_half        := ahead_stop
 TEST_ARGS_ahead_stop_half        := $(ONE_CYCLE_MEMORY) +HALF=2
 TEST_PROG_ahead_stop_slow        := ahead_stop
 TEST_ARGS_ahead_stop_slow        := +KILL_PCT=0 +GNT_MAX=3 +GNT_ZERO_PCT=30 +LAT_MAX=6
+
+# Streaming loads under the progress check of the work bound, width toggling
+TEST_ARGS_ahead_bound            := $(ONE_CYCLE_MEMORY) +HALF=2
 
 # One strobe for every error word of a load that completes, and none for a
 # load that is removed
