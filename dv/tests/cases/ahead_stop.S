@@ -44,6 +44,20 @@ main:
         addi    s0, s0, 1
         .endr
 
+        # Stops while a byte load from vstart 5 waits on the write limit of an
+        # older gather, which reads the load's destination as its source until
+        # it ends
+        li      t1, 128
+        .irp    delay, 198, 199, 200, 201, 202, 203, 204
+        vsetvli x0, t1, e8, m8, ta, ma
+        TB_STOP(\delay)
+        vrgather.vv v24, v8, v16
+        csrwi   vstart, 5
+        vle8.v  v8, (a1)
+        vadd.vv v16, v16, v8
+        addi    s0, s0, 1
+        .endr
+
         vs8r.v  v24, (a5)
         ecall
 
