@@ -531,6 +531,10 @@ Plusarg                           Check
 ``+CHECK_DENIED``                 No granted request enables a byte that a PMP deny region covers
 ``+BUS_ERR_EXPECT=n``             Exactly n bus-error strobes in the run, one for every error word of a load that
                                   completes and none for a load that is removed
+``+TRAP_QUIET=n``                 No request starts in the n cycles after a trap report, when only a load that the
+                                  trap removed could send one. Tests use it only where no older store streams at
+                                  a trap.
+``+REQUEST_TRACE``                Prints every granted request with its cycle
 ================================  ================================================================================
 
 The tests are listed in the table below. Long grants are grants of 0 to 3 cycles (30 % of them 0) and latencies
@@ -540,8 +544,10 @@ of 1 to 6 cycles, without random kills.
 Test                       Checks                                                           Settings
 =========================  ===============================================================  =======================
 ``ahead_stop``             Stops while an LMUL-8 load streams, while a load waits behind    one-cycle memory
-                           a divide that the stop halts, and around the end of the divide,
-                           where the load becomes the restart candidate
+                           a divide that the stop halts, around the end of the divide,
+                           where the load becomes the restart candidate, and around the
+                           end of a gather that holds a byte load from vstart 5 on its
+                           write limit
 ``ahead_stop_half``        The same with the width toggling                                 one-cycle memory,
                                                                                             width toggling
 ``ahead_stop_slow``        The same with late grants, so that a stop can remove a load      long grants
@@ -549,14 +555,14 @@ Test                       Checks                                               
 ``ahead_trap``             Older faults while a younger load waits: first element,          slow responses, deny
                            misaligned base, strided store at element 4, indexed load at     0xA040-0xA07F and
                            element 3, illegal instruction. A load that fails its range      0xA143, quiet
-                           check and faults at element 8, and a byte load that faults at    0xA144-0xA147
-                           element 11 while the two elements behind it pass their checks
+                           check and faults at element 8, and a byte load that faults at    0xA144-0xA147, 2
+                           element 11 while the two elements behind it pass their checks    quiet cycles
 ``ahead_bus_err``          Error responses on loads that wait behind a divide: whole        one-cycle memory, error
                            words, bytes from an odd base, masked-off elements over the      0xA100-0xA10F, 7
                            error words                                                      strobes
 ``ahead_bus_err_removed``  A load over the error words removed by an older misaligned       one-cycle memory, error
                            load and by a stop, each run once more afterwards                0xA100-0xA10F, 8
-                                                                                            strobes
+                                                                                            strobes, 2 quiet cycles
 ``ahead_order``            Vector stores before and after a load of the same words, with    default, quiet
                            the older store ahead of and behind the divide, stores of parts  0xA0C0-0xA0C3
                            of words, and a mask that a masked load reads, written behind
@@ -564,6 +570,10 @@ Test                       Checks                                               
 ``ahead_kill``             Kills of loads and stores behind a load that waits and behind a  one-cycle memory,
                            load that streams, and of the load behind the divide itself      resolve delay up to 8,
                                                                                             quiet 0xA200-0xA2FF
+``ahead_bound``            Streaming byte, halfword and whole-register loads from bases 1   one-cycle memory,
+                           to 3 bytes off, from vstart 5, masked and with a tail, each      width toggling
+                           behind older work that holds its write limit, under the
+                           progress check of the work bound
 =========================  ===============================================================  =======================
 
 Every test passes on the design without read-ahead, where a load sends no request before its write permission.
