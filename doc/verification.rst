@@ -531,9 +531,9 @@ Plusarg                           Check
 ``+CHECK_DENIED``                 No granted request enables a byte that a PMP deny region covers
 ``+BUS_ERR_EXPECT=n``             Exactly n bus-error strobes in the run, one for every error word of a load that
                                   completes and none for a load that is removed
-``+TRAP_QUIET=n``                 No request starts in the n cycles after a trap report, when only a load that the
-                                  trap removed could send one. Tests use it only where no older store streams at
-                                  a trap.
+``+TRAP_QUIET=n``                 No request starts in the n cycles after a trap report or stop done, when only a
+                                  load that they removed could send one. Tests use it only where no older store
+                                  streams at a trap.
 ``+REQUEST_TRACE``                Prints every granted request with its cycle
 ================================  ================================================================================
 
@@ -543,15 +543,16 @@ of 1 to 6 cycles, without random kills.
 =========================  ===============================================================  =======================
 Test                       Checks                                                           Settings
 =========================  ===============================================================  =======================
-``ahead_stop``             Stops while an LMUL-8 load streams, while a load waits behind    one-cycle memory
-                           a divide that the stop halts, around the end of the divide,
+``ahead_stop``             Stops while an LMUL-8 load streams, while a load waits behind    one-cycle memory, 2
+                           a divide that the stop halts, around the end of the divide,      quiet cycles
                            where the load becomes the restart candidate, and around the
                            end of a gather that holds a byte load from vstart 5 on its
                            write limit
 ``ahead_stop_half``        The same with the width toggling                                 one-cycle memory,
-                                                                                            width toggling
-``ahead_stop_slow``        The same with late grants, so that a stop can remove a load      long grants
-                           whose read waits for its grant
+                                                                                            width toggling, 2 quiet
+                                                                                            cycles
+``ahead_stop_slow``        The same with late grants, so that a stop can remove a load      long grants, 2 quiet
+                           whose read waits for its grant                                   cycles
 ``ahead_trap``             Older faults while a younger load waits: first element,          slow responses, deny
                            misaligned base, strided store at element 4, indexed load at     0xA040-0xA07F and
                            element 3, illegal instruction. A load that fails its range      0xA143, quiet

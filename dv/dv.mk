@@ -115,18 +115,18 @@ TEST_ARGS_strided_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=64
 # faults and error responses around them. No request may touch a quiet
 # region, which holds only words of killed accesses, masked-off elements and
 # elements past a fault, and no request may start in the two cycles after a
-# trap report, when only a removed load could send one.
+# trap report or stop done, when only a removed load could send one.
 TEST_ARGS_ahead_order            := +QUIET_LO=a0c0 +QUIET_HI=a0c3
 TEST_ARGS_ahead_kill             := $(ONE_CYCLE_MEMORY) +RESOLVE_MAX=8 +QUIET_LO=a200 +QUIET_HI=a2ff
 TEST_ARGS_ahead_trap             := +KILL_PCT=0 +GNT_MAX=2 +LAT_MIN=4 +LAT_MAX=8 \
                                     +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f +PMP_DENY1_LO=a143 \
                                     +PMP_DENY1_HI=a143 +QUIET_LO=a144 +QUIET_HI=a147 +CHECK_DENIED \
                                     +TRAP_QUIET=2
-TEST_ARGS_ahead_stop             := $(ONE_CYCLE_MEMORY)
+TEST_ARGS_ahead_stop             := $(ONE_CYCLE_MEMORY) +TRAP_QUIET=2
 TEST_PROG_ahead_stop_half        := ahead_stop
-TEST_ARGS_ahead_stop_half        := $(ONE_CYCLE_MEMORY) +HALF=2
+TEST_ARGS_ahead_stop_half        := $(ONE_CYCLE_MEMORY) +HALF=2 +TRAP_QUIET=2
 TEST_PROG_ahead_stop_slow        := ahead_stop
-TEST_ARGS_ahead_stop_slow        := +KILL_PCT=0 +GNT_MAX=3 +GNT_ZERO_PCT=30 +LAT_MAX=6
+TEST_ARGS_ahead_stop_slow        := +KILL_PCT=0 +GNT_MAX=3 +GNT_ZERO_PCT=30 +LAT_MAX=6 +TRAP_QUIET=2
 
 # Streaming loads under the progress check of the work bound, width toggling
 TEST_ARGS_ahead_bound            := $(ONE_CYCLE_MEMORY) +HALF=2

@@ -18,7 +18,7 @@ module chv_tb_request_watch (
   bit        denied_check;
   bit        trace;
   int        trap_quiet_cycles;
-  int        since_trap;
+  int        since_removal;
   bit        presented;
   bit        strobe_count_enable;
   int        strobes_expected;
@@ -33,13 +33,13 @@ module chv_tb_request_watch (
     strobe_count_enable = $value$plusargs("BUS_ERR_EXPECT=%d", strobes_expected);
     denied_check        = $test$plusargs("CHECK_DENIED");
     trace               = $test$plusargs("REQUEST_TRACE");
-    since_trap          = -1;
+    since_removal          = -1;
     if (!$value$plusargs("TRAP_QUIET=%d", trap_quiet_cycles)) trap_quiet_cycles = 0;
     if (quiet_enable) $display("tb: no request may touch %h..%h", quiet_lo, quiet_hi);
     if (denied_check) $display("tb: no request may touch a byte that the PMP denies");
     if (strobe_count_enable) $display("tb: exactly %0d bus-error strobes expected", strobes_expected);
     if (trap_quiet_cycles > 0) begin
-      $display("tb: no request may start in the %0d cycles after a trap report", trap_quiet_cycles);
+      $display("tb: no request may start in the %0d cycles after a trap report or stop done", trap_quiet_cycles);
     end
   end
 
@@ -87,26 +87,27 @@ module chv_tb_request_watch (
   end
 
   // ===========================================================================
-  // Requests after a trap report
+  // Requests after a trap report or stop done
   // ===========================================================================
 
-  // The trap report removes every younger instruction, and an instruction
-  // accepted after it needs several cycles to reach the port, so a request that
-  // starts right after the report belongs to a removed load. Tests enable this
-  // only where no older store is still streaming at the trap.
+  // A trap report removes every younger instruction, a stop is done only once
+  // nothing but discarded reads is left, and an instruction accepted after
+  // either needs several cycles to reach the port. A request that starts right
+  // after them belongs to a removed load. Tests enable this only where no older
+  // store is still streaming at a trap.
   always @(negedge tb.clk) begin
     if (tb.rst_n !== 1'b1) begin
-      since_trap = -1;
+      since_removal = -1;
       presented  = 0;
     end else begin
-      if (since_trap >= 0) since_trap++;
-      if (trap_quiet_cycles > 0 && since_trap > 0 && since_trap <= trap_quiet_cycles &&
+      if (since_removal >= 0) since_removal++;
+      if (trap_quiet_cycles > 0 && since_removal > 0 && since_removal <= trap_quiet_cycles &&
           tb.mem_req === 1'b1 && !presented) begin
         faults++;
-        $error("watch: %s request at %h starts %0d cycles after a trap report",
-               tb.mem_we ? "write" : "read", tb.mem_addr, since_trap);
+        $error("watch: %s request at %h starts %0d cycles after a trap report or stop done",
+               tb.mem_we ? "write" : "read", tb.mem_addr, since_removal);
       end
-      if (tb.report_valid === 1'b1 && tb.report_trap === 1'b1) since_trap = 0;
+      if ((tb.report_valid === 1'b1 && tb.report_trap === 1'b1) || tb.stop_done === 1'b1) since_removal = 0;
       presented = tb.mem_req === 1'b1 && tb.mem_gnt !== 1'b1;
     end
   end
