@@ -577,7 +577,19 @@ Test                       Checks                                               
                            progress check of the work bound
 =========================  ===============================================================  =======================
 
-Every test passes on the design without read-ahead, where a load sends no request before its write permission.
+The results on the design without read-ahead, where a load sends no request before its write permission, and on
+the load-store branch that reads ahead, merged with these tests, are listed in the table below. Both were run with
+``make test-top`` on seeds 1 and 2, and the tests that depend most on timing (``ahead_trap``,
+``ahead_bus_err_removed`` and ``ahead_stop_slow``) also on seeds 3 to 12 on the branch that reads ahead.
+
+========================  ===========================================================================================
+Design                    Result
+========================  ===========================================================================================
+Without read-ahead        Every read-ahead test passes, also on the Verilator build (``make test-top-vl``)
+With read-ahead           Every read-ahead test passes. Before the fix of the removal cycle, ``ahead_trap`` and
+                          ``ahead_bus_err_removed`` failed on the quiet check, because a removed load started a read in
+                          the cycle after the trap report.
+========================  ===========================================================================================
 
 4. Figures
 ==========
