@@ -26,6 +26,7 @@ Scoreboard               ``chv_tb_scoreboard.svh``  Reference-model comparison, 
 Meter                    ``chv_tb_meter.svh``       Figures and cover counters
 Cover points             ``chv_tb_cov.svh``         Covergroups of the test plan
 Environment              ``chv_tb_env.svh``         Cycle loop, resets in mid-traffic and their checks, watchdog
+Request watch            ``chv_tb_request_watch``   Request and bus-error checks of section 3.4, bound into the top
 =======================  =========================  ==============================================================
 
 1.1 Cycle loop
