@@ -576,6 +576,9 @@ Test                       Checks                                               
                            to 3 bytes off, from vstart 5, masked and with a tail, each      width toggling
                            behind older work that holds its write limit, under the
                            progress check of the work bound
+``ahead_halt``             Byte loads from vstart 5 behind gathers that hold their write    one-cycle memory, stops
+                           limit, with stops after 35 % of the accepted instructions, so    after 35 % (delay up
+                           that some halt a load with words read ahead and none written     to 24), 2 quiet cycles
 =========================  ===============================================================  =======================
 
 The results on the design without read-ahead, where a load sends no request before its write permission, and on

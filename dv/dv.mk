@@ -67,7 +67,7 @@ TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              gemm_fwd_stop gemm_bwd_half \
              pmp_vstart setvl_flags decode_forms whole_move_vstart indexed_stream strided_stream \
              ahead_order ahead_kill ahead_trap ahead_bus_err ahead_bus_err_removed \
-             ahead_stop ahead_stop_half ahead_stop_slow ahead_bound
+             ahead_stop ahead_stop_half ahead_stop_slow ahead_bound ahead_halt
 
 TOP_SEEDS ?= 1 2
 
@@ -127,6 +127,10 @@ TEST_PROG_ahead_stop_half        := ahead_stop
 TEST_ARGS_ahead_stop_half        := $(ONE_CYCLE_MEMORY) +HALF=2 +TRAP_QUIET=2
 TEST_PROG_ahead_stop_slow        := ahead_stop
 TEST_ARGS_ahead_stop_slow        := +KILL_PCT=0 +GNT_MAX=3 +GNT_ZERO_PCT=30 +LAT_MAX=6 +TRAP_QUIET=2
+
+# Random stops, so that some land while a load waits on its write limit with
+# words read ahead, and its restart element must not fall below its vstart
+TEST_ARGS_ahead_halt             := $(ONE_CYCLE_MEMORY) +STOP_PCT=35 +STOP_DELAY=24 +TRAP_QUIET=2
 
 # Streaming loads under the progress check of the work bound, width toggling
 TEST_ARGS_ahead_bound            := $(ONE_CYCLE_MEMORY) +HALF=2
