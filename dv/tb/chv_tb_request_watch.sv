@@ -33,7 +33,7 @@ module chv_tb_request_watch (
     strobe_count_enable = $value$plusargs("BUS_ERR_EXPECT=%d", strobes_expected);
     denied_check        = $test$plusargs("CHECK_DENIED");
     trace               = $test$plusargs("REQUEST_TRACE");
-    since_removal          = -1;
+    since_removal       = -1;
     if (!$value$plusargs("TRAP_QUIET=%d", trap_quiet_cycles)) trap_quiet_cycles = 0;
     if (quiet_enable) $display("tb: no request may touch %h..%h", quiet_lo, quiet_hi);
     if (denied_check) $display("tb: no request may touch a byte that the PMP denies");
@@ -98,7 +98,7 @@ module chv_tb_request_watch (
   always @(negedge tb.clk) begin
     if (tb.rst_n !== 1'b1) begin
       since_removal = -1;
-      presented  = 0;
+      presented     = 0;
     end else begin
       if (since_removal >= 0) since_removal++;
       if (trap_quiet_cycles > 0 && since_removal > 0 && since_removal <= trap_quiet_cycles &&
