@@ -25,6 +25,7 @@ TB_SOURCES := dv/model/chv_ref_pkg.sv \
               dv/tb/chv_tb_if.sv \
               dv/tb/chv_tb_pkg.sv \
               dv/tb/chv_tb_top.sv \
+              dv/tb/chv_tb_request_watch.sv \
               formal/chv_seq_props.sv \
               formal/chv_seq_bind.sv
 
@@ -64,7 +65,9 @@ TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              fcsr_flags resolve_removed resolve_removed_kill work_war kill_store fof_trim \
              stop_masked stop_reduce stop_indexed stop_vxsat fir decimate gemm_fwd gemm_bwd \
              gemm_fwd_stop gemm_bwd_half \
-             pmp_vstart setvl_flags decode_forms whole_move_vstart indexed_stream strided_stream
+             pmp_vstart setvl_flags decode_forms whole_move_vstart indexed_stream strided_stream \
+             ahead_order ahead_kill ahead_trap ahead_bus_err ahead_bus_err_removed \
+             ahead_stop ahead_stop_half ahead_stop_slow ahead_bound ahead_halt
 
 TOP_SEEDS ?= 1 2
 
@@ -107,6 +110,36 @@ TEST_ARGS_stop_indexed           := +KILL_PCT=0 +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT
 # required
 TEST_ARGS_indexed_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=90
 TEST_ARGS_strided_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=64
+
+# Loads held behind an unfinished divide, with stores, kills, stops, older
+# faults and error responses around them. No request may touch a quiet
+# region, which holds only words of killed accesses, masked-off elements and
+# elements past a fault, and no request may start in the two cycles after a
+# trap report or stop done, when only a removed load could send one.
+TEST_ARGS_ahead_order            := +QUIET_LO=a0c0 +QUIET_HI=a0c3
+TEST_ARGS_ahead_kill             := $(ONE_CYCLE_MEMORY) +RESOLVE_MAX=8 +QUIET_LO=a200 +QUIET_HI=a2ff
+TEST_ARGS_ahead_trap             := +KILL_PCT=0 +GNT_MAX=2 +LAT_MIN=4 +LAT_MAX=8 \
+                                    +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f +PMP_DENY1_LO=a143 \
+                                    +PMP_DENY1_HI=a143 +QUIET_LO=a144 +QUIET_HI=a147 +CHECK_DENIED \
+                                    +TRAP_QUIET=2
+TEST_ARGS_ahead_stop             := $(ONE_CYCLE_MEMORY) +TRAP_QUIET=2
+TEST_PROG_ahead_stop_half        := ahead_stop
+TEST_ARGS_ahead_stop_half        := $(ONE_CYCLE_MEMORY) +HALF=2 +TRAP_QUIET=2
+TEST_PROG_ahead_stop_slow        := ahead_stop
+TEST_ARGS_ahead_stop_slow        := +KILL_PCT=0 +GNT_MAX=3 +GNT_ZERO_PCT=30 +LAT_MAX=6 +TRAP_QUIET=2
+
+# Random stops, so that some land while a load waits on its write limit with
+# words read ahead, and its restart element must not fall below its vstart
+TEST_ARGS_ahead_halt             := $(ONE_CYCLE_MEMORY) +STOP_PCT=35 +STOP_DELAY=24 +TRAP_QUIET=2
+
+# Streaming loads under the progress check of the work bound, width toggling
+TEST_ARGS_ahead_bound            := $(ONE_CYCLE_MEMORY) +HALF=2
+
+# One strobe for every error word of a load that completes, and none for a
+# load that is removed
+TEST_ARGS_ahead_bus_err          := $(ONE_CYCLE_MEMORY) +ERR_LO=a100 +ERR_HI=a10f +BUS_ERR_EXPECT=7
+TEST_ARGS_ahead_bus_err_removed  := $(ONE_CYCLE_MEMORY) +ERR_LO=a100 +ERR_HI=a10f +BUS_ERR_EXPECT=8 \
+                                    +TRAP_QUIET=2
 
 # Kernels: at least 1.6 of the peak 2 FMAs per cycle
 TEST_ARGS_gemm_fwd               := $(ONE_CYCLE_MEMORY) +CHECK_FMA=160
