@@ -158,12 +158,10 @@ module chv_alu
   logic                      limits_ok;
   logic      [  OUT_CNT_W:0] occupancy;
   logic                      credit_ok;
-  logic                      exec_busy;
   logic                      split_next;
-  logic                      close_go;
   logic                      halting;
-  logic                      group_open;
   logic                      halt_release;
+  logic      [WIN_DEPTH-1:0] abandon_mask;
   logic                      load;
   logic                      issue;
   logic                      last_step;
@@ -178,9 +176,6 @@ module chv_alu
   logic                      req_vs1_r;
   logic      [EG_ADDR_W-1:0] req_vs1_addr_r;
   logic      [EG_ADDR_W-1:0] req_vs2_addr_r;
-  logic      [   STEP_W-1:0] req_index_r;
-  logic      [          1:0] req_phase_r;
-  logic                      req_of_cur;
   logic                      req_stop;
   logic                      req_free;
 
@@ -232,10 +227,12 @@ module chv_alu
     end
   end
 
-  // A step halted in the request register is handed back to the sequencer
-  // state, which then halts as if the step had never been loaded.
-  assign req_of_cur = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
-  assign req_stop   = req_of_cur && !req_step_r.done && i_halt && (i_halt_entry == cur_r.entry);
+  // A halt drops the steps of its entry that have not issued. A narrowing or
+  // mask destination EG that holds only part of its steps is never written,
+  // and the halted run resumes at its first element.
+  assign halting      = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
+  assign halt_release = halting;
+  assign req_stop     = req_valid_r && abandon_mask[req_step_r.entry];
 
   assign issue    = req_valid_r && (!req_read_r || i_rd_gnt) && !req_stop;
   assign req_free = !req_valid_r || issue;
@@ -332,16 +329,6 @@ module chv_alu
     end
     step.red_phase = phase_r;
     step.done      = final_step;
-
-    // Close step of a halt: no read and no element, only the gathered write.
-    // It never completes the instruction, even in place of the last step,
-    // because the elements of that step are left for the resumed run.
-    if (halting) begin
-      step.read     = 1'b0;
-      step.active   = '0;
-      step.grp_last = 1'b1;
-      step.done     = 1'b0;
-    end
   end
 
   function automatic logic [STEP_W-1:0] group_mask_wide(logic [2:0] shift);
@@ -357,8 +344,6 @@ module chv_alu
       req_vs1_r      <= 1'b0;
       req_vs1_addr_r <= '0;
       req_vs2_addr_r <= '0;
-      req_index_r    <= '0;
-      req_phase_r    <= '0;
     end else begin
       if (issue || req_stop || (req_valid_r && i_flush_mask[req_step_r.entry])) begin
         req_valid_r <= 1'b0;
@@ -372,8 +357,6 @@ module chv_alu
         req_vs1_r      <= rd_vs1;
         req_vs1_addr_r <= vs1_addr;
         req_vs2_addr_r <= vs2_addr;
-        req_index_r    <= step_r;
-        req_phase_r    <= phase_r;
       end
     end
   end
@@ -392,11 +375,6 @@ module chv_alu
         end else begin
           step_r <= step_r + STEP_W'(1'b1);
         end
-      end
-
-      if (req_stop) begin
-        step_r  <= req_index_r;
-        phase_r <= req_phase_r;
       end
 
       if (cur_valid_r && (final_load || halt_release || i_flush_mask[cur_r.entry])) begin
@@ -422,11 +400,10 @@ module chv_alu
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_half      (i_half),
-    .i_issue     (issue || close_go),
-    .i_step      (close_go ? step : req_step_r),
-    .i_flush_mask(i_flush_mask),
+    .i_issue     (issue),
+    .i_step      (req_step_r),
+    .i_flush_mask(i_flush_mask | abandon_mask),
     .i_rd_data   (i_rd_data[1:0]),
-    .o_beat_block(exec_busy),
     .o_p1_valid  (p1_valid),
     .o_p1_entry  (p1_entry),
     .o_p2_valid  (p2_valid),
@@ -448,18 +425,19 @@ module chv_alu
     .DEPTH  (OUT_DEPTH),
     .COUNT_W(OUT_CNT_W + 1)
   ) u_queue (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_drop_mask(i_flush_mask),
-    .i_push     (result),
-    .i_wr_limit (i_wr_limit),
-    .i_may_write(i_may_write),
-    .o_wr_req   (o_wr_req),
-    .i_wr_gnt   (i_wr_gnt),
-    .o_pop      (pop),
-    .o_head_done(head_done),
-    .o_count    (queued),
-    .o_holds    (queue_holds)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_drop_mask   (i_flush_mask),
+    .i_abandon_mask(abandon_mask),
+    .i_push        (result),
+    .i_wr_limit    (i_wr_limit),
+    .i_may_write   (i_may_write),
+    .o_wr_req      (o_wr_req),
+    .i_wr_gnt      (i_wr_gnt),
+    .o_pop         (pop),
+    .o_head_done   (head_done),
+    .o_count       (queued),
+    .o_holds       (queue_holds)
   );
 
   // Completion
@@ -477,75 +455,62 @@ module chv_alu
   // Halt
   // ===========================================================================
 
-  logic                 halting_r;
-  logic                 halt_settled;
-  logic                 closed_r;
-  logic                 wrote_r;
-  logic                 entry_busy;
-  logic [ VSTART_W-1:0] resume_vstart;
+  logic                 halt_held_r;
+  logic                 halt_done_r;
+  logic                 halt_present;
+  logic                 halt_answer;
+  logic                 halt_wrote;
+  logic [ VSTART_W-1:0] halt_resume;
   logic                 halted_r;
   logic [WIN_IDX_W-1:0] halted_entry_r;
   logic                 halted_wrote_r;
   logic [ VSTART_W-1:0] halted_vstart_r;
 
-  assign halting      = cur_valid_r && (halting_r || (i_halt && (i_halt_entry == cur_r.entry)));
-  assign halt_settled = halting && !req_of_cur;
-
-  // A narrowing or mask destination EG that holds part of its steps is closed
-  // by one extra step without a read, so every issued step is written.
-  assign group_open = (cur_r.kind inside {KIND_NARROW, KIND_MASK}) && !step.grp_first;
-  assign close_go = halt_settled && !req_valid_r && (occupancy < (OUT_CNT_W + 1)'(OUT_DEPTH)) &&
-                    !exec_busy && group_open && !closed_r;
-
-  // Steps of the current instruction in the pipeline or the queue
   always_comb begin
-    entry_busy = (p1_valid && (p1_entry == cur_r.entry)) || (p2_valid && (p2_entry == cur_r.entry)) ||
-                 queue_holds[cur_r.entry];
-  end
-
-  assign halt_release = halt_settled && !(group_open && !closed_r) && !entry_busy &&
-                        !i_flush_mask[cur_r.entry];
-
-  // First element of the next step, never below vstart
-  always_comb begin
-    if ((cur_r.kind inside {KIND_RED, KIND_NONE}) ||
-        (elem_base < (ELEM_IDX_W + 1)'(cur_r.vstart))) begin
-      resume_vstart = cur_r.vstart;
-    end else begin
-      resume_vstart = elem_base[VSTART_W-1:0];
+    abandon_mask = '0;
+    if (i_halt) begin
+      abandon_mask[i_halt_entry] = 1'b1;
     end
   end
 
+  // Work of the halted entry still in the unit
+  always_comb begin
+    halt_present = (cur_valid_r && (cur_r.entry == i_halt_entry)) ||
+                   (req_valid_r && (req_step_r.entry == i_halt_entry)) ||
+                   (p1_valid && (p1_entry == i_halt_entry)) ||
+                   (p2_valid && (p2_entry == i_halt_entry)) || queue_holds[i_halt_entry];
+  end
+
+  // The answer comes once nothing of the entry is left, unless its last
+  // write was already requested and it completed.
+  assign halt_answer = i_halt && halt_held_r && !halt_present && !halt_done_r && !halted_r &&
+                       !(done_r && (done_entry_r == i_halt_entry)) && !i_flush_mask[i_halt_entry];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      halting_r       <= 1'b0;
-      closed_r        <= 1'b0;
-      wrote_r         <= 1'b0;
+      halt_held_r     <= 1'b0;
+      halt_done_r     <= 1'b0;
       halted_r        <= 1'b0;
       halted_entry_r  <= '0;
       halted_wrote_r  <= 1'b0;
       halted_vstart_r <= '0;
     end else begin
-      if (halting) begin
-        halting_r <= 1'b1;
-      end
-      if (close_go) begin
-        closed_r <= 1'b1;
-      end
-      if (o_wr_req.valid && i_wr_gnt && cur_valid_r && (o_wr_req.entry == cur_r.entry)) begin
-        wrote_r <= 1'b1;
-      end
-      if (i_disp_valid && o_disp_ready) begin
-        halting_r <= 1'b0;
-        closed_r  <= 1'b0;
-        wrote_r   <= 1'b0;
+      if (!i_halt) begin
+        halt_held_r <= 1'b0;
+        halt_done_r <= 1'b0;
+      end else begin
+        if (halt_present) begin
+          halt_held_r <= 1'b1;
+        end
+        if (done_r && (done_entry_r == i_halt_entry)) begin
+          halt_done_r <= 1'b1;
+        end
       end
 
-      // Reductions start over from element 0, so their writes do not count
-      halted_r        <= halt_release;
-      halted_entry_r  <= cur_r.entry;
-      halted_wrote_r  <= wrote_r && (cur_r.kind != KIND_RED);
-      halted_vstart_r <= resume_vstart;
+      halted_r        <= halt_answer;
+      halted_entry_r  <= i_halt_entry;
+      halted_wrote_r  <= halt_wrote;
+      halted_vstart_r <= halt_resume;
     end
   end
 
@@ -568,6 +533,11 @@ module chv_alu
     .i_halted_wrote (halted_wrote_r),
     .i_halted_vstart(halted_vstart_r),
     .o_evt          (o_evt),
+    .i_disp_restart (disp_instr.kind == KIND_RED),
+    .i_halt         (i_halt),
+    .i_halt_entry   (i_halt_entry),
+    .o_halt_wrote   (halt_wrote),
+    .o_halt_resume  (halt_resume),
     .i_disp_valid   (i_disp_valid),
     .i_disp_ready   (o_disp_ready),
     .i_disp_entry   (i_disp_entry),
@@ -593,7 +563,7 @@ module chv_alu
 `ifndef SYNTHESIS
   chv_alu_halt_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    halt_settled |-> !(o_rd_req.valid && (o_rd_req.entry == cur_r.entry)));
+    i_halt |=> !(o_rd_req.valid && (o_rd_req.entry == $past(i_halt_entry))));
 
   chv_alu_halt_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

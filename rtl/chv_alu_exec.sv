@@ -14,7 +14,6 @@ module chv_alu_exec
   input  alu_step_t                           i_step,
   input  logic      [WIN_DEPTH-1:0]           i_flush_mask,
   input  logic      [          1:0][EG_W-1:0] i_rd_data,
-  output logic                                o_beat_block,
   output logic                                o_p1_valid,
   output logic      [WIN_IDX_W-1:0]           o_p1_entry,
   output logic                                o_p2_valid,
@@ -632,11 +631,10 @@ module chv_alu_exec
     o_result.vxsat  = merge_sat;
   end
 
-  assign o_beat_block = beat_block;
-  assign o_p1_valid   = p1_valid_r;
-  assign o_p1_entry   = p1_r.entry;
-  assign o_p2_valid   = p2_valid_r;
-  assign o_p2_entry   = p2_r.entry;
+  assign o_p1_valid = p1_valid_r;
+  assign o_p1_entry = p1_r.entry;
+  assign o_p2_valid = p2_valid_r;
+  assign o_p2_entry = p2_r.entry;
 
   // ===========================================================================
   // Assertions

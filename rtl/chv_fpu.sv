@@ -40,9 +40,14 @@ module chv_fpu
   // Dispatch decode
   // ===========================================================================
 
-  fpu_instr_t disp_instr;
+  fpu_instr_t       disp_instr;
+  logic       [2:0] disp_elem_shift;
 
   assign disp_instr = fpu_decode(i_disp_uop, i_disp_entry);
+
+  // Elements per destination EG, as a shift
+  assign disp_elem_shift = i_disp_uop.mask_dst ? 3'd5 :
+                           3'(2'd2 - (i_disp_uop.vtype.vsew[1:0] + 2'(i_disp_uop.wide_dst)));
 
   // ===========================================================================
   // Read sequencer
@@ -53,8 +58,6 @@ module chv_fpu
   logic       [STEP_W-1:0] step_r;
   logic                    steps_done_r;
   logic                    preload_done_r;
-  logic                    group_open_r;
-  logic                    wrote_r;
 
   logic      d_valid_r;
   // Past the operand stage only a few fields of the step record are used
@@ -66,13 +69,15 @@ module chv_fpu
 
   logic [SLOT_W-1:0] wb_tail;
   logic              wb_empty;
-  logic              wb_holds_cur;
 
-  logic pipe1_busy;
-  logic halting;
-  logic halt_now;
-  logic red_result_valid;
-  logic red_push;
+  logic                 pipe1_busy;
+  logic                 done;
+  logic [WIN_IDX_W-1:0] done_entry;
+  logic                 halting;
+  logic [WIN_DEPTH-1:0] abandon_mask;
+  logic [WIN_DEPTH-1:0] pipe_flush;
+  logic                 red_result_valid;
+  logic                 red_push;
 
   logic      [ ELEM_IDX_W:0] elem_base;
   logic                      preload;
@@ -92,6 +97,17 @@ module chv_fpu
   fpu_step_t                 step;
 
   assign halting = i_halt && cur_valid_r && (cur_r.entry == i_halt_entry);
+
+  // A halt drops every step of its entry from the operand stage and the
+  // lanes, as a flush does. Only a write that is already requested goes ahead.
+  always_comb begin
+    abandon_mask = '0;
+    if (i_halt) begin
+      abandon_mask[i_halt_entry] = 1'b1;
+    end
+  end
+
+  assign pipe_flush = i_flush_mask | abandon_mask;
 
   assign elem_base  = (ELEM_IDX_W + 1)'(step_r) << cur_r.elem_lg;
   assign preload    = (cur_r.kind == KIND_MACC) && cur_r.src1_vec && !preload_done_r;
@@ -273,15 +289,11 @@ module chv_fpu
       step_r         <= '0;
       steps_done_r   <= 1'b0;
       preload_done_r <= 1'b0;
-      group_open_r   <= 1'b0;
-      wrote_r        <= 1'b0;
     end else begin
       if (issue) begin
         if (preload) begin
           preload_done_r <= 1'b1;
         end else begin
-          wrote_r      <= 1'b1;
-          group_open_r <= !grp_last;
           if (last_step) begin
             steps_done_r <= 1'b1;
           end else begin
@@ -290,11 +302,7 @@ module chv_fpu
         end
       end
 
-      if (halt_now) begin
-        group_open_r <= 1'b0;
-      end
-
-      if (cur_valid_r && (final_issue || halt_now || i_flush_mask[cur_r.entry])) begin
+      if (cur_valid_r && (final_issue || halting || i_flush_mask[cur_r.entry])) begin
         cur_valid_r <= 1'b0;
       end
 
@@ -304,8 +312,6 @@ module chv_fpu
         step_r         <= disp_instr.first;
         steps_done_r   <= 1'b0;
         preload_done_r <= 1'b0;
-        group_open_r   <= 1'b0;
-        wrote_r        <= 1'b0;
       end
     end
   end
@@ -332,7 +338,7 @@ module chv_fpu
   chv_fpu_opnd u_opnd (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
-    .i_flush_mask    (i_flush_mask),
+    .i_flush_mask    (pipe_flush),
     .i_load          (issue && !i_flush_mask[cur_r.entry]),
     .i_step          (step),
     .i_rd_data       (i_rd_data),
@@ -443,7 +449,7 @@ module chv_fpu
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_adv       (adv[p]),
-      .i_flush_mask(i_flush_mask),
+      .i_flush_mask(pipe_flush),
       .i_valid     (fma_valid_in[p]),
       .i_entry     (in_entry[p]),
       .i_tag       (fma_tag_in[p]),
@@ -466,7 +472,7 @@ module chv_fpu
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_adv       (adv[p]),
-      .i_flush_mask(i_flush_mask),
+      .i_flush_mask(pipe_flush),
       .i_valid     (lane_enter[p] && (d_r.path == PATH_CMP)),
       .i_entry     (d_r.entry),
       .i_tag       (lane_tag[lane_src[p]]),
@@ -484,7 +490,7 @@ module chv_fpu
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_adv       (adv[p]),
-      .i_flush_mask(i_flush_mask),
+      .i_flush_mask(pipe_flush),
       .i_valid     (lane_enter[p] && (d_r.path == PATH_CVT)),
       .i_entry     (d_r.entry),
       .i_tag       (lane_tag[lane_src[p]]),
@@ -523,7 +529,7 @@ module chv_fpu
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_start(i_disp_valid && o_disp_ready && (disp_instr.kind == KIND_RED)),
-    .i_clear(cur_valid_r && (cur_r.kind == KIND_RED) && (i_flush_mask[cur_r.entry] || halt_now)),
+    .i_clear(cur_valid_r && (cur_r.kind == KIND_RED) && (i_flush_mask[cur_r.entry] || halting)),
     .i_op(cur_r.op),
     .i_scalar_valid(red_elem_valid && d_live_r && d_r.red_first),
     .i_scalar(red_scalar),
@@ -554,41 +560,56 @@ module chv_fpu
   // Halt
   // ===========================================================================
 
-  // Started elements finish and are written. Reductions restart from zero,
-  // so they only wait for their own additions to leave the pipe.
-  logic cur_in_flight;
-
-  always_comb begin
-    cur_in_flight = d_valid_r && (d_r.entry == cur_r.entry);
-    if (cur_r.kind == KIND_RED) begin
-      cur_in_flight = cur_in_flight || red_busy || red_fma_req;
-    end else begin
-      cur_in_flight = cur_in_flight || wb_holds_cur;
-    end
-  end
-
-  assign halt_now = halting && !cur_in_flight && !i_flush_mask[cur_r.entry];
-
+  logic                 wb_holds_halted;
+  logic                 halt_held_r;
+  logic                 halt_done_r;
+  logic                 halt_present;
+  logic                 halt_answer;
+  logic                 halt_wrote;
+  logic [ VSTART_W-1:0] halt_resume;
   logic                 halted_r;
   logic [WIN_IDX_W-1:0] halted_entry_r;
   logic                 halted_wrote_r;
   logic [ VSTART_W-1:0] halted_vstart_r;
 
+  // Work of the halted entry still in the unit. Its lane work is flushed
+  // at the edge after the halt, before the answer can be formed.
+  always_comb begin
+    halt_present = (cur_valid_r && (cur_r.entry == i_halt_entry)) ||
+                   (req_r.valid && (req_r.entry == i_halt_entry)) ||
+                   (d_valid_r && (d_r.entry == i_halt_entry)) || wb_holds_halted;
+  end
+
+  // The answer comes once nothing of the entry is left, unless its last
+  // write was already requested and it completed.
+  assign halt_answer = i_halt && halt_held_r && !halt_present && !halt_done_r && !halted_r &&
+                       !(done && (done_entry == i_halt_entry)) && !i_flush_mask[i_halt_entry];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      halt_held_r     <= 1'b0;
+      halt_done_r     <= 1'b0;
       halted_r        <= 1'b0;
       halted_entry_r  <= '0;
       halted_wrote_r  <= 1'b0;
       halted_vstart_r <= '0;
     end else begin
-      halted_r       <= halt_now;
-      halted_entry_r <= cur_r.entry;
-      halted_wrote_r <= wrote_r && (cur_r.kind != KIND_RED);
-      if (wrote_r && (cur_r.kind != KIND_RED) && (VSTART_W'(elem_base) > cur_r.vstart)) begin
-        halted_vstart_r <= VSTART_W'(elem_base);
+      if (!i_halt) begin
+        halt_held_r <= 1'b0;
+        halt_done_r <= 1'b0;
       end else begin
-        halted_vstart_r <= cur_r.vstart;
+        if (halt_present) begin
+          halt_held_r <= 1'b1;
+        end
+        if (done && (done_entry == i_halt_entry)) begin
+          halt_done_r <= 1'b1;
+        end
       end
+
+      halted_r        <= halt_answer;
+      halted_entry_r  <= i_halt_entry;
+      halted_wrote_r  <= halt_wrote;
+      halted_vstart_r <= halt_resume;
     end
   end
 
@@ -598,13 +619,11 @@ module chv_fpu
 
   localparam int unsigned PORTS = 2 * LANES;
 
-  logic      [    PORTS-1:0]       port_valid;
-  fpu_tag_t  [    PORTS-1:0]       port_tag;
-  logic      [    PORTS-1:0][31:0] port_value;
-  logic      [    PORTS-1:0][ 4:0] port_fflags;
-  fpu_slot_t                       fresh;
-  logic                            done;
-  logic      [WIN_IDX_W-1:0]       done_entry;
+  logic      [PORTS-1:0]       port_valid;
+  fpu_tag_t  [PORTS-1:0]       port_tag;
+  logic      [PORTS-1:0][31:0] port_value;
+  logic      [PORTS-1:0][ 4:0] port_fflags;
+  fpu_slot_t                   fresh;
 
   // Pipe results on ports 0-1, side path on ports 2-3
   always_comb begin
@@ -643,32 +662,41 @@ module chv_fpu
   chv_fpu_wb #(
     .PORTS(PORTS)
   ) u_wb (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_wr_limit   (i_wr_limit),
-    .i_may_write  (i_may_write),
-    .i_flush_mask (i_flush_mask),
-    .i_push       (fresh),
-    .i_push_valid (fresh_valid),
-    .i_join_valid (issue && !preload && (cur_r.kind != KIND_RED) && !grp_first),
-    .i_join_count (active_count),
-    .i_join_closed(grp_last),
-    .i_join_done  (last_step),
-    .i_close_open (halting && group_open_r),
-    .o_tail       (wb_tail),
-    .o_slot_free  (slot_free),
-    .o_free_next  (slot_room),
-    .o_empty      (wb_empty),
-    .i_port_valid (port_valid),
-    .i_port_tag   (port_tag),
-    .i_port_value (port_value),
-    .i_port_fflags(port_fflags),
-    .i_query_entry(cur_r.entry),
-    .o_query_hit  (wb_holds_cur),
-    .o_wr_req     (o_wr_req),
-    .i_wr_gnt     (i_wr_gnt),
-    .o_done       (done),
-    .o_done_entry (done_entry)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_wr_limit       (i_wr_limit),
+    .i_may_write      (i_may_write),
+    .i_flush_mask     (i_flush_mask),
+    .i_abandon_mask   (abandon_mask),
+    .i_push           (fresh),
+    .i_push_valid     (fresh_valid),
+    .i_join_valid     (issue && !preload && (cur_r.kind != KIND_RED) && !grp_first),
+    .i_join_count     (active_count),
+    .i_join_closed    (grp_last),
+    .i_join_done      (last_step),
+    .o_tail           (wb_tail),
+    .o_slot_free      (slot_free),
+    .o_free_next      (slot_room),
+    .o_empty          (wb_empty),
+    .i_port_valid     (port_valid),
+    .i_port_tag       (port_tag),
+    .i_port_value     (port_value),
+    .i_port_fflags    (port_fflags),
+    .i_query_entry    (i_halt_entry),
+    .o_query_hit      (wb_holds_halted),
+    .o_wr_req         (o_wr_req),
+    .i_wr_gnt         (i_wr_gnt),
+    .o_done           (done),
+    .o_done_entry     (done_entry),
+    .i_disp_take      (disp_take),
+    .i_disp_entry     (i_disp_entry),
+    .i_disp_dst_lo    (i_disp_uop.dst.lo),
+    .i_disp_elem_shift(disp_elem_shift),
+    .i_disp_vstart    (i_disp_uop.vstart),
+    .i_disp_restart   (disp_instr.kind == KIND_RED),
+    .i_halt_entry     (i_halt_entry),
+    .o_halt_wrote     (halt_wrote),
+    .o_halt_resume    (halt_resume)
   );
 
   always_comb begin
@@ -695,6 +723,27 @@ module chv_fpu
     o_rd_req.valid && o_rd_req.slot_valid[0] |->
       ({1'b0, o_rd_req.addr[0]} <
        i_rd_limit[o_rd_req.entry][macc_scalar(cur_r) ? OPND_VS3 : OPND_VS1]));
+
+  // A halt is answered within a few cycles while no write of its entry is out
+  localparam int unsigned HALT_LIMIT = 6;
+
+  int unsigned chk_halt_age;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_halt || !halt_held_r || halted_r || halt_done_r ||
+        (o_wr_req.valid && (o_wr_req.entry == i_halt_entry))) begin
+      chk_halt_age <= 0;
+    end else begin
+      chk_halt_age <= chk_halt_age + 1;
+    end
+  end
+
+  chv_fpu_halt_prompt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_halt_age <= HALT_LIMIT);
+
+  // A halted reduction leaves no addition of its own behind
+  chv_fpu_halt_red_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> !red_busy);
 
   // The request always belongs to the current step
   chv_fpu_req_current :

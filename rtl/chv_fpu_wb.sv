@@ -15,6 +15,7 @@ module chv_fpu_wb
   input logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
   input logic [WIN_DEPTH-1:0]                 i_may_write,
   input logic [WIN_DEPTH-1:0]                 i_flush_mask,
+  input logic [WIN_DEPTH-1:0]                 i_abandon_mask,
 
   // Slot allocation and the open group
   input  fpu_slot_t              i_push,
@@ -23,7 +24,6 @@ module chv_fpu_wb
   input  logic      [PEND_W-1:0] i_join_count,
   input  logic                   i_join_closed,
   input  logic                   i_join_done,
-  input  logic                   i_close_open,
   output logic      [SLOT_W-1:0] o_tail,
   output logic                   o_slot_free,
   output logic                   o_free_next,
@@ -43,7 +43,20 @@ module chv_fpu_wb
   output vrf_wr_req_t                 o_wr_req,
   input  logic                        i_wr_gnt,
   output logic                        o_done,
-  output logic        [WIN_IDX_W-1:0] o_done_entry
+  output logic        [WIN_IDX_W-1:0] o_done_entry,
+
+  // Destination of a dispatched instruction, and the written prefix of the
+  // halted entry. An instruction that restarts from its own vstart reports
+  // nothing written.
+  input  logic                 i_disp_take,
+  input  logic [WIN_IDX_W-1:0] i_disp_entry,
+  input  logic [EG_ADDR_W-1:0] i_disp_dst_lo,
+  input  logic [          2:0] i_disp_elem_shift,
+  input  logic [ VSTART_W-1:0] i_disp_vstart,
+  input  logic                 i_disp_restart,
+  input  logic [WIN_IDX_W-1:0] i_halt_entry,
+  output logic                 o_halt_wrote,
+  output logic [ VSTART_W-1:0] o_halt_resume
 );
 
   // ===========================================================================
@@ -60,6 +73,7 @@ module chv_fpu_wb
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    head_complete;
   logic                    pop;
+  logic                    head_kept;
   vrf_wr_req_t             wr_req_r;
 
   assign count         = tail_r - head_r;
@@ -86,11 +100,12 @@ module chv_fpu_wb
   // cycle's limits. The completion bit of the slot is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic vrf_wr_req_t slot_write(fpu_slot_t slot, logic present,
-                                             logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] wr_limit);
+                                             logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] wr_limit,
+                                             logic [WIN_DEPTH-1:0] abandon, logic kept);
     vrf_wr_req_t req;
     req = '0;
     req.valid  = present && slot.valid && slot.closed && (slot.pending == '0) && slot.wr &&
-                 ({1'b0, slot.addr} < wr_limit[slot.entry]);
+                 ({1'b0, slot.addr} < wr_limit[slot.entry]) && (kept || !abandon[slot.entry]);
     req.entry = slot.entry;
     req.addr = slot.addr;
     req.data = slot.data;
@@ -106,6 +121,8 @@ module chv_fpu_wb
     o_wr_req       = wr_req_r;
     o_wr_req.valid = wr_req_r.valid && i_may_write[wr_req_r.entry];
   end
+
+  assign head_kept = wr_req_r.valid && !o_empty;
 
   assign pop = !o_empty &&
                (!head.valid || (head_complete && (!head.wr || (o_wr_req.valid && i_wr_gnt))));
@@ -140,13 +157,12 @@ module chv_fpu_wb
       slots_kept[i].pending = slots_kept[i].pending - hits;
     end
 
-    // A halt closes the open group so that its started elements are written
-    if (i_close_open) begin
-      slots_kept[open].closed = 1'b1;
-    end
-
+    // Slots of an abandoned entry leave at once, except a head whose write
+    // request is already out
     for (int unsigned i = 0; i < SLOTS; i++) begin
-      if (i_flush_mask[slots_kept[i].entry]) begin
+      if (i_flush_mask[slots_kept[i].entry] ||
+          (i_abandon_mask[slots_kept[i].entry] &&
+           !(head_kept && (head_r[SLOT_W-1:0] == SLOT_W'(i))))) begin
         slots_kept[i].valid = 1'b0;
       end
     end
@@ -158,7 +174,7 @@ module chv_fpu_wb
     // Steps joining the open group
     if (i_join_valid) begin
       slots_upd[open].pending = slots_kept[open].pending + i_join_count;
-      slots_upd[open].closed  = i_join_closed || i_close_open;
+      slots_upd[open].closed  = i_join_closed;
       slots_upd[open].done    = i_join_done;
     end
 
@@ -200,11 +216,11 @@ module chv_fpu_wb
                        < (SLOT_W + 1)'(SLOTS);
 
   always_comb begin
-    push_req = slot_write(i_push, i_push_valid, i_wr_limit);
-    stay_req = (tail_r != head_r) ? slot_write(slots_kept[head_r[SLOT_W-1:0]], 1'b1, i_wr_limit) :
-        push_req;
-    next_req = (tail_r != after) ? slot_write(slots_kept[after[SLOT_W-1:0]], 1'b1, i_wr_limit) :
-        push_req;
+    push_req = slot_write(i_push, i_push_valid, i_wr_limit, i_abandon_mask, 1'b0);
+    stay_req = (tail_r != head_r) ? slot_write(slots_kept[head_r[SLOT_W-1:0]], 1'b1, i_wr_limit,
+                                               i_abandon_mask, head_kept) : push_req;
+    next_req = (tail_r != after) ? slot_write(slots_kept[after[SLOT_W-1:0]], 1'b1, i_wr_limit,
+                                              i_abandon_mask, 1'b0) : push_req;
   end
 
   always_ff @(posedge i_clk) begin
@@ -226,6 +242,55 @@ module chv_fpu_wb
     end else begin
       o_done       <= pop && head.valid && head.done && !i_flush_mask[head.entry];
       o_done_entry <= head.entry;
+    end
+  end
+
+  // ===========================================================================
+  // Written prefix
+  // ===========================================================================
+
+  // Slots are written in destination order, so the first element not
+  // written follows the last EG written.
+  logic [ WIN_DEPTH-1:0][EG_ADDR_W-1:0] dst_lo_r;
+  logic [ WIN_DEPTH-1:0][          2:0] elem_shift_r;
+  logic [ WIN_DEPTH-1:0][ VSTART_W-1:0] vstart_r;
+  logic [ WIN_DEPTH-1:0]                restart_r;
+  logic [ WIN_DEPTH-1:0]                wrote_r;
+  logic [ WIN_DEPTH-1:0][  EG_ADDR_W:0] next_eg_r;
+  logic [ EG_ADDR_W-1:0]                wr_offset;
+  logic [VSTART_W+5-1:0]                written_end;
+
+  assign wr_offset = o_wr_req.addr - dst_lo_r[o_wr_req.entry];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dst_lo_r     <= '0;
+      elem_shift_r <= '0;
+      vstart_r     <= '0;
+      restart_r    <= '0;
+      wrote_r      <= '0;
+      next_eg_r    <= '0;
+    end else begin
+      if (o_wr_req.valid && i_wr_gnt) begin
+        wrote_r[o_wr_req.entry]   <= 1'b1;
+        next_eg_r[o_wr_req.entry] <= {1'b0, wr_offset} + (EG_ADDR_W + 1)'(1'b1);
+      end
+      if (i_disp_take) begin
+        dst_lo_r[i_disp_entry]     <= i_disp_dst_lo;
+        elem_shift_r[i_disp_entry] <= i_disp_elem_shift;
+        vstart_r[i_disp_entry]     <= i_disp_vstart;
+        restart_r[i_disp_entry]    <= i_disp_restart;
+        wrote_r[i_disp_entry]      <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    written_end   = (VSTART_W + 5)'(next_eg_r[i_halt_entry]) << elem_shift_r[i_halt_entry];
+    o_halt_wrote  = wrote_r[i_halt_entry] && !restart_r[i_halt_entry];
+    o_halt_resume = vstart_r[i_halt_entry];
+    if (o_halt_wrote && (written_end > (VSTART_W + 5)'(vstart_r[i_halt_entry]))) begin
+      o_halt_resume = VSTART_W'(written_end);
     end
   end
 

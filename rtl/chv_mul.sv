@@ -41,8 +41,21 @@ module chv_mul
 );
 
   // Shared between sections
-  logic halt_release;
-  logic div_busy;
+  logic                 halt_release;
+  logic                 div_busy;
+  logic [WIN_DEPTH-1:0] abandon_mask;
+  logic [WIN_DEPTH-1:0] pipe_flush;
+
+  // A halt drops every step of its entry from the pipeline and the divider,
+  // as a flush does. Only a write that is already requested goes ahead.
+  always_comb begin
+    abandon_mask = '0;
+    if (i_halt) begin
+      abandon_mask[i_halt_entry] = 1'b1;
+    end
+  end
+
+  assign pipe_flush = i_flush_mask | abandon_mask;
 
   // ===========================================================================
   // Dispatch decode
@@ -223,7 +236,7 @@ module chv_mul
   assign advance = can_go && ((slots == '0) || req_free);
 
   assign final_issue = advance && !pro_r && walk_last && (cur_r.kind != MKIND_DIV);
-  assign none_go     = cur_valid_r && (cur_r.kind == MKIND_NONE) && unit_empty &&
+  assign none_go     = cur_valid_r && (cur_r.kind == MKIND_NONE) && unit_empty && !halting &&
                        !i_flush_mask[cur_r.entry];
 
   assign o_disp_ready = !cur_valid_r || final_issue || none_go || div_final;
@@ -309,14 +322,8 @@ module chv_mul
   logic                    vdq_clear;
   logic         [EG_W-1:0] word_b;
 
-  // A halted or flushed request is dropped unless it is granted in that
-  // cycle. A granted request of a flushed entry brings no arrival. The last
-  // bundle of an instruction that has left the walk is kept on a halt, so
-  // that the instruction completes with its done event.
-  logic req_halted;
-
-  assign req_halted = halting && (req_arr_r.step.entry == cur_r.entry);
-
+  // A flushed request is dropped unless it is granted in that cycle. A
+  // granted request of a flushed entry brings no arrival.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
@@ -324,7 +331,7 @@ module chv_mul
       req_addr_r  <= '0;
       req_arr_r   <= '0;
     end else begin
-      if (granted || (req_valid_r && (i_flush_mask[req_arr_r.step.entry] || req_halted))) begin
+      if (granted || (req_valid_r && pipe_flush[req_arr_r.step.entry])) begin
         req_valid_r <= 1'b0;
       end
       if (load) begin
@@ -352,11 +359,11 @@ module chv_mul
       arr_r <= '0;
     end else begin
       arr_r       <= req_arr_r;
-      arr_r.valid <= granted && !i_flush_mask[req_arr_r.step.entry];
+      arr_r.valid <= granted && !pipe_flush[req_arr_r.step.entry];
     end
   end
 
-  assign arr_ok  = arr_r.valid && !i_flush_mask[arr_r.step.entry];
+  assign arr_ok  = arr_r.valid && !pipe_flush[arr_r.step.entry];
   assign arr_div = arr_ok && arr_r.start && arr_r.div;
 
   // Accumulator words belong to the instruction of the latest granted bundle.
@@ -366,9 +373,9 @@ module chv_mul
   logic older_waits;
 
   assign older_waits = req_valid_r && (req_arr_r.step.entry != cur_r.entry) &&
-                       !i_flush_mask[req_arr_r.step.entry];
-  assign vdq_clear   = (arr_r.valid && i_flush_mask[arr_r.step.entry]) ||
-                       (req_valid_r && i_flush_mask[req_arr_r.step.entry]) ||
+                       !pipe_flush[req_arr_r.step.entry];
+  assign vdq_clear   = (arr_r.valid && pipe_flush[arr_r.step.entry]) ||
+                       (req_valid_r && pipe_flush[req_arr_r.step.entry]) ||
                        (cur_valid_r && (i_flush_mask[cur_r.entry] || halt_release) &&
                         !older_waits);
 
@@ -389,7 +396,7 @@ module chv_mul
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_half       (i_half),
-    .i_flush_mask (i_flush_mask),
+    .i_flush_mask (pipe_flush),
     .i_arrival    (arr_r),
     .i_rd_data    (i_rd_data),
     .i_vdq_clear  (vdq_clear),
@@ -420,7 +427,7 @@ module chv_mul
   chv_mul_acc u_acc (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_flush_mask  (i_flush_mask),
+    .i_flush_mask  (pipe_flush),
     .i_beat        (pbeat_r),
     .i_product     (product),
     .o_combine_beat(cbeat_r),
@@ -429,7 +436,7 @@ module chv_mul
   );
 
   chv_mul_round u_round (
-    .i_flush_mask(i_flush_mask),
+    .i_flush_mask(pipe_flush),
     .i_beat      (abeat_r),
     .i_acc       (acc_r),
     .o_lo        (r_lo),
@@ -449,13 +456,12 @@ module chv_mul
   logic      [EG_W-1:0] div_result;
   logic      [     3:0] div_finished;
   logic                 div_abort;
-  logic                 div_stop;
   logic                 div_push;
-  logic                 div_complete;
   mul_out_t             r_div;
 
-  assign div_abort = div_busy && i_flush_mask[dstep_r.entry];
-  assign div_stop  = div_busy && i_halt && (i_halt_entry == dstep_r.entry);
+  // A halted divide is aborted with its group, because a partial group
+  // written after the halt would wait on the write limits.
+  assign div_abort = div_busy && pipe_flush[dstep_r.entry];
   assign div_free  = !div_busy && !(arr_r.valid && arr_r.div);
 
   chv_div u_div (
@@ -469,7 +475,7 @@ module chv_mul
     .i_dividend(i_rd_data[1]),
     .i_divisor (word_b),
     .i_abort   (div_abort),
-    .i_stop    (div_stop),
+    .i_stop    (1'b0),
     .i_ack     (div_push),
     .o_busy    (div_busy),
     .o_done    (div_done),
@@ -485,34 +491,16 @@ module chv_mul
     end
   end
 
-  // A halted group writes its finished elements and reports the first
-  // abandoned one as its end.
+  // The divider runs every element of a group, so a finished group is whole
   always_comb begin
-    logic [       3:0] written;
-    logic [ELEM_W-1:0] stop_elem;
-    logic              found;
-    written = div_finished & dstep_r.active;
-    div_complete = (dstep_r.active & ~div_finished) == '0;
-    stop_elem = clip_vl((ELEM_W + 1)'(dstep_r.elem_base) + (ELEM_W + 1)'(3'd4 >> dstep_r.sew_lg),
-                        dstep_r.vl);
-    found = 1'b0;
-    for (int unsigned i = 0; i < 4; i++) begin
-      if (!found && dstep_r.active[i] && !div_finished[i]) begin
-        stop_elem = dstep_r.elem_base + ELEM_W'(i);
-        found     = 1'b1;
-      end
-    end
-    r_div = '0;
-    // A group is written once some element at or above vstart lies below the end
-    r_div.valid    = div_complete || ((stop_elem > dstep_r.elem_base) &&
-                                      (stop_elem > ELEM_W'(cur_r.vstart)));
-    r_div.wr = 1'b1;
-    r_div.done = dstep_r.last && div_complete;
-    r_div.entry = dstep_r.entry;
-    r_div.addr = dstep_r.addr;
-    r_div.data = div_result;
-    r_div.bit_en = EG_W'(expand(written, dstep_r.sew_lg));
-    r_div.end_elem = stop_elem;
+    r_div        = '0;
+    r_div.valid  = 1'b1;
+    r_div.wr     = 1'b1;
+    r_div.done   = dstep_r.last;
+    r_div.entry  = dstep_r.entry;
+    r_div.addr   = dstep_r.addr;
+    r_div.data   = div_result;
+    r_div.bit_en = EG_W'(expand(div_finished & dstep_r.active, dstep_r.sew_lg));
   end
 
   // Divider results wait for the multiplier pipeline to drain, to keep the
@@ -520,9 +508,8 @@ module chv_mul
   assign mul_pipe_empty = !(arr_r.valid && !arr_r.div) && !pbusy_r && !sbeat_r.valid &&
                           !pbeat_r.valid &&
                           !cbeat_r.valid && !abeat_r.valid;
-  assign div_push = div_done && mul_pipe_empty && !i_flush_mask[dstep_r.entry];
-  assign div_final = div_push && div_complete && dstep_r.last && cur_valid_r &&
-                     (cur_r.entry == dstep_r.entry);
+  assign div_push = div_done && mul_pipe_empty && !pipe_flush[dstep_r.entry];
+  assign div_final = div_push && dstep_r.last && cur_valid_r && (cur_r.entry == dstep_r.entry);
 
   // ===========================================================================
   // Write-back queue
@@ -538,20 +525,21 @@ module chv_mul
   logic     [  OUT_CNT_W:0] in_flight;
 
   chv_mul_queue u_queue (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_flush_mask(i_flush_mask),
-    .i_div       (div_push ? r_div : mul_out_t'('0)),
-    .i_lo        (r_lo),
-    .i_hi        (r_hi),
-    .i_wr_limit  (i_wr_limit),
-    .i_may_write (i_may_write),
-    .o_wr_req    (o_wr_req),
-    .i_wr_gnt    (i_wr_gnt),
-    .o_head      (head),
-    .o_retire    (retire),
-    .o_used      (queued),
-    .o_holds     (queue_holds)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_flush_mask  (i_flush_mask),
+    .i_abandon_mask(abandon_mask),
+    .i_div         (div_push ? r_div : mul_out_t'('0)),
+    .i_lo          (r_lo),
+    .i_hi          (r_hi),
+    .i_wr_limit    (i_wr_limit),
+    .i_may_write   (i_may_write),
+    .o_wr_req      (o_wr_req),
+    .i_wr_gnt      (i_wr_gnt),
+    .o_head        (head),
+    .o_retire      (retire),
+    .o_used        (queued),
+    .o_holds       (queue_holds)
   );
 
   function automatic logic [OUT_CNT_W:0] cost(logic present, logic wide);
@@ -572,40 +560,50 @@ module chv_mul
   // Completion and halt
   // ===========================================================================
 
-  logic                             done_r;
-  logic [WIN_IDX_W-1:0]             done_entry_r;
-  logic [WIN_DEPTH-1:0]             wrote_r;
-  logic [WIN_DEPTH-1:0][ELEM_W-1:0] written_end_r;
-  logic                             entry_busy;
-  logic                             halted_r;
-  logic [WIN_IDX_W-1:0]             halted_entry_r;
-  logic                             halted_wrote_r;
-  logic [ VSTART_W-1:0]             halted_vstart_r;
+  logic                 done_r;
+  logic [WIN_IDX_W-1:0] done_entry_r;
+  logic                 halt_held_r;
+  logic                 halt_done_r;
+  logic                 halt_present;
+  logic                 halt_answer;
+  logic                 halt_wrote;
+  logic [ VSTART_W-1:0] halt_resume;
+  logic                 halted_r;
+  logic [WIN_IDX_W-1:0] halted_entry_r;
+  logic                 halted_wrote_r;
+  logic [ VSTART_W-1:0] halted_vstart_r;
 
   assign unit_empty = mul_pipe_empty && !div_busy && !(arr_r.valid && arr_r.div) &&
                       (queued == '0) && !done_r && !req_valid_r;
 
+  assign halt_release = halting;
+
+  // Work of the halted entry still in the unit
   always_comb begin
-    entry_busy = (req_valid_r && req_arr_r.step.entry == cur_r.entry) ||
-                 (arr_r.valid && arr_r.step.entry == cur_r.entry) ||
-                 (pbusy_r && pstep_r.entry == cur_r.entry) ||
-                 (sbeat_r.valid && sbeat_r.step.entry == cur_r.entry) ||
-                 (pbeat_r.valid && pbeat_r.step.entry == cur_r.entry) ||
-                 (cbeat_r.valid && cbeat_r.step.entry == cur_r.entry) ||
-                 (abeat_r.valid && abeat_r.step.entry == cur_r.entry) ||
-                 (div_busy && dstep_r.entry == cur_r.entry) || queue_holds[cur_r.entry];
+    logic [WIN_IDX_W-1:0] entry;
+    entry = i_halt_entry;
+    halt_present = (cur_valid_r && (cur_r.entry == entry)) ||
+                   (req_valid_r && (req_arr_r.step.entry == entry)) ||
+                   (arr_r.valid && (arr_r.step.entry == entry)) ||
+                   (pbusy_r && (pstep_r.entry == entry)) ||
+                   (sbeat_r.valid && (sbeat_r.step.entry == entry)) ||
+                   (pbeat_r.valid && (pbeat_r.step.entry == entry)) ||
+                   (cbeat_r.valid && (cbeat_r.step.entry == entry)) ||
+                   (abeat_r.valid && (abeat_r.step.entry == entry)) ||
+                   (div_busy && (dstep_r.entry == entry)) || queue_holds[entry];
   end
 
-  // An instruction without elements completes instead of halting
-  assign halt_release = halting && (cur_r.kind != MKIND_NONE) && !entry_busy &&
-                        !i_flush_mask[cur_r.entry];
+  // The answer comes once nothing of the entry is left, unless its last
+  // write was already requested and it completed.
+  assign halt_answer = i_halt && halt_held_r && !halt_present && !halt_done_r && !halted_r &&
+                       !(done_r && (done_entry_r == i_halt_entry)) && !i_flush_mask[i_halt_entry];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_r          <= 1'b0;
       done_entry_r    <= '0;
-      wrote_r         <= '0;
-      written_end_r   <= '0;
+      halt_held_r     <= 1'b0;
+      halt_done_r     <= 1'b0;
       halted_r        <= 1'b0;
       halted_entry_r  <= '0;
       halted_wrote_r  <= 1'b0;
@@ -614,19 +612,22 @@ module chv_mul
       done_r       <= (retire && head.done && !i_flush_mask[head.entry]) || none_go;
       done_entry_r <= none_go ? cur_r.entry : head.entry;
 
-      if (o_wr_req.valid && i_wr_gnt) begin
-        wrote_r[head.entry]       <= 1'b1;
-        written_end_r[head.entry] <= head.end_elem;
-      end
-      if (i_disp_valid && o_disp_ready) begin
-        wrote_r[i_disp_entry] <= 1'b0;
+      if (!i_halt) begin
+        halt_held_r <= 1'b0;
+        halt_done_r <= 1'b0;
+      end else begin
+        if (halt_present) begin
+          halt_held_r <= 1'b1;
+        end
+        if (done_r && (done_entry_r == i_halt_entry)) begin
+          halt_done_r <= 1'b1;
+        end
       end
 
-      halted_r <= halt_release;
-      halted_entry_r <= cur_r.entry;
-      halted_wrote_r <= wrote_r[cur_r.entry];
-      halted_vstart_r <= wrote_r[cur_r.entry] ? VSTART_W'(written_end_r[cur_r.entry]) :
-                                                cur_r.vstart;
+      halted_r        <= halt_answer;
+      halted_entry_r  <= i_halt_entry;
+      halted_wrote_r  <= halt_wrote;
+      halted_vstart_r <= halt_resume;
     end
   end
 
@@ -645,6 +646,11 @@ module chv_mul
     .i_halted_wrote (halted_wrote_r),
     .i_halted_vstart(halted_vstart_r),
     .o_evt          (o_evt),
+    .i_disp_restart (1'b0),
+    .i_halt         (i_halt),
+    .i_halt_entry   (i_halt_entry),
+    .o_halt_wrote   (halt_wrote),
+    .o_halt_resume  (halt_resume),
     .i_disp_valid   (i_disp_valid),
     .i_disp_ready   (o_disp_ready),
     .i_disp_entry   (i_disp_entry),

@@ -110,7 +110,6 @@ package chv_mul_pkg;
     logic [EG_W-1:0]      data;
     logic [EG_W-1:0]      bit_en;
     logic                 vxsat;
-    logic [ELEM_W-1:0]    end_elem;
   } mul_out_t;
 
   // ===========================================================================
@@ -126,11 +125,6 @@ package chv_mul_pkg;
       bits[k] = (lane < 4) ? active[lane] : 1'b0;
     end
     return bits;
-  endfunction
-
-  // Smaller of an element count and vl
-  function automatic logic [ELEM_W-1:0] clip_vl(logic [ELEM_W:0] elem, logic [VL_W-1:0] vl);
-    return (elem > (ELEM_W + 1)'(vl)) ? vl : ELEM_W'(elem);
   endfunction
 
 endpackage

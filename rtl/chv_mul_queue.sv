@@ -9,6 +9,7 @@ module chv_mul_queue
   input logic                 i_clk,
   input logic                 i_rst_n,
   input logic [WIN_DEPTH-1:0] i_flush_mask,
+  input logic [WIN_DEPTH-1:0] i_abandon_mask,
 
   // Results, oldest first
   input mul_out_t i_div,
@@ -37,6 +38,7 @@ module chv_mul_queue
   mul_out_t                 push_first;
   logic                     push_second;
   logic     [  OUT_CNT_W:0] push_count;
+  logic                     held_r;
 
   function automatic logic [OUT_PTR_W-1:0] advance(logic [OUT_PTR_W-1:0] ptr, logic [1:0] count);
     logic [OUT_PTR_W:0] sum;
@@ -59,10 +61,13 @@ module chv_mul_queue
     end
   end
 
+  // A head of an abandoned entry writes only if its request was already out
+  // in the cycle before, so no new write is formed once the entry is halted.
   always_comb begin
     o_wr_req = '0;
     o_wr_req.valid  = head.valid && head.wr && i_may_write[head.entry] &&
-                      ({1'b0, head.addr} < i_wr_limit[head.entry]);
+                      ({1'b0, head.addr} < i_wr_limit[head.entry]) &&
+                      (held_r || !i_abandon_mask[head.entry]);
     o_wr_req.entry = head.entry;
     o_wr_req.addr = head.addr;
     o_wr_req.data = head.data;
@@ -93,9 +98,13 @@ module chv_mul_queue
       rd_ptr_r <= '0;
       wr_ptr_r <= '0;
       used_r   <= '0;
+      held_r   <= 1'b0;
     end else begin
+      held_r <= o_wr_req.valid && !i_wr_gnt;
       for (int unsigned i = 0; i < OUT_DEPTH; i++) begin
-        if (i_flush_mask[out_r[i].entry]) begin
+        if (i_flush_mask[out_r[i].entry] ||
+            (i_abandon_mask[out_r[i].entry] &&
+             !((rd_ptr_r == OUT_PTR_W'(i)) && o_wr_req.valid && !i_wr_gnt))) begin
           out_r[i].valid <= 1'b0;
         end
       end
@@ -104,10 +113,12 @@ module chv_mul_queue
         rd_ptr_r              <= advance(rd_ptr_r, 2'd1);
       end
       if (push_first.valid) begin
-        out_r[wr_ptr_r] <= push_first;
+        out_r[wr_ptr_r]       <= push_first;
+        out_r[wr_ptr_r].valid <= !i_abandon_mask[push_first.entry];
       end
       if (push_second) begin
-        out_r[advance(wr_ptr_r, 2'd1)] <= i_hi;
+        out_r[advance(wr_ptr_r, 2'd1)]       <= i_hi;
+        out_r[advance(wr_ptr_r, 2'd1)].valid <= !i_abandon_mask[i_hi.entry];
       end
       wr_ptr_r <= advance(wr_ptr_r, 2'(push_count));
       used_r   <= used_r + push_count - (OUT_CNT_W + 1)'(pop);

@@ -80,34 +80,29 @@ module chv_mul_round
   // Writes of the step
 
   always_comb begin
-    logic [ELEM_W:0] span;
-    span          = (ELEM_W + 1)'(3'd4 >> rstep.sew_lg);
-    o_lo          = '0;
-    o_lo.entry    = rstep.entry;
-    o_lo.wr       = 1'b1;
-    o_lo.addr     = rstep.addr;
-    o_hi          = '0;
-    o_hi.entry    = rstep.entry;
-    o_hi.wr       = 1'b1;
-    o_hi.addr     = rstep.addr + EG_ADDR_W'(1'b1);
-    o_hi.data     = i_acc[ACC_W-1:EG_W];
-    o_hi.bit_en   = wide_en[ACC_W-1:EG_W];
-    o_hi.end_elem = clip_vl((ELEM_W + 1)'(rstep.elem_base) + span, rstep.vl);
-    o_hi.done     = rstep.last;
-    o_hi.valid    = r_valid && rstep.wide && rstep.wr_hi;
+    o_lo        = '0;
+    o_lo.entry  = rstep.entry;
+    o_lo.wr     = 1'b1;
+    o_lo.addr   = rstep.addr;
+    o_hi        = '0;
+    o_hi.entry  = rstep.entry;
+    o_hi.wr     = 1'b1;
+    o_hi.addr   = rstep.addr + EG_ADDR_W'(1'b1);
+    o_hi.data   = i_acc[ACC_W-1:EG_W];
+    o_hi.bit_en = wide_en[ACC_W-1:EG_W];
+    o_hi.done   = rstep.last;
+    o_hi.valid  = r_valid && rstep.wide && rstep.wr_hi;
     if (rstep.wide) begin
-      o_lo.data     = i_acc[EG_W-1:0];
-      o_lo.bit_en   = wide_en[EG_W-1:0];
-      o_lo.end_elem = clip_vl((ELEM_W + 1)'(rstep.elem_base) + (span >> 1), rstep.vl);
-      o_lo.done     = rstep.last && !rstep.wr_hi;
-      o_lo.valid    = r_valid && rstep.wr_lo;
+      o_lo.data   = i_acc[EG_W-1:0];
+      o_lo.bit_en = wide_en[EG_W-1:0];
+      o_lo.done   = rstep.last && !rstep.wr_hi;
+      o_lo.valid  = r_valid && rstep.wr_lo;
     end else begin
-      o_lo.data     = narrow;
-      o_lo.bit_en   = narrow_en;
-      o_lo.vxsat    = |(sat & rstep.active);
-      o_lo.end_elem = clip_vl((ELEM_W + 1)'(rstep.elem_base) + span, rstep.vl);
-      o_lo.done     = rstep.last;
-      o_lo.valid    = r_valid;
+      o_lo.data   = narrow;
+      o_lo.bit_en = narrow_en;
+      o_lo.vxsat  = |(sat & rstep.active);
+      o_lo.done   = rstep.last;
+      o_lo.valid  = r_valid;
     end
   end
 

@@ -59,7 +59,10 @@ module chv_permute
   // Read sequencer
   // ===========================================================================
 
+  // The restart flag is taken from the dispatch record
+  /* verilator lint_off UNUSEDSIGNAL */
   perm_instr_t              cur_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     cur_valid_r;
   logic                     first_r;
   logic        [STEP_W-1:0] step_r;
@@ -77,15 +80,14 @@ module chv_permute
   logic                       use_v0;
   logic       [          1:0] v0_word;
   logic                       limits_ok;
-  logic                       boundary;
   logic                       final_step;
   logic                       pass;
   logic                       credit_ok;
   logic                       exec_block;
   logic                       block_next;
   logic                       halting;
-  logic                       halt_stop;
   logic                       halt_release;
+  logic       [WIN_DEPTH-1:0] abandon_mask;
   logic                       load;
   logic                       final_load;
   logic                       issue;
@@ -99,20 +101,14 @@ module chv_permute
   logic       [         63:0] index_view;
 
   // Request register
-  logic                        req_valid_r;
-  logic                        req_read_r;
-  perm_step_t                  req_step_r;
-  logic        [EG_ADDR_W-1:0] req_addr0_r;
-  logic        [EG_ADDR_W-1:0] req_addr1_r;
-  logic                        req_pass_r;
-  logic                        req_boundary_r;
-  logic        [   STEP_W-1:0] req_index_r;
-  perm_phase_e                 req_phase_r;
-  logic        [          1:0] req_lane_r;
-  logic                        req_first_r;
-  logic                        req_of_cur;
-  logic                        req_stop;
-  logic                        req_free;
+  logic                       req_valid_r;
+  logic                       req_read_r;
+  perm_step_t                 req_step_r;
+  logic       [EG_ADDR_W-1:0] req_addr0_r;
+  logic       [EG_ADDR_W-1:0] req_addr1_r;
+  logic                       req_pass_r;
+  logic                       req_stop;
+  logic                       req_free;
 
   assign sh         = elems_log2(cur_r.sew_lg);
   assign elem_base  = ELEM_W'(step_r) << sh;
@@ -141,7 +137,6 @@ module chv_permute
     rd1        = 1'b0;
     addr0      = cur_r.vs1_lo + EG_ADDR_W'(step_r);
     addr1      = cur_r.vs2_lo + EG_ADDR_W'(step_r);
-    boundary   = 1'b1;
     final_step = step_r == cur_r.last;
     pass       = 1'b1;
 
@@ -265,7 +260,6 @@ module chv_permute
           step.index      = 1'b1;
           step.index_half = phase_r == PH_INDEX1;
           step.wr         = 1'b0;
-          boundary        = phase_r == PH_INDEX0;
           final_step      = 1'b0;
           if (cur_r.ei16 && (cur_r.sew_lg == 2'd0)) begin
             addr0 = cur_r.vs1_lo + EG_ADDR_W'({step_r, phase_r == PH_INDEX1});
@@ -274,10 +268,8 @@ module chv_permute
           end
         end else if (phase_r == PH_WAIT) begin
           pass       = 1'b0;
-          boundary   = 1'b0;
           final_step = 1'b0;
         end else begin
-          boundary           = 1'b0;
           step.lanes[lane_r] = body[lane_r] && mask[lane_r];
           step.zero[lane_r]  = !in_range;
           step.lane          = lane_r;
@@ -326,15 +318,12 @@ module chv_permute
     end
   end
 
-  // Halting stops at a destination group boundary, or at once for the
-  // instructions that restart from element zero. A step already in the
-  // request register counts as not started.
-  assign req_of_cur = req_valid_r && cur_valid_r && (req_step_r.entry == cur_r.entry);
-  assign halting = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
-  assign halt_stop = halting && (cur_r.restart || boundary);
-  assign halt_release = halt_stop && !req_of_cur;
-  assign req_stop     = req_of_cur && !req_step_r.last && i_halt && (i_halt_entry == cur_r.entry) &&
-                        (cur_r.restart || req_boundary_r);
+  // A halt stops the walk at once. Steps of the halted entry in the request
+  // register and the pipeline are dropped, and only a write already
+  // requested goes ahead.
+  assign halting      = cur_valid_r && i_halt && (i_halt_entry == cur_r.entry);
+  assign halt_release = halting;
+  assign req_stop     = req_valid_r && abandon_mask[req_step_r.entry];
 
   always_comb begin
     occupancy = (OUT_CNT_W + 1)'(p1_valid) + queued;
@@ -350,7 +339,7 @@ module chv_permute
 
   // A compress that ends with a drain blocks the result stage, so no step is
   // loaded that could be granted while it is blocked.
-  assign load = cur_valid_r && req_free && credit_ok && !block_next && !halt_stop && limits_ok &&
+  assign load = cur_valid_r && req_free && credit_ok && !block_next && !halting && limits_ok &&
                 !(issue && req_pass_r && (req_step_r.kind == PK_COMPRESS) && req_step_r.last);
   assign final_load = load && final_step;
 
@@ -367,40 +356,29 @@ module chv_permute
   // Request register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_valid_r    <= 1'b0;
-      req_read_r     <= 1'b0;
-      req_step_r     <= '0;
-      req_addr0_r    <= '0;
-      req_addr1_r    <= '0;
-      req_pass_r     <= 1'b0;
-      req_boundary_r <= 1'b0;
-      req_index_r    <= '0;
-      req_phase_r    <= PH_MAIN;
-      req_lane_r     <= '0;
-      req_first_r    <= 1'b0;
+      req_valid_r <= 1'b0;
+      req_read_r  <= 1'b0;
+      req_step_r  <= '0;
+      req_addr0_r <= '0;
+      req_addr1_r <= '0;
+      req_pass_r  <= 1'b0;
     end else begin
       if (issue || req_stop || (req_valid_r && i_flush_mask[req_step_r.entry])) begin
         req_valid_r <= 1'b0;
         req_read_r  <= 1'b0;
       end
       if (load && !i_flush_mask[cur_r.entry]) begin
-        req_valid_r    <= 1'b1;
-        req_read_r     <= rd0 || rd1;
-        req_step_r     <= step;
-        req_addr0_r    <= addr0;
-        req_addr1_r    <= addr1;
-        req_pass_r     <= pass;
-        req_boundary_r <= boundary;
-        req_index_r    <= step_r;
-        req_phase_r    <= phase_r;
-        req_lane_r     <= lane_r;
-        req_first_r    <= first_r;
+        req_valid_r <= 1'b1;
+        req_read_r  <= rd0 || rd1;
+        req_step_r  <= step;
+        req_addr0_r <= addr0;
+        req_addr1_r <= addr1;
+        req_pass_r  <= pass;
       end
     end
   end
 
-  // Instruction and step registers. A halted step in the request register
-  // is handed back, so the halt proceeds from it as from any other step.
+  // Instruction and step registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_valid_r <= 1'b0;
@@ -433,13 +411,6 @@ module chv_permute
         end else begin
           step_r <= step_r + STEP_W'(1'b1);
         end
-      end
-
-      if (req_stop) begin
-        step_r  <= req_index_r;
-        phase_r <= req_phase_r;
-        lane_r  <= req_lane_r;
-        first_r <= req_first_r;
       end
 
       if (cur_valid_r && (final_load || halt_release || i_flush_mask[cur_r.entry])) begin
@@ -520,18 +491,19 @@ module chv_permute
     .DEPTH  (OUT_DEPTH),
     .COUNT_W(OUT_CNT_W + 1)
   ) u_queue (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_drop_mask(drop_mask),
-    .i_push     (result),
-    .i_wr_limit (i_wr_limit),
-    .i_may_write(i_may_write),
-    .o_wr_req   (o_wr_req),
-    .i_wr_gnt   (i_wr_gnt),
-    .o_pop      (pop),
-    .o_head_done(head_done),
-    .o_count    (queued),
-    .o_holds    (queue_holds)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_drop_mask   (i_flush_mask),
+    .i_abandon_mask(abandon_mask),
+    .i_push        (result),
+    .i_wr_limit    (i_wr_limit),
+    .i_may_write   (i_may_write),
+    .o_wr_req      (o_wr_req),
+    .i_wr_gnt      (i_wr_gnt),
+    .o_pop         (pop),
+    .o_head_done   (head_done),
+    .o_count       (queued),
+    .o_holds       (queue_holds)
   );
 
   assign drain_room = queued < (OUT_CNT_W + 1)'(OUT_DEPTH);
@@ -543,82 +515,75 @@ module chv_permute
   logic                 done_r;
   logic [WIN_IDX_W-1:0] done_entry_r;
   logic [     XLEN-1:0] done_result_r;
-  logic [WIN_DEPTH-1:0] wrote_r;
-  logic                 halt_wait_r;
-  logic [WIN_IDX_W-1:0] halt_entry_r;
-  logic                 halt_wrote_r;
-  logic [ VSTART_W-1:0] halt_vstart_r;
-  logic                 halt_busy;
+  logic                 halt_held_r;
+  logic                 halt_done_r;
+  logic                 halt_present;
+  logic                 halt_answer;
+  logic                 halt_wrote;
+  logic [ VSTART_W-1:0] halt_resume;
   logic                 halted_r;
-  logic [ VSTART_W-1:0] resume_vstart;
+  logic [WIN_IDX_W-1:0] halted_entry_r;
+  logic                 halted_wrote_r;
+  logic [ VSTART_W-1:0] halted_vstart_r;
 
-  // Elements of a restarted instruction are dropped with it
   always_comb begin
-    drop_mask = i_flush_mask;
-    if (halt_release && cur_r.restart) begin
-      drop_mask[cur_r.entry] = 1'b1;
+    abandon_mask = '0;
+    if (i_halt) begin
+      abandon_mask[i_halt_entry] = 1'b1;
     end
   end
 
+  assign drop_mask = i_flush_mask | abandon_mask;
+
+  // Work of the halted entry still in the unit
   always_comb begin
-    logic [ELEM_W-1:0] next_elem;
-    next_elem = (cur_r.kind inside {PK_NONE, PK_SCALAR, PK_SCAN}) ? '0 : elem_base;
-    resume_vstart = cur_r.restart ? '0 :
-                    ((next_elem > ELEM_W'(cur_r.vstart)) ? VSTART_W'(next_elem) : cur_r.vstart);
+    halt_present = (cur_valid_r && (cur_r.entry == i_halt_entry)) ||
+                   (req_valid_r && (req_step_r.entry == i_halt_entry)) ||
+                   (p1_valid && (p1_entry == i_halt_entry)) ||
+                   (drain_busy && (drain_entry == i_halt_entry)) || queue_holds[i_halt_entry];
   end
 
-  always_comb begin
-    halt_busy = p1_valid && (p1_entry == halt_entry_r);
-    if (drain_busy && (drain_entry == halt_entry_r)) halt_busy = 1'b1;
-    if (queue_holds[halt_entry_r]) halt_busy = 1'b1;
-  end
+  // The answer comes once nothing of the entry is left, unless its last
+  // write was already requested and it completed.
+  assign halt_answer = i_halt && halt_held_r && !halt_present && !halt_done_r && !halted_r &&
+                       !(done_r && (done_entry_r == i_halt_entry)) && !i_flush_mask[i_halt_entry];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r        <= 1'b0;
-      done_entry_r  <= '0;
-      done_result_r <= '0;
-      wrote_r       <= '0;
-      halt_wait_r   <= 1'b0;
-      halt_entry_r  <= '0;
-      halt_wrote_r  <= 1'b0;
-      halt_vstart_r <= '0;
-      halted_r      <= 1'b0;
+      done_r          <= 1'b0;
+      done_entry_r    <= '0;
+      done_result_r   <= '0;
+      halt_held_r     <= 1'b0;
+      halt_done_r     <= 1'b0;
+      halted_r        <= 1'b0;
+      halted_entry_r  <= '0;
+      halted_wrote_r  <= 1'b0;
+      halted_vstart_r <= '0;
     end else begin
-      done_r        <= pop && head_done && !drop_mask[o_wr_req.entry];
+      done_r        <= pop && head_done && !i_flush_mask[o_wr_req.entry];
       done_entry_r  <= o_wr_req.entry;
       done_result_r <= o_wr_req.data;
 
-      if (o_wr_req.valid && i_wr_gnt) begin
-        wrote_r[o_wr_req.entry] <= 1'b1;
-      end
-      if (i_disp_valid && o_disp_ready) begin
-        wrote_r[i_disp_entry] <= 1'b0;
+      if (!i_halt) begin
+        halt_held_r <= 1'b0;
+        halt_done_r <= 1'b0;
+      end else begin
+        if (halt_present) begin
+          halt_held_r <= 1'b1;
+        end
+        if (done_r && (done_entry_r == i_halt_entry)) begin
+          halt_done_r <= 1'b1;
+        end
       end
 
-      halted_r <= 1'b0;
-      if (halt_release) begin
-        halt_wait_r <= 1'b1;
-        halt_entry_r <= cur_r.entry;
-        halt_wrote_r  <= !cur_r.restart && (wrote_r[cur_r.entry] ||
-                                            (o_wr_req.valid && i_wr_gnt &&
-                                             (o_wr_req.entry == cur_r.entry)));
-        halt_vstart_r <= resume_vstart;
-      end else if (halt_wait_r) begin
-        if (o_wr_req.valid && i_wr_gnt && (o_wr_req.entry == halt_entry_r)) begin
-          halt_wrote_r <= 1'b1;
-        end
-        if (i_flush_mask[halt_entry_r]) begin
-          halt_wait_r <= 1'b0;
-        end else if (!halt_busy) begin
-          halt_wait_r <= 1'b0;
-          halted_r    <= 1'b1;
-        end
-      end
+      halted_r        <= halt_answer;
+      halted_entry_r  <= i_halt_entry;
+      halted_wrote_r  <= halt_wrote;
+      halted_vstart_r <= halt_resume;
     end
   end
 
-  assign o_disp_ready = (!cur_valid_r || final_load) && !halt_wait_r;
+  assign o_disp_ready = !cur_valid_r || final_load || halt_release;
 
   chv_unit_events #(
     .CHECK_VSTART(1'b0),
@@ -631,10 +596,15 @@ module chv_permute
     .i_done_entry   (done_entry_r),
     .i_done_result  (done_result_r),
     .i_halted       (halted_r),
-    .i_halted_entry (halt_entry_r),
-    .i_halted_wrote (halt_wrote_r),
-    .i_halted_vstart(halt_vstart_r),
+    .i_halted_entry (halted_entry_r),
+    .i_halted_wrote (halted_wrote_r),
+    .i_halted_vstart(halted_vstart_r),
     .o_evt          (o_evt),
+    .i_disp_restart (disp_instr.restart),
+    .i_halt         (i_halt),
+    .i_halt_entry   (i_halt_entry),
+    .o_halt_wrote   (halt_wrote),
+    .o_halt_resume  (halt_resume),
     .i_disp_valid   (i_disp_valid),
     .i_disp_ready   (o_disp_ready),
     .i_disp_entry   (i_disp_entry),
@@ -664,7 +634,7 @@ module chv_permute
 
   chv_permute_halt_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    halt_release |-> !(o_rd_req.valid && (o_rd_req.entry == cur_r.entry)));
+    i_halt |=> !(o_rd_req.valid && (o_rd_req.entry == $past(i_halt_entry))));
 
   chv_permute_req_unblocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> !exec_block);

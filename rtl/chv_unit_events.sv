@@ -6,11 +6,13 @@ module chv_unit_events
   import chv_pkg::*;
 #(
   // Check that writes start at the destination EG of vstart
-  parameter bit CHECK_VSTART = 1'b0,
+  parameter bit          CHECK_VSTART = 1'b0,
   // Writes of flushed entries are exempt from the may-write and limit checks
-  parameter bit FLUSH_EXEMPT = 1'b1,
+  parameter bit          FLUSH_EXEMPT = 1'b1,
   // The unit reads a third operand in slot 2
-  parameter bit READS_SLOT2  = 1'b0
+  parameter bit          READS_SLOT2  = 1'b0,
+  // Cycles from a halt to its answer while no write of the entry is out
+  parameter int unsigned HALT_LIMIT   = 6
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -24,6 +26,14 @@ module chv_unit_events
   input  logic                      i_halted_wrote,
   input  logic      [ VSTART_W-1:0] i_halted_vstart,
   output unit_evt_t                 o_evt,
+
+  // Written prefix of the halted entry. An instruction that restarts from
+  // its own vstart reports nothing written.
+  input  logic                 i_disp_restart,
+  input  logic                 i_halt,
+  input  logic [WIN_IDX_W-1:0] i_halt_entry,
+  output logic                 o_halt_wrote,
+  output logic [ VSTART_W-1:0] o_halt_resume,
 
   // Observed traffic of the unit, for the checks only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -55,6 +65,60 @@ module chv_unit_events
   end
 
   // ===========================================================================
+  // Written prefix
+  // ===========================================================================
+
+  // Units write destination EGs in increasing order, so the first element
+  // not written follows the last EG written.
+  logic [ WIN_DEPTH-1:0][EG_ADDR_W-1:0] dst_lo_r;
+  logic [ WIN_DEPTH-1:0][          2:0] elem_shift_r;
+  logic [ WIN_DEPTH-1:0][ VSTART_W-1:0] vstart_r;
+  logic [ WIN_DEPTH-1:0]                restart_r;
+  logic [ WIN_DEPTH-1:0]                wrote_r;
+  logic [ WIN_DEPTH-1:0][  EG_ADDR_W:0] next_eg_r;
+  logic [ EG_ADDR_W-1:0]                wr_offset;
+  logic [VSTART_W+5-1:0]                written_end;
+
+  assign wr_offset = i_wr_req.addr - dst_lo_r[i_wr_req.entry];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dst_lo_r     <= '0;
+      elem_shift_r <= '0;
+      vstart_r     <= '0;
+      restart_r    <= '0;
+      wrote_r      <= '0;
+      next_eg_r    <= '0;
+    end else begin
+      if (i_wr_req.valid && i_wr_gnt) begin
+        wrote_r[i_wr_req.entry]   <= 1'b1;
+        next_eg_r[i_wr_req.entry] <= {1'b0, wr_offset} + (EG_ADDR_W + 1)'(1'b1);
+      end
+      if (i_disp_valid && i_disp_ready) begin
+        dst_lo_r[i_disp_entry]  <= i_disp_uop.dst.lo;
+        vstart_r[i_disp_entry]  <= i_disp_uop.vstart;
+        restart_r[i_disp_entry] <= i_disp_restart;
+        wrote_r[i_disp_entry]   <= 1'b0;
+        if (i_disp_uop.mask_dst) begin
+          elem_shift_r[i_disp_entry] <= 3'd5;
+        end else begin
+          elem_shift_r[i_disp_entry] <= 3'(2'd2 - (i_disp_uop.vtype.vsew[1:0] +
+                                                   2'(i_disp_uop.wide_dst)));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    written_end   = (VSTART_W + 5)'(next_eg_r[i_halt_entry]) << elem_shift_r[i_halt_entry];
+    o_halt_wrote  = wrote_r[i_halt_entry] && !restart_r[i_halt_entry];
+    o_halt_resume = vstart_r[i_halt_entry];
+    if (o_halt_wrote && (written_end > (VSTART_W + 5)'(vstart_r[i_halt_entry]))) begin
+      o_halt_resume = VSTART_W'(written_end);
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -68,12 +132,12 @@ module chv_unit_events
   // The first EG and the upper offset bits serve the vstart check alone
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WIN_DEPTH-1:0][EG_ADDR_W-1:0] chk_first;
-  logic [EG_ADDR_W-1:0]                wr_offset;
+  logic [EG_ADDR_W-1:0]                chk_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                wr_live;
   logic                                disp_accept;
 
-  assign wr_offset   = i_wr_req.addr - chk_lo[i_wr_req.entry];
+  assign chk_offset  = i_wr_req.addr - chk_lo[i_wr_req.entry];
   assign disp_accept = i_disp_valid && i_disp_ready;
   assign wr_live     = i_wr_req.valid && !(FLUSH_EXEMPT && i_flush_mask[i_wr_req.entry]);
 
@@ -86,7 +150,7 @@ module chv_unit_events
       chk_written <= '0;
     end else begin
       if (i_wr_req.valid && i_wr_gnt) begin
-        chk_written[i_wr_req.entry][5'(wr_offset)] <= 1'b1;
+        chk_written[i_wr_req.entry][5'(chk_offset)] <= 1'b1;
       end
       if (disp_accept) begin
         chk_lo[i_disp_entry]      <= i_disp_uop.dst.lo;
@@ -117,12 +181,12 @@ module chv_unit_events
 
   chv_unit_wr_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_req.valid |-> !chk_written[i_wr_req.entry][5'(wr_offset)]);
+    i_wr_req.valid |-> !chk_written[i_wr_req.entry][5'(chk_offset)]);
 
   if (CHECK_VSTART) begin : g_vstart
     chv_unit_wr_vstart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_req.valid |-> wr_offset >= chk_first[i_wr_req.entry]);
+      i_wr_req.valid |-> chk_offset >= chk_first[i_wr_req.entry]);
   end
 
   // A write request waits unchanged for its grant
@@ -153,6 +217,42 @@ module chv_unit_events
   chv_unit_halt_not_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_done && i_halted && (i_done_entry == i_halted_entry)));
+
+  // Entries dispatched here and not yet done, halted or flushed
+  logic [WIN_DEPTH-1:0] chk_owned;
+  int unsigned          chk_halt_age;
+  logic                 chk_halt_out;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_owned <= '0;
+    end else begin
+      for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
+        if (i_flush_mask[e] || (i_done && (i_done_entry == WIN_IDX_W'(e))) ||
+            (i_halted && (i_halted_entry == WIN_IDX_W'(e)))) begin
+          chk_owned[e] <= 1'b0;
+        end
+      end
+      if (disp_accept && !i_flush_mask[i_disp_entry]) begin
+        chk_owned[i_disp_entry] <= 1'b1;
+      end
+    end
+  end
+
+  // A halt waits only for a write of the entry that is already requested
+  assign chk_halt_out = i_wr_req.valid && (i_wr_req.entry == i_halt_entry);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_halt || !chk_owned[i_halt_entry] || chk_halt_out ||
+        (i_done && (i_done_entry == i_halt_entry))) begin
+      chk_halt_age <= 0;
+    end else begin
+      chk_halt_age <= chk_halt_age + 1;
+    end
+  end
+
+  chv_unit_halt_prompt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_halt_age <= HALT_LIMIT);
 
   chv_unit_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

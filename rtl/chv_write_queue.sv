@@ -12,6 +12,7 @@ module chv_write_queue
   input logic                 i_clk,
   input logic                 i_rst_n,
   input logic [WIN_DEPTH-1:0] i_drop_mask,
+  input logic [WIN_DEPTH-1:0] i_abandon_mask,
 
   // Result of the pipeline
   input unit_out_t i_push,
@@ -35,6 +36,7 @@ module chv_write_queue
   logic                  wr_valid_r;
   logic                  pop;
   logic                  push_placed;
+  logic                  head_kept;
 
   assign head = queue_r[0];
 
@@ -43,6 +45,11 @@ module chv_write_queue
   // ===========================================================================
 
   assign pop = head.valid && (!head.wr || (wr_valid_r && i_wr_gnt));
+
+  // Places of an abandoned entry leave at once, except a head whose write
+  // request is already out. That write was decided with the limits of the
+  // cycle before and goes ahead.
+  assign head_kept = wr_valid_r && !pop;
 
   always_comb begin
     queue_nxt = queue_r;
@@ -53,11 +60,12 @@ module chv_write_queue
       queue_nxt[DEPTH-1] = '0;
     end
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (i_drop_mask[queue_nxt[i].entry]) begin
+      if (i_drop_mask[queue_nxt[i].entry] ||
+          (i_abandon_mask[queue_nxt[i].entry] && !((i == 0) && head_kept))) begin
         queue_nxt[i].valid = 1'b0;
       end
     end
-    push_placed = !i_push.valid || i_drop_mask[i_push.entry];
+    push_placed = !i_push.valid || i_drop_mask[i_push.entry] || i_abandon_mask[i_push.entry];
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (!push_placed && !queue_nxt[i].valid) begin
         queue_nxt[i] = i_push;
@@ -74,9 +82,9 @@ module chv_write_queue
   // become the head is checked against this cycle's limits, which only grow
   // for a live entry, and the grant then only picks one of the answers.
   function automatic logic may_go(logic valid, logic wr, logic [WIN_IDX_W-1:0] entry,
-                                  logic [EG_ADDR_W-1:0] addr);
-    return valid && wr && !i_drop_mask[entry] && i_may_write[entry] &&
-        ({1'b0, addr} < i_wr_limit[entry]);
+                                  logic [EG_ADDR_W-1:0] addr, logic kept);
+    return valid && wr && !i_drop_mask[entry] && (kept || !i_abandon_mask[entry]) &&
+        i_may_write[entry] && ({1'b0, addr} < i_wr_limit[entry]);
   endfunction
 
   logic live_first;
@@ -87,11 +95,13 @@ module chv_write_queue
   logic wr_valid_nxt;
 
   always_comb begin
-    live_first  = head.valid && !i_drop_mask[head.entry];
-    live_second = queue_r[1].valid && !i_drop_mask[queue_r[1].entry];
-    go_first    = may_go(head.valid, head.wr, head.entry, head.addr);
-    go_second   = may_go(queue_r[1].valid, queue_r[1].wr, queue_r[1].entry, queue_r[1].addr);
-    go_push     = may_go(i_push.valid, i_push.wr, i_push.entry, i_push.addr);
+    live_first = head.valid && !i_drop_mask[head.entry] &&
+        (head_kept || !i_abandon_mask[head.entry]);
+    live_second = queue_r[1].valid && !i_drop_mask[queue_r[1].entry] &&
+        !i_abandon_mask[queue_r[1].entry];
+    go_first = may_go(head.valid, head.wr, head.entry, head.addr, head_kept);
+    go_second = may_go(queue_r[1].valid, queue_r[1].wr, queue_r[1].entry, queue_r[1].addr, 1'b0);
+    go_push = may_go(i_push.valid, i_push.wr, i_push.entry, i_push.addr, 1'b0);
   end
 
   always_comb begin
@@ -151,6 +161,11 @@ module chv_write_queue
   // The registered request belongs to the head it was formed for
   chv_write_queue_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_r |-> head.valid && head.wr);
+
+  // An abandoned entry forms no new write request
+  chv_write_queue_abandon :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !wr_valid_r && i_abandon_mask[head.entry] |=> !(wr_valid_r && $past(head.entry) == head.entry));
 
   // A live result always finds a free place
   chv_write_queue_room :
