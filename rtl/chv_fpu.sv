@@ -724,16 +724,16 @@ module chv_fpu
       ({1'b0, o_rd_req.addr[0]} <
        i_rd_limit[o_rd_req.entry][macc_scalar(cur_r) ? OPND_VS3 : OPND_VS1]));
 
-  // A halt is answered within a few cycles while no write of its entry is out
+  // A halt is answered within a few cycles, not counting those in which a
+  // write of its entry is out
   localparam int unsigned HALT_LIMIT = 6;
 
   int unsigned chk_halt_age;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_halt || !halt_held_r || halted_r || halt_done_r ||
-        (o_wr_req.valid && (o_wr_req.entry == i_halt_entry))) begin
+    if (!i_rst_n || !i_halt || !(halt_held_r || halt_present) || halted_r || halt_done_r) begin
       chk_halt_age <= 0;
-    end else begin
+    end else if (!(o_wr_req.valid && (o_wr_req.entry == i_halt_entry))) begin
       chk_halt_age <= chk_halt_age + 1;
     end
   end

@@ -239,14 +239,14 @@ module chv_unit_events
     end
   end
 
-  // A halt waits only for a write of the entry that is already requested
+  // Cycles of a halt, not counting those in which a write of the entry is out
   assign chk_halt_out = i_wr_req.valid && (i_wr_req.entry == i_halt_entry);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_halt || !chk_owned[i_halt_entry] || chk_halt_out ||
+    if (!i_rst_n || !i_halt || !chk_owned[i_halt_entry] ||
         (i_done && (i_done_entry == i_halt_entry))) begin
       chk_halt_age <= 0;
-    end else begin
+    end else if (!chk_halt_out) begin
       chk_halt_age <= chk_halt_age + 1;
     end
   end
