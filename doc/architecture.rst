@@ -115,10 +115,15 @@ O                                                Answer
 ===============================================  ==================================================================
 Not a vector instruction, unresolved, or not     Discarded by the sequencer, restart from its own vstart
 dispatched
-In a unit                                        The unit starts no further element, completes and writes the
-                                                 elements it has started, and reports whether it wrote and the
-                                                 first element not written
-Reduction or mask scan in a unit                 The unit drains and reports nothing written, restart from zero
+In a unit                                        The unit starts no further element and drops every element
+                                                 whose register write is not yet requested, whether it waits for
+                                                 a read grant, the pipeline or a write limit. A write already
+                                                 requested completes. The unit reports whether it wrote
+                                                 and the first element not written, and every element below it
+                                                 is written
+Reduction or mask scan in a unit                 The unit drops its work and reports nothing written, restart
+                                                 from zero. A result write already requested completes the
+                                                 instruction instead
 Finished before the halt                         Acknowledged during the stop, nothing to restart
 Trapped before the halt                          Restart from the element of the trap
 ===============================================  ==================================================================
@@ -126,9 +131,11 @@ Trapped before the halt                          Restart from the element of the
 When O has been halted or removed and the committed instructions have finished, O's saved vl, vtype, vxrm and frm
 are restored, the vstart CSR takes the restart element and stop done is sent. The latency budget is one cycle to
 register the request, at most 16 cycles for committed instructions (their work bound), up to four cycles to free
-finished entries one a cycle, and one cycle to report. The halt of O runs in parallel with the committed work. An
-instruction that RVV does not allow to resume at a nonzero vstart restarts from element zero, which is safe because
-its destination may not overlap its sources.
+finished entries one a cycle, and one cycle to report. The halt of O runs in parallel with the committed work,
+because a unit never holds O's answer for a write limit that an older instruction sets. A unit answers within six
+cycles of the halt, not counting cycles in which a write of O that was requested before the halt waits for its
+grant. An instruction that RVV does not allow to resume at a nonzero vstart restarts from element zero, which is
+safe because its destination may not overlap its sources.
 
 3. Sequencer and chaining
 =========================
@@ -304,6 +311,13 @@ Done after the last write grant             1            1
 Reduction write after the last vs2 grant    6            7
 ==========================================  ===========  ===========
 
+At a halt the unit loads no further step and drops the halted instruction's steps from the request register and
+both stages, and its results from the write-back queue, except a head whose write request is already registered.
+A narrowing or mask destination EG that holds only part of its steps is therefore not written, and the restart
+point is its first element at or above vstart. ``chv_unit_events`` records, for every window entry, the last
+destination EG written, and the restart point is the first element of the EG after it. The same queue rule and
+record serve the permutation unit and the multiplier.
+
 5.2 Load-store unit
 -------------------
 
@@ -379,8 +393,9 @@ and vs2, and widening multiply-adds read vs1 with the even wide destination EG a
 bundle needs three reads of one bank. At half width only two slices work and a pass takes two beats. The width is
 sampled at every beat, and a change to full width in the middle of a pass finishes the pass at half width with the
 partial sum kept. Divide and remainder run in ``chv_div``, a radix-2 restoring loop of SEW + 2 cycles per active
-element that gives the RVV results for division by zero and overflow. A divide element in progress is abandoned at
-a halt.
+element that gives the RVV results for division by zero and overflow. At a halt the halted instruction's steps are
+flushed from every stage and from the divider, so a divide group in progress is abandoned whole. Its results in
+the write-back queue are dropped, except a head whose write request was already out in the cycle before.
 
 5.4 FP16 unit
 -------------
@@ -410,6 +425,11 @@ Reduction          Order
 
 Every addition in these orders is one binary16 addition rounded under the instruction's frm.
 
+At a halt the halted instruction's steps are flushed from the request register, the operand stage and both lanes,
+and a reduction clears its partial sums. Its write-back slots are dropped, an open narrowing or mask group
+included, except the head slot whose write request is already registered. The write-back queue records the last
+destination EG written by every window entry, and the restart point is the first element of the EG after it.
+
 5.5 Permutation unit
 --------------------
 
@@ -420,6 +440,10 @@ of each active element, E + 2 cycles per destination EG with E elements per EG. 
 source EG a step and writes each destination EG once it is full. Mask scans read one mask EG a step. Scalar results
 (``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``) go to the sequencer with the done event. Sources read out of
 order are whole-group reads in the hazard scheme.
+
+At a halt the walk stops at once, also in the middle of a gather's destination EG, and the halted instruction's
+steps are dropped from the request register, the result stage and the write-back queue as in the integer unit. The
+lanes gathered for a destination EG that is not yet written are lost, and the restart point is its first element.
 
 6. Width switch
 ===============

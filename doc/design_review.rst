@@ -173,6 +173,21 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - high
      - The allowance is added for every entry again, as before DR-17.
      - ``random-latency-51``, ``-81`` and ``-82`` in ``make test-random`` with the progress assertion
+   * - DR-20
+     - Random latency seed 63 with one-cycle memory, on an earlier design: a stop answered 25 cycles after the
+       request. O was a ``vslidedown.vx`` into v0-v7, and the entry ahead a masked ``vle32`` (v0.t) into v20-v21,
+       committed at the stop with a bound of 15 and not yet started. The slide had read its source for destination
+       EGs 0 to 3, but their writes waited on the write limit (WAR on the load's v0 mask). The permutation unit
+       completed the started EGs at the halt, so O's answer came after the load (14 cycles) and the four writes (8
+       more). Revoking O's write permission in the sequencer cannot work, because units decide a write one cycle
+       ahead with the permission they saw.
+     - high
+     - At a halt the integer, permutation, multiplier and FP16 units drop every element of O whose write request
+       is not yet out, and report the first element after the last EG written. Writes already requested complete.
+       The answer no longer waits on an older instruction (architecture specification, section 2.5).
+     - Assertions ``chv_unit_halt_prompt`` and ``chv_fpu_halt_prompt`` (answer within six cycles of the halt, not
+       counting cycles in which a write of O is out) in ``test-unit-alu``, ``-perm``, ``-mul`` and ``-fpu``, the
+       restart checks of those testbenches, and ``random-latency-63`` in ``make test-random``
 
 2. Review of the work bound change
 ==================================
