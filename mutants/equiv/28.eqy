@@ -17,19 +17,21 @@ select -assert-count 1 w:u_permute.done_result_r
 setattr -set init 1'b0 w:u_permute.done_r
 
 # Both done registers stay uncut and the flag starts clear, as after reset. The select
-# fails should the register leave the unit module. The event module only passes the
-# registers on, so none of its wires is matched either.
+# fails should the register leave the unit module. The event module passes the
+# register on, so its wires on that path are not matched either.
 [match *]
 gold-nomatch evt
 gold-nomatch u_permute.o_evt
 gold-nomatch u_permute.done_r
 gold-nomatch u_permute.done_result_r
-gold-nomatch u_permute.u_events.*
+gold-nomatch u_permute.u_events.o_evt
+gold-nomatch u_permute.u_events.i_done*
 gate-nomatch evt
 gate-nomatch u_permute.o_evt
 gate-nomatch u_permute.done_r
 gate-nomatch u_permute.done_result_r
-gate-nomatch u_permute.u_events.*
+gate-nomatch u_permute.u_events.o_evt
+gate-nomatch u_permute.u_events.i_done*
 
 # The flag is taken into the partition of the field that it qualifies
 [partition *]
