@@ -42,6 +42,7 @@ class chv_tb_env;
   bit was_reset;
   bit last_half;
   int half_toggle_cycle;
+  int stop_seen;
 
   // Resets in mid-traffic
   int          resets_left;
@@ -99,6 +100,7 @@ class chv_tb_env;
     reset_countdown  = -1;
     half_countdown   = $urandom_range(300, 20);
     half_toggle_cycle = -1;
+    stop_seen        = -1;
     resets_left      = cfg.reset_count;
     reset_armed      = -1;
     last_deny_cycle  = -1000;
@@ -397,6 +399,7 @@ class chv_tb_env;
   endfunction
 
   function void drive_half();
+    if (cfg.stop_half >= 0) drive_half_in_stop();
     if (cfg.half_mode != 2) return;
     if (half_countdown > 0) begin
       half_countdown--;
@@ -405,6 +408,16 @@ class chv_tb_env;
       half_countdown    = $urandom_range(300, 20);
       half_toggle_cycle = cycle;
     end
+  endfunction
+
+  // One width switch in every stop, a fixed number of cycles after the request
+  function void drive_half_in_stop();
+    if (core.stop_state != chv_tb_core::STOP_WAIT || core.stop_begin == stop_seen) return;
+    if (cycle < core.stop_begin + cfg.stop_half) return;
+    stop_seen         = core.stop_begin;
+    vif.half_req      = !vif.half_req;
+    half_toggle_cycle = cycle;
+    meter.count_stop_switches++;
   endfunction
 
   // ===========================================================================
@@ -439,6 +452,7 @@ class chv_tb_env;
     if (cfg.check_work > 0) failures += meter.check_work(cfg.check_work);
     if (cfg.check_fma > 0) failures += meter.check_fma(cfg.check_fma);
     failures += meter.check_stops(cfg.one_cycle_grant());
+    if (cfg.stop_count > 0) failures += meter.check_stop_count(cfg.stop_count, cfg.stop_half >= 0);
     failures += meter.check_width();
     if (cfg.check_elements > 0) failures += meter.check_elements(cfg.check_elements);
     if (cfg.image_path != "") write_image(cfg.image_path);

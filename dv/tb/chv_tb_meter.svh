@@ -67,6 +67,8 @@ class chv_tb_meter;
   int unsigned count_stop_vstart    = 0;
   int unsigned count_stop_checks    = 0;
   int unsigned count_stop_finished  = 0;
+  int unsigned count_stop_switches  = 0;
+  int unsigned count_stop_over      = 0;
   int          worst_stop_latency   = -1;
 
   // Measured kernel span
@@ -144,6 +146,7 @@ class chv_tb_meter;
     else count_stop_discard++;
     if (restart && vstart != 0) count_stop_vstart++;
     if (latency > worst_stop_latency) worst_stop_latency = latency;
+    if (latency > STOP_LATENCY_MAX) count_stop_over++;
   endfunction
 
   // A reset that finds nothing in flight is idle, any other is in traffic
@@ -236,6 +239,20 @@ class chv_tb_meter;
       return 1;
     end
     return 0;
+  endfunction
+
+  // Every stop of the program is taken and checked, and with switches on,
+  // every stop saw one
+  function int check_stop_count(int unsigned expected, bit switches);
+    bit counts_match;
+    $display("FIGURE stop: %0d of %0d stops above %0d cycles, %0d state checks, %0d width switches",
+             count_stop_over, count_stops, STOP_LATENCY_MAX, count_stop_checks, count_stop_switches);
+    counts_match = count_stops == expected && count_stop_checks == expected &&
+                   count_stop_switches == (switches ? expected : 0);
+    if (counts_match) return 0;
+    $error("stop: %0d stops, %0d state checks and %0d width switches, expected %0d stops%s", count_stops,
+           count_stop_checks, count_stop_switches, expected, switches ? " with a switch each" : "");
+    return 1;
   endfunction
 
   // Acknowledge of the marked load to the first store request after it
