@@ -101,6 +101,33 @@ TEST_ARGS_stop_reduce            := $(ONE_CYCLE_MEMORY)
 TEST_ARGS_stop_vxsat             := $(ONE_CYCLE_MEMORY) +HALF=2
 TEST_ARGS_stop_indexed           := +KILL_PCT=0 +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT_MAX=8
 
+# Stop sweeps: one stop per block at every offset of a window, with one-cycle
+# memory and every resolve in the cycle after acceptance, so an offset always
+# meets the same cycle of its block. Each program runs at full width, at half
+# width and with a width switch one cycle into every stop. STOP_COUNT is the
+# number of stop hints in the program.
+STOP_SWEEP                        := $(ONE_CYCLE_MEMORY) +RESOLVE_MAX=0 +MAX_CYCLES=600000 +MAX_ERRORS=100
+STOP_SWEEP_TESTS                  := stop_mask_war stop_mask_war_half stop_mask_war_switch \
+                                     stop_load_raw stop_load_raw_half stop_load_raw_switch \
+                                     stop_mul_wait stop_mul_wait_half stop_mul_wait_switch
+TOP_TESTS                         += $(STOP_SWEEP_TESTS)
+
+TEST_ARGS_stop_mask_war           := $(STOP_SWEEP) +STOP_COUNT=832
+TEST_PROG_stop_mask_war_half      := stop_mask_war
+TEST_ARGS_stop_mask_war_half      := $(STOP_SWEEP) +STOP_COUNT=832 +HALF=1
+TEST_PROG_stop_mask_war_switch    := stop_mask_war
+TEST_ARGS_stop_mask_war_switch    := $(STOP_SWEEP) +STOP_COUNT=832 +STOP_HALF=1
+TEST_ARGS_stop_load_raw           := $(STOP_SWEEP) +STOP_COUNT=1024
+TEST_PROG_stop_load_raw_half      := stop_load_raw
+TEST_ARGS_stop_load_raw_half      := $(STOP_SWEEP) +STOP_COUNT=1024 +HALF=1
+TEST_PROG_stop_load_raw_switch    := stop_load_raw
+TEST_ARGS_stop_load_raw_switch    := $(STOP_SWEEP) +STOP_COUNT=1024 +STOP_HALF=1
+TEST_ARGS_stop_mul_wait           := $(STOP_SWEEP) +STOP_COUNT=1088
+TEST_PROG_stop_mul_wait_half      := stop_mul_wait
+TEST_ARGS_stop_mul_wait_half      := $(STOP_SWEEP) +STOP_COUNT=1088 +HALF=1
+TEST_PROG_stop_mul_wait_switch    := stop_mul_wait
+TEST_ARGS_stop_mul_wait_switch    := $(STOP_SWEEP) +STOP_COUNT=1088 +STOP_HALF=1
+
 # Element streams with one-cycle memory: at least 0.9 element requests per
 # cycle for indexed accesses, and for the strided stream the architecture
 # specification's rate of 1.55 cycles per element, because no strided rate is
@@ -163,7 +190,7 @@ endef
 # Targets
 # =============================================================================
 
-.PHONY: test-top test-top-vl
+.PHONY: test-top test-top-vl test-stop-sweep
 
 # One test on every seed of TOP_SEEDS, logs in $(DV_BUILD)
 test-top-%: $(DV_BUILD)/files.f
@@ -188,6 +215,15 @@ test-top:
 	passed=$$(grep -c '^PASS ' $(DV_BUILD)/test-top.log); \
 	known=$$(grep -c '^KNOWN ' $(DV_BUILD)/test-top.log); \
 	failed=$$(( $(words $(TOP_TESTS)) - passed - known )); \
+	$(summary)
+
+test-stop-sweep:
+	@mkdir -p $(DV_BUILD)
+	@$(MAKE) --no-print-directory -k $(addprefix test-top-,$(STOP_SWEEP_TESTS)) 2>&1 | \
+	  grep -v '^make' | tee $(DV_BUILD)/test-stop-sweep.log; \
+	passed=$$(grep -c '^PASS ' $(DV_BUILD)/test-stop-sweep.log); \
+	known=$$(grep -c '^KNOWN ' $(DV_BUILD)/test-stop-sweep.log); \
+	failed=$$(( $(words $(STOP_SWEEP_TESTS)) - passed - known )); \
 	$(summary)
 
 # Same tests on Verilator (one build, first seed), for coverage runs
