@@ -122,11 +122,11 @@ TEST_PROG_stop_load_raw_half      := stop_load_raw
 TEST_ARGS_stop_load_raw_half      := $(STOP_SWEEP) +STOP_COUNT=1024 +HALF=1
 TEST_PROG_stop_load_raw_switch    := stop_load_raw
 TEST_ARGS_stop_load_raw_switch    := $(STOP_SWEEP) +STOP_COUNT=1024 +STOP_HALF=1
-TEST_ARGS_stop_mul_wait           := $(STOP_SWEEP) +STOP_COUNT=1088
+TEST_ARGS_stop_mul_wait           := $(STOP_SWEEP) +STOP_COUNT=960
 TEST_PROG_stop_mul_wait_half      := stop_mul_wait
-TEST_ARGS_stop_mul_wait_half      := $(STOP_SWEEP) +STOP_COUNT=1088 +HALF=1
+TEST_ARGS_stop_mul_wait_half      := $(STOP_SWEEP) +STOP_COUNT=960 +HALF=1
 TEST_PROG_stop_mul_wait_switch    := stop_mul_wait
-TEST_ARGS_stop_mul_wait_switch    := $(STOP_SWEEP) +STOP_COUNT=1088 +STOP_HALF=1
+TEST_ARGS_stop_mul_wait_switch    := $(STOP_SWEEP) +STOP_COUNT=960 +STOP_HALF=1
 
 # Element streams with one-cycle memory: at least 0.9 element requests per
 # cycle for indexed accesses, and for the strided stream the architecture

@@ -17,9 +17,11 @@ main:
         stop_sweep \sew, "vmul.vv v4, v8, v12", "vslideup.vi v8, v16, 1"
         stop_sweep \sew, "vmul.vv v4, v8, v12", "vrgather.vv v16, v4, v12"
         stop_sweep \sew, "vmul.vv v4, v8, v12", "vadd.vv v8, v20, v12"
-        stop_sweep \sew, "vmul.vv v4, v8, v12", "vadd.vv v16, v4, v12"
         stop_sweep \sew, "vmul.vv v4, v8, v12", "vmacc.vv v8, v20, v12"
         .endr
+
+        # Integer candidate reading the product, where the multiply is slowest
+        stop_sweep 32, "vmul.vv v4, v8, v12", "vadd.vv v16, v4, v12"
 
         # FP16 candidates
         stop_sweep 16, "vmul.vv v4, v8, v12", "vfadd.vv v8, v20, v12"
