@@ -115,6 +115,69 @@ back with the restart value, waits for ``o_idle`` and compares the whole memory 
 then resumes at the restart instruction, which is presented again with the vstart that the block left. A run with
 stops must end with the same memory as a run of the same program without them.
 
+Two settings serve the stop sweeps of section 1.4.1. ``STOP_HALF=n`` toggles ``i_half_req`` n cycles after every
+stop request rises, so every stop sees a width switch. ``STOP_COUNT=n`` fails the run unless exactly n stops were
+taken and each was followed by its state check and, with ``STOP_HALF``, by its switch. The meter then prints a
+second ``FIGURE stop`` line with the stops above 24 cycles, the state checks and the switches.
+
+1.4.1 Stop sweeps
+~~~~~~~~~~~~~~~~~
+
+The stop sweeps aim stops at a restart candidate that has issued but must wait for an older instruction before
+it can write or read. Each program is a series of blocks, and each block holds an older instruction, the
+candidate, a younger instruction that the stop removes, a ``csrr`` of vxsat and a scalar instruction. The ``csrr``
+leaves decode only with the sequencer empty and the scalar instruction waits for its acknowledge, so every block
+starts from the same state. Each block carries one ``TB_STOP(d)`` hint, and d runs from 1 to 32 cycles after the
+first instruction of the block is accepted. Offset 1 stops before the candidate is accepted, and the last offsets
+stop after it has finished, except behind the e32 multiply, which still runs at offset 32. Every sweep covers the
+window twice, the second time with an LMUL-2 multiply at e8 ahead of the older instruction, so that the older
+instruction commits later. Every group is LMUL 2.
+
+The programs are listed in the table below.
+
+=================  ============================  =================================================================
+Program            Older instruction             Candidates
+=================  ============================  =================================================================
+``stop_mask_war``  Masked load (``v0.t``)        ``vslideup.vi``, ``vrgather.vv``, ``vadd.vv`` and ``vmul.vv`` at
+                                                 e8, e16 and e32 and ``vfadd.vv`` at e16, all writing v0
+``stop_load_raw``  Unit-stride load into v4      ``vslidedown.vi``, ``vrgather.vv``, ``vadd.vv`` and ``vmul.vv``
+                                                 at e8, e16 and e32 and ``vfmul.vv`` at e16, all reading v4
+``stop_load_raw``  ``vlm.v`` into v0             ``vadd.vv`` masked by v0 at e8, e16 and e32
+``stop_mul_wait``  ``vmul.vv`` of v8 and v12     ``vslideup.vi``, ``vadd.vv`` and ``vmacc.vv`` writing v8 and
+                   into v4                       ``vrgather.vv`` reading v4 at e8, e16 and e32, ``vadd.vv``
+                                                 reading v4 at e32, ``vfadd.vv`` writing v8 and reading v4 at e16
+=================  ============================  =================================================================
+
+Each program runs as three tests: at full width, at half width (``_half``, ``HALF=1``) and with a width switch one
+cycle into every stop (``_switch``, ``STOP_HALF=1``). The tests use one-cycle memory and resolve every instruction
+in the cycle after its acceptance (``RESOLVE_MAX=0``), so an offset always meets the same cycle of its block. Seeds
+1 and 2 differ in the register contents. Every stop must end within 24 cycles, and its state check and the resumed
+instruction must match the reference model. ``make test-stop-sweep`` runs the nine tests, which are also part of
+``make test-top``.
+
+The results on the current design are listed in the table below. Both seeds give the same figures except where a
+second value is given for seed 2.
+
+==========================  ======  ===============  =============  =============
+Test                        Stops   Above 24 cycles  Worst latency  Outcome
+==========================  ======  ===============  =============  =============
+``stop_mask_war``           832     17               28             Known failure
+``stop_mask_war_half``      832     7                28             Known failure
+``stop_mask_war_switch``    832     10               28             Known failure
+``stop_load_raw``           1024    0                17, 21         Pass
+``stop_load_raw_half``      1024    0                21             Pass
+``stop_load_raw_switch``    1024    0                18, 21         Pass
+``stop_mul_wait``           960     0                17             Pass
+``stop_mul_wait_half``      960     0                21             Pass
+``stop_mul_wait_switch``    960     0                19             Pass
+==========================  ======  ===============  =============  =============
+
+The stops above 24 cycles are those that rise in the cycle in which the masked load is acknowledged, or a few
+cycles later. The candidate has results for v0 that it may write only after the load has read its mask to the
+end, so its halt follows the load instead of running beside it. Such a stop takes 25 or 26 cycles, and up to 28
+cycles when ``vfadd.vv`` at e16 behind the leader finishes during the stop and is acknowledged. Every state check
+and resume of these runs matches the reference model.
+
 1.5 Memory and PMP
 ------------------
 
