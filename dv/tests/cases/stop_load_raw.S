@@ -16,6 +16,7 @@ main:
         # Permutation, integer and multiply candidates
         .irp    sew, 8, 16, 32
         stop_sweep \sew, "vle\sew\().v v4, (a1)", "vslidedown.vi v16, v4, 1"
+        reverse_indices \sew
         stop_sweep \sew, "vle\sew\().v v4, (a1)", "vrgather.vv v16, v4, v12"
         stop_sweep \sew, "vle\sew\().v v4, (a1)", "vadd.vv v16, v4, v12"
         stop_sweep \sew, "vle\sew\().v v4, (a1)", "vmul.vv v16, v4, v12"

@@ -16,6 +16,7 @@ main:
         # Permutation, integer and multiply candidates
         .irp    sew, 8, 16, 32
         stop_sweep \sew, "vle\sew\().v v4, (a1), v0.t", "vslideup.vi v0, v8, 1"
+        reverse_indices \sew
         stop_sweep \sew, "vle\sew\().v v4, (a1), v0.t", "vrgather.vv v0, v8, v12"
         stop_sweep \sew, "vle\sew\().v v4, (a1), v0.t", "vadd.vv v0, v8, v12"
         stop_sweep \sew, "vle\sew\().v v4, (a1), v0.t", "vmul.vv v0, v8, v12"

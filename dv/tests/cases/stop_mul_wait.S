@@ -15,6 +15,7 @@ main:
         # Permutation, integer and multiply candidates
         .irp    sew, 8, 16, 32
         stop_sweep \sew, "vmul.vv v4, v8, v12", "vslideup.vi v8, v16, 1"
+        reverse_indices \sew
         stop_sweep \sew, "vmul.vv v4, v8, v12", "vrgather.vv v16, v4, v12"
         stop_sweep \sew, "vmul.vv v4, v8, v12", "vadd.vv v8, v20, v12"
         stop_sweep \sew, "vmul.vv v4, v8, v12", "vmacc.vv v8, v20, v12"
