@@ -131,7 +131,9 @@ starts from the same state. Each block carries one ``TB_STOP(d)`` hint, and d ru
 first instruction of the block is accepted. Offset 1 stops before the candidate is accepted, and the last offsets
 stop after it has finished, except behind the e32 multiply, which still runs at offset 32. Every sweep covers the
 window twice, the second time with an LMUL-2 multiply at e8 ahead of the older instruction, so that the older
-instruction commits later. Every group is LMUL 2.
+instruction commits later. Every group is LMUL 2. The gather indices in v12 run from the last element down to the
+first, so the first element of a gather needs the last element of its source, and the wait does not depend on the
+register contents of the seed.
 
 The programs are listed in the table below.
 
@@ -155,8 +157,7 @@ in the cycle after its acceptance (``RESOLVE_MAX=0``), so an offset always meets
 instruction must match the reference model. ``make test-stop-sweep`` runs the nine tests, which are also part of
 ``make test-top``.
 
-The results on the current design are listed in the table below. Both seeds give the same figures except where a
-second value is given for seed 2.
+The results on the current design are listed in the table below. Both seeds give the same figures.
 
 ==========================  ======  ===============  =============  =============
 Test                        Stops   Above 24 cycles  Worst latency  Outcome
@@ -164,19 +165,20 @@ Test                        Stops   Above 24 cycles  Worst latency  Outcome
 ``stop_mask_war``           832     17               28             Known failure
 ``stop_mask_war_half``      832     7                28             Known failure
 ``stop_mask_war_switch``    832     10               28             Known failure
-``stop_load_raw``           1024    0                17, 21         Pass
-``stop_load_raw_half``      1024    0                21             Pass
-``stop_load_raw_switch``    1024    0                18, 21         Pass
+``stop_load_raw``           1024    3                26             Known failure
+``stop_load_raw_half``      1024    3                26             Known failure
+``stop_load_raw_switch``    1024    3                26             Known failure
 ``stop_mul_wait``           960     0                17             Pass
 ``stop_mul_wait_half``      960     0                21             Pass
 ``stop_mul_wait_switch``    960     0                19             Pass
 ==========================  ======  ===============  =============  =============
 
-The stops above 24 cycles are those that rise in the cycle in which the masked load is acknowledged, or a few
-cycles later. The candidate has results for v0 that it may write only after the load has read its mask to the
-end, so its halt follows the load instead of running beside it. Such a stop takes 25 or 26 cycles, and up to 28
-cycles when ``vfadd.vv`` at e16 behind the leader finishes during the stop and is acknowledged. Every state check
-and resume of these runs matches the reference model.
+The stops above 24 cycles rise in the cycle in which the older load is acknowledged, or a few cycles later. In
+``stop_mask_war`` the candidate has results for v0 that it may write only after the masked load has read its mask
+to the end. In ``stop_load_raw`` the e8 ``vrgather.vv`` has started elements whose first index needs the last
+element of the load. In both cases the halt of the candidate follows the load instead of running beside it. Such
+a stop takes 25 or 26 cycles, and up to 28 cycles when ``vfadd.vv`` at e16 behind the leader finishes during the
+stop and is acknowledged. Every state check and resume of these runs matches the reference model.
 
 1.5 Memory and PMP
 ------------------
