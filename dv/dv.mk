@@ -109,7 +109,9 @@ TEST_ARGS_stop_indexed           := +KILL_PCT=0 +GNT_MAX=6 +GNT_ZERO_PCT=30 +LAT
 STOP_SWEEP                        := $(ONE_CYCLE_MEMORY) +RESOLVE_MAX=0 +MAX_CYCLES=600000 +MAX_ERRORS=100
 STOP_SWEEP_TESTS                  := stop_mask_war stop_mask_war_half stop_mask_war_switch \
                                      stop_load_raw stop_load_raw_half stop_load_raw_switch \
-                                     stop_mul_wait stop_mul_wait_half stop_mul_wait_switch
+                                     stop_mul_wait stop_mul_wait_half stop_mul_wait_switch \
+                                     stop_load_v0 stop_load_v0_half stop_load_v0_switch \
+                                     stop_load_mul stop_load_mul_half stop_load_mul_switch
 TOP_TESTS                         += $(STOP_SWEEP_TESTS)
 
 TEST_ARGS_stop_mask_war           := $(STOP_SWEEP) +STOP_COUNT=832
@@ -127,6 +129,16 @@ TEST_PROG_stop_mul_wait_half      := stop_mul_wait
 TEST_ARGS_stop_mul_wait_half      := $(STOP_SWEEP) +STOP_COUNT=960 +HALF=1
 TEST_PROG_stop_mul_wait_switch    := stop_mul_wait
 TEST_ARGS_stop_mul_wait_switch    := $(STOP_SWEEP) +STOP_COUNT=960 +STOP_HALF=1
+TEST_ARGS_stop_load_v0            := $(STOP_SWEEP) +STOP_COUNT=960
+TEST_PROG_stop_load_v0_half       := stop_load_v0
+TEST_ARGS_stop_load_v0_half       := $(STOP_SWEEP) +STOP_COUNT=960 +HALF=1
+TEST_PROG_stop_load_v0_switch     := stop_load_v0
+TEST_ARGS_stop_load_v0_switch     := $(STOP_SWEEP) +STOP_COUNT=960 +STOP_HALF=1
+TEST_ARGS_stop_load_mul           := $(STOP_SWEEP) +STOP_COUNT=576
+TEST_PROG_stop_load_mul_half      := stop_load_mul
+TEST_ARGS_stop_load_mul_half      := $(STOP_SWEEP) +STOP_COUNT=576 +HALF=1
+TEST_PROG_stop_load_mul_switch    := stop_load_mul
+TEST_ARGS_stop_load_mul_switch    := $(STOP_SWEEP) +STOP_COUNT=576 +STOP_HALF=1
 
 # Element streams with one-cycle memory: at least 0.9 element requests per
 # cycle for indexed accesses, and for the strided stream the architecture
