@@ -133,7 +133,7 @@ stop after it has finished, except behind the e32 multiply, which still runs at 
 window twice, the second time with an LMUL-2 multiply at e8 ahead of the older instruction, so that the older
 instruction commits later. Every group is LMUL 2. The gather indices in v12 run from the last element down to the
 first, so the first element of a gather needs the last element of its source, and the wait does not depend on the
-register contents of the seed.
+register contents of the seed. The offsets of the indexed loads in v20 also run from the last element down.
 
 The programs are listed in the table below.
 
@@ -148,14 +148,21 @@ Program            Older instruction             Candidates
 ``stop_mul_wait``  ``vmul.vv`` of v8 and v12     ``vslideup.vi``, ``vadd.vv`` and ``vmacc.vv`` writing v8 and
                    into v4                       ``vrgather.vv`` reading v4 at e8, e16 and e32, ``vadd.vv``
                                                  reading v4 at e32, ``vfadd.vv`` writing v8 and reading v4 at e16
+``stop_load_v0``   Masked store (``v0.t``)       ``vle`` into v0 at e8, e16 and e32, ``vluxei`` into v0 at the
+                                                 same SEWs with SEW-wide offsets
+``stop_load_v0``   Masked load (``v0.t``)        ``vle`` into v0 at e8, e16 and e32, ``vloxei`` into v0 at the
+                                                 same SEWs
+``stop_load_v0``   Masked ``vmul.vv``            ``vle`` into v0 at e8, e16 and e32
+``stop_load_mul``  ``vmul.vv`` of v8 and v12     ``vle``, ``vluxei`` and ``vloxei`` into v8 at e8, e16 and e32
+                   into v4
 =================  ============================  =================================================================
 
 Each program runs as three tests: at full width, at half width (``_half``, ``HALF=1``) and with a width switch one
 cycle into every stop (``_switch``, ``STOP_HALF=1``). The tests use one-cycle memory and resolve every instruction
 in the cycle after its acceptance (``RESOLVE_MAX=0``), so an offset always meets the same cycle of its block. Seeds
 1 and 2 differ in the register contents. Every stop must end within 24 cycles, and its state check and the resumed
-instruction must match the reference model. ``make test-stop-sweep`` runs the nine tests, which are also part of
-``make test-top``.
+instruction must match the reference model. ``make test-stop-sweep`` runs the fifteen tests, which are also part
+of ``make test-top``.
 
 The results on the current design are listed in the table below. Both seeds give the same figures.
 
@@ -171,6 +178,12 @@ Test                        Stops   Above 24 cycles  Worst latency  Outcome
 ``stop_mul_wait``           960     0                17             Pass
 ``stop_mul_wait_half``      960     0                21             Pass
 ``stop_mul_wait_switch``    960     0                19             Pass
+``stop_load_v0``            960     0                17             Pass
+``stop_load_v0_half``       960     0                21             Pass
+``stop_load_v0_switch``     960     0                19             Pass
+``stop_load_mul``           576     0                17             Pass
+``stop_load_mul_half``      576     0                21             Pass
+``stop_load_mul_switch``    576     0                19             Pass
 ==========================  ======  ===============  =============  =============
 
 The stops above 24 cycles rise in the cycle in which the older load is acknowledged, or a few cycles later. In
@@ -178,7 +191,8 @@ The stops above 24 cycles rise in the cycle in which the older load is acknowled
 to the end. In ``stop_load_raw`` the e8 ``vrgather.vv`` has started elements whose first index needs the last
 element of the load. In both cases the halt of the candidate follows the load instead of running beside it. Such
 a stop takes 25 or 26 cycles, and up to 28 cycles when ``vfadd.vv`` at e16 behind the leader finishes during the
-stop and is acknowledged. Every state check and resume of these runs matches the reference model.
+stop and is acknowledged. Every state check and resume of these runs matches the reference model. No load as
+candidate exceeds 21 cycles.
 
 1.5 Memory and PMP
 ------------------
