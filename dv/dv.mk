@@ -202,7 +202,7 @@ endef
 # Targets
 # =============================================================================
 
-.PHONY: test-top test-top-vl test-stop-sweep
+.PHONY: test-top test-top-vl
 
 # One test on every seed of TOP_SEEDS, logs in $(DV_BUILD)
 test-top-%: $(DV_BUILD)/files.f
@@ -229,6 +229,8 @@ test-top:
 	failed=$$(( $(words $(TOP_TESTS)) - passed - known )); \
 	$(summary)
 
+# The stop sweeps alone
+.PHONY: test-stop-sweep
 test-stop-sweep:
 	@mkdir -p $(DV_BUILD)
 	@$(MAKE) --no-print-directory -k $(addprefix test-top-,$(STOP_SWEEP_TESTS)) 2>&1 | \
