@@ -114,11 +114,11 @@ STOP_SWEEP_TESTS                  := stop_mask_war stop_mask_war_half stop_mask_
                                      stop_load_mul stop_load_mul_half stop_load_mul_switch
 TOP_TESTS                         += $(STOP_SWEEP_TESTS)
 
-TEST_ARGS_stop_mask_war           := $(STOP_SWEEP) +STOP_COUNT=832
+TEST_ARGS_stop_mask_war           := $(STOP_SWEEP) +STOP_COUNT=960
 TEST_PROG_stop_mask_war_half      := stop_mask_war
-TEST_ARGS_stop_mask_war_half      := $(STOP_SWEEP) +STOP_COUNT=832 +HALF=1
+TEST_ARGS_stop_mask_war_half      := $(STOP_SWEEP) +STOP_COUNT=960 +HALF=1
 TEST_PROG_stop_mask_war_switch    := stop_mask_war
-TEST_ARGS_stop_mask_war_switch    := $(STOP_SWEEP) +STOP_COUNT=832 +STOP_HALF=1
+TEST_ARGS_stop_mask_war_switch    := $(STOP_SWEEP) +STOP_COUNT=960 +STOP_HALF=1
 TEST_ARGS_stop_load_raw           := $(STOP_SWEEP) +STOP_COUNT=1024
 TEST_PROG_stop_load_raw_half      := stop_load_raw
 TEST_ARGS_stop_load_raw_half      := $(STOP_SWEEP) +STOP_COUNT=1024 +HALF=1

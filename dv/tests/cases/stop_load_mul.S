@@ -13,6 +13,7 @@
         .globl  main
 main:
         la_data a1, source
+        fixed_registers
 
         # Unit-stride loads
         .irp    sew, 8, 16, 32

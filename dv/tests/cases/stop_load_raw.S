@@ -12,6 +12,7 @@
         .globl  main
 main:
         la_data a1, source
+        fixed_registers
 
         # Permutation, integer and multiply candidates
         .irp    sew, 8, 16, 32

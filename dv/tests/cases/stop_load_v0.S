@@ -13,6 +13,7 @@
 main:
         la_data a1, source
         la_data a2, scratch
+        fixed_registers
 
         # Unit-stride and indexed loads behind a masked store
         .irp    sew, 8, 16, 32

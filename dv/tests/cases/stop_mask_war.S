@@ -13,6 +13,9 @@
 main:
         la_data a1, source
 
+        # All ones gave longer stops than the default series
+        fixed_registers 0xffffffff, 1, 0
+
         # Permutation, integer and multiply candidates
         .irp    sew, 8, 16, 32
         stop_sweep \sew, "vle\sew\().v v4, (a1), v0.t", "vslideup.vi v0, v8, 1"
@@ -25,6 +28,10 @@ main:
         # FP16 candidate
         stop_sweep 16, "vle16.v v4, (a1), v0.t", "vfadd.vv v0, v8, v12"
 
+        # LMUL-4 groups, with a masked load of 16 EGs
+        stop_sweep 8, "vle8.v v4, (a1), v0.t", "vmul.vv v0, v8, v12", 4
+        stop_sweep 16, "vle16.v v4, (a1), v0.t", "vfadd.vv v0, v8, v12", 4
+
         ecall
 
         .data
@@ -32,3 +39,5 @@ main:
 source:
         .word   0x8c3e61f5, 0x0d972a4b, 0x7fe0c318, 0x55aa03fc
         .word   0xe4712b90, 0x3b06d85e, 0x9a1fc247, 0x26d8b00d
+        .word   0x61f58c3e, 0x2a4b0d97, 0xc3187fe0, 0x03fc55aa
+        .word   0x2b90e471, 0xd85e3b06, 0xc2479a1f, 0xb00d26d8

@@ -12,6 +12,8 @@
         .text
         .globl  main
 main:
+        fixed_registers
+
         # Permutation, integer and multiply candidates
         .irp    sew, 8, 16, 32
         stop_sweep \sew, "vmul.vv v4, v8, v12", "vslideup.vi v8, v16, 1"
