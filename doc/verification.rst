@@ -131,9 +131,11 @@ starts from the same state. Each block carries one ``TB_STOP(d)`` hint, and d ru
 first instruction of the block is accepted. Offset 1 stops before the candidate is accepted, and the last offsets
 stop after it has finished, except behind the e32 multiply, which still runs at offset 32. Every sweep covers the
 window twice, the second time with an LMUL-2 multiply at e8 ahead of the older instruction, so that the older
-instruction commits later. Every group is LMUL 2. The gather indices in v12 run from the last element down to the
-first, so the first element of a gather needs the last element of its source, and the wait does not depend on the
-register contents of the seed. The offsets of the indexed loads in v20 also run from the last element down.
+instruction commits later. Every group is LMUL 2 unless the table below gives LMUL 4. The programs load v0 to v23
+with fixed contents first, so that the masks that candidates leave in v0 and every other wait that depends on data
+are the same on every seed (all ones in ``stop_mask_war``, which gave longer stops than a pseudo-random series).
+The gather indices in v12 and the offsets of the indexed loads in v20 run from the last element down, so the first
+element of a gather or indexed load needs the last element of its source.
 
 The programs are listed in the table below.
 
@@ -141,7 +143,8 @@ The programs are listed in the table below.
 Program            Older instruction             Candidates
 =================  ============================  =================================================================
 ``stop_mask_war``  Masked load (``v0.t``)        ``vslideup.vi``, ``vrgather.vv``, ``vadd.vv`` and ``vmul.vv`` at
-                                                 e8, e16 and e32 and ``vfadd.vv`` at e16, all writing v0
+                                                 e8, e16 and e32 and ``vfadd.vv`` at e16, all writing v0, and
+                                                 ``vmul.vv`` at e8 and ``vfadd.vv`` at e16 with LMUL 4
 ``stop_load_raw``  Unit-stride load into v4      ``vslidedown.vi``, ``vrgather.vv``, ``vadd.vv`` and ``vmul.vv``
                                                  at e8, e16 and e32 and ``vfmul.vv`` at e16, all reading v4
 ``stop_load_raw``  ``vlm.v`` into v0             ``vadd.vv`` masked by v0 at e8, e16 and e32
@@ -159,9 +162,8 @@ Program            Older instruction             Candidates
 
 Each program runs as three tests: at full width, at half width (``_half``, ``HALF=1``) and with a width switch one
 cycle into every stop (``_switch``, ``STOP_HALF=1``). The tests use one-cycle memory and resolve every instruction
-in the cycle after its acceptance (``RESOLVE_MAX=0``), so an offset always meets the same cycle of its block. Seeds
-1 and 2 differ in the register contents. Every stop must end within 24 cycles, and its state check and the resumed
-instruction must match the reference model. ``make test-stop-sweep`` runs the fifteen tests, which are also part
+in the cycle after its acceptance (``RESOLVE_MAX=0``), so an offset always meets the same cycle of its block. Every
+stop must end within 24 cycles, and its state check and the resumed instruction must match the reference model. ``make test-stop-sweep`` runs the fifteen tests, which are also part
 of ``make test-top``.
 
 The results on the current design are listed in the table below. Both seeds give the same figures.
@@ -169,9 +171,9 @@ The results on the current design are listed in the table below. Both seeds give
 ==========================  ======  ===============  =============  =============
 Test                        Stops   Above 24 cycles  Worst latency  Outcome
 ==========================  ======  ===============  =============  =============
-``stop_mask_war``           832     17               28             Known failure
-``stop_mask_war_half``      832     7                28             Known failure
-``stop_mask_war_switch``    832     10               28             Known failure
+``stop_mask_war``           960     27               29             Known failure
+``stop_mask_war_half``      960     15               29             Known failure
+``stop_mask_war_switch``    960     19               29             Known failure
 ``stop_load_raw``           1024    3                26             Known failure
 ``stop_load_raw_half``      1024    3                26             Known failure
 ``stop_load_raw_switch``    1024    3                26             Known failure
@@ -190,8 +192,8 @@ The stops above 24 cycles rise in the cycle in which the older load is acknowled
 ``stop_mask_war`` the candidate has results for v0 that it may write only after the masked load has read its mask
 to the end. In ``stop_load_raw`` the e8 ``vrgather.vv`` has started elements whose first index needs the last
 element of the load. In both cases the halt of the candidate follows the load instead of running beside it. Such
-a stop takes 25 or 26 cycles, and up to 28 cycles when ``vfadd.vv`` at e16 behind the leader finishes during the
-stop and is acknowledged. Every state check and resume of these runs matches the reference model. No load as
+a stop takes 25 or 26 cycles with most candidates and up to 29 cycles with ``vfadd.vv`` at e16, whose longest
+stops come with LMUL 4. Every state check and resume of these runs matches the reference model. No load as
 candidate exceeds 21 cycles.
 
 1.5 Memory and PMP
