@@ -163,8 +163,8 @@ Program            Older instruction             Candidates
 Each program runs as three tests: at full width, at half width (``_half``, ``HALF=1``) and with a width switch one
 cycle into every stop (``_switch``, ``STOP_HALF=1``). The tests use one-cycle memory and resolve every instruction
 in the cycle after its acceptance (``RESOLVE_MAX=0``), so an offset always meets the same cycle of its block. Every
-stop must end within 24 cycles, and its state check and the resumed instruction must match the reference model. ``make test-stop-sweep`` runs the fifteen tests, which are also part
-of ``make test-top``.
+stop must end within 24 cycles, and its state check and the resumed instruction must match the reference model.
+``make test-stop-sweep`` runs the fifteen tests, which are also part of ``make test-top``.
 
 The results on the current design are listed in the table below. Both seeds give the same figures.
 
@@ -188,7 +188,7 @@ Test                        Stops   Above 24 cycles  Worst latency  Outcome
 ``stop_load_mul_switch``    576     0                19             Pass
 ==========================  ======  ===============  =============  =============
 
-The stops above 24 cycles rise in the cycle in which the older load is acknowledged, or a few cycles later. In
+The stops above 24 cycles rise in the cycle in which the older load is acknowledged, or up to four cycles later. In
 ``stop_mask_war`` the candidate has results for v0 that it may write only after the masked load has read its mask
 to the end. In ``stop_load_raw`` the e8 ``vrgather.vv`` has started elements whose first index needs the last
 element of the load. In both cases the halt of the candidate follows the load instead of running beside it. Such
