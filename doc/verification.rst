@@ -26,6 +26,7 @@ Scoreboard               ``chv_tb_scoreboard.svh``  Reference-model comparison, 
 Meter                    ``chv_tb_meter.svh``       Figures and cover counters
 Cover points             ``chv_tb_cov.svh``         Covergroups of the test plan
 Environment              ``chv_tb_env.svh``         Cycle loop, resets in mid-traffic and their checks, watchdog
+Request watch            ``chv_tb_request_watch``   Request and bus-error checks of section 3.4, bound into the top
 =======================  =========================  ==============================================================
 
 1.1 Cycle loop
@@ -202,7 +203,13 @@ candidate exceeds 21 cycles.
 The memory responder grants a request after 0 to ``GNT_MAX`` cycles (0 with probability ``GNT_ZERO_PCT``) and
 answers 1 (``LAT_MIN``) to ``LAT_MAX`` cycles after the grant, in request order. Words inside the error region
 answer with ``i_mem_err``, leave memory unchanged, and must be followed by ``o_bus_err`` with the same word
-address. The responder reports an error when more than two requests are outstanding. The PMP denies every range
+address. The reads of a load that a trap or stop removes are the exception, because their responses are dropped
+without a strobe. At the trap report or stop done the core model gives the responder every word that the removed
+loads could touch (128 bytes from the base of a unit-stride load, 128 elements of a strided or indexed one), and
+the newest reads inside these words, together with a read presented at that moment, need no strobe. A strobe for
+one of them is still matched within 24 cycles, because a committed load that survives may strobe that late, and
+the rerun of a removed load comes only after the state check. The responder
+reports an error when more than two requests are outstanding. The PMP denies every range
 that touches a deny region. The reference model is given the same regions.
 
 Every PMP check is also matched against the checks that section 8 of the interface specification defines for the
@@ -587,6 +594,87 @@ The test target runs the testbench with ``+IMAGE_OUT=`` and compares every outpu
 the kernel stores after it with the final image, bit for bit. A mismatch, a missing image or a missing symbol
 fails the test. Accumulating in reverse order changes 782 of the 1024 forward outputs, so the check does
 depend on the order.
+
+3.4 Read-ahead tests
+--------------------
+
+The tests of this section hold a load back from its write permission, so that a load-store unit that reads ahead
+sends its reads while the load may still be removed. Most of them place an unsigned divide at SEW 32 ahead of the
+load, because a divide commits only once it is done and so keeps every younger instruction uncommitted for about 150
+cycles. Expected values come from the reference model as in every other test. The request watch
+(``chv_tb_request_watch``), which is bound into the testbench top, adds the checks listed in the table below when
+their plusargs are given.
+
+================================  ================================================================================
+Plusarg                           Check
+================================  ================================================================================
+``+QUIET_LO=h``, ``+QUIET_HI=h``  No granted request touches a word of the region. Tests place there only words of
+                                  killed accesses, of masked-off elements and of elements past a fault.
+``+CHECK_DENIED``                 No granted request enables a byte that a PMP deny region covers
+``+BUS_ERR_EXPECT=n``             Exactly n bus-error strobes in the run, one for every error word of a load that
+                                  completes and none for a load that is removed
+``+TRAP_QUIET=n``                 No request starts in the n cycles after a trap report or stop done, when only a
+                                  load that they removed could send one. Tests use it only where no older store
+                                  streams at a trap.
+``+REQUEST_TRACE``                Prints every granted request with its cycle
+================================  ================================================================================
+
+The tests are listed in the table below. Long grants are grants of 0 to 3 cycles (30 % of them 0) and latencies
+of 1 to 6 cycles, without random kills.
+
+=========================  ===============================================================  =======================
+Test                       Checks                                                           Settings
+=========================  ===============================================================  =======================
+``ahead_stop``             Stops while an LMUL-8 load streams, while a load waits behind    one-cycle memory, 2
+                           a divide that the stop halts, around the end of the divide,      quiet cycles
+                           where the load becomes the restart candidate, and around the
+                           end of a gather that holds a byte load from vstart 5 on its
+                           write limit
+``ahead_stop_half``        The same with the width toggling                                 one-cycle memory,
+                                                                                            width toggling, 2 quiet
+                                                                                            cycles
+``ahead_stop_slow``        The same with late grants, so that a stop can remove a load      long grants, 2 quiet
+                           whose read waits for its grant                                   cycles
+``ahead_trap``             Older faults while a younger load waits: first element,          slow responses, deny
+                           misaligned base, strided store at element 4, indexed load at     0xA040-0xA07F and
+                           element 3, illegal instruction. A load that fails its range      0xA143, quiet
+                           check and faults at element 8, and a byte load that faults at    0xA144-0xA147, 2
+                           element 11 while the two elements behind it pass their checks    quiet cycles
+``ahead_bus_err``          Error responses on loads that wait behind a divide: whole        one-cycle memory, error
+                           words, bytes from an odd base, masked-off elements over the      0xA100-0xA10F, 7
+                           error words                                                      strobes
+``ahead_bus_err_removed``  A load over the error words removed by an older misaligned       one-cycle memory, error
+                           load and by a stop, each run once more afterwards                0xA100-0xA10F, 8
+                                                                                            strobes, 2 quiet cycles
+``ahead_order``            Vector stores before and after a load of the same words, with    default, quiet
+                           the older store ahead of and behind the divide, stores of parts  0xA0C0-0xA0C3
+                           of words, and a mask that a masked load reads, written behind
+                           the divide
+``ahead_kill``             Kills of loads and stores behind a load that waits and behind a  one-cycle memory,
+                           load that streams, and of the load behind the divide itself      resolve delay up to 8,
+                                                                                            quiet 0xA200-0xA2FF
+``ahead_bound``            Streaming byte, halfword and whole-register loads from bases 1   one-cycle memory,
+                           to 3 bytes off, from vstart 5, masked and with a tail, each      width toggling
+                           behind older work that holds its write limit, under the
+                           progress check of the work bound
+``ahead_halt``             Byte loads from vstart 5 behind gathers that hold their write    one-cycle memory, stops
+                           limit, with stops after 35 % of the accepted instructions, so    after 35 % (delay up
+                           that some halt a load with words read ahead and none written     to 24), 2 quiet cycles
+=========================  ===============================================================  =======================
+
+The results on the design without read-ahead, where a load sends no request before its write permission, and on
+the load-store branch that reads ahead, merged with these tests, are listed in the table below. Both were run with
+``make test-top`` on seeds 1 and 2, and the tests that depend most on timing (``ahead_trap``,
+``ahead_bus_err_removed`` and ``ahead_stop_slow``) also on seeds 3 to 12 on the branch that reads ahead.
+
+========================  ===========================================================================================
+Design                    Result
+========================  ===========================================================================================
+Without read-ahead        Every read-ahead test passes, also on the Verilator build (``make test-top-vl``)
+With read-ahead           Every read-ahead test passes. Before the fix of the removal cycle, ``ahead_trap`` and
+                          ``ahead_bus_err_removed`` failed on the quiet check, because a removed load started a read in
+                          the cycle after the trap report.
+========================  ===========================================================================================
 
 4. Figures
 ==========

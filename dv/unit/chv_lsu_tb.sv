@@ -21,6 +21,7 @@ module chv_lsu_tb;
   logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit;
   logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0]              wr_limit;
   logic [WIN_DEPTH-1:0]                              may_write;
+  logic [WIN_DEPTH-1:0]                              may_read;
   logic [WIN_DEPTH-1:0]                              flush_mask;
   logic                                              halt;
   logic [WIN_IDX_W-1:0]                              halt_entry;
@@ -62,6 +63,7 @@ module chv_lsu_tb;
     .i_rd_limit     (rd_limit),
     .i_wr_limit     (wr_limit),
     .i_may_write    (may_write),
+    .i_may_read     (may_read),
     .i_flush_mask   (flush_mask),
     .i_halt         (halt),
     .i_halt_entry   (halt_entry),
@@ -116,6 +118,8 @@ module chv_lsu_tb;
   int unsigned count_ff_full;
   int unsigned count_stride_zero;
   int unsigned count_stride_negative;
+  int unsigned count_read_ahead;
+  int unsigned count_dropped;
 
   // ===========================================================================
   // Memory, PMP and register file models
@@ -139,6 +143,18 @@ module chv_lsu_tb;
   int unsigned cycle;
   logic [31:0] bus_err_seen[$];
   logic [31:0] bus_err_expected[$];
+
+  // Every error response of an access that is not removed gets one strobe, in
+  // order. The entry of each request is taken from the unit's request queue,
+  // and a flush marks the responses of removed entries as discarded.
+  typedef struct {
+    logic [31:0]          addr;
+    logic [WIN_IDX_W-1:0] entry;
+    logic                 discarded;
+  } err_record_t;
+
+  err_record_t err_records[$];
+  logic        exact_bus_err;
 
   function automatic logic pmp_check(logic [31:0] addr, logic [31:0] len);
     logic [32:0] last;
@@ -186,6 +202,10 @@ module chv_lsu_tb;
                       mem[{mem_addr[15:2], 2'd1}], mem[{mem_addr[15:2], 2'd0}]};
         item.due   = start + $urandom_range(lat_max);
         pending.push_back(item);
+        if (err_word[mem_addr[15:2]]) begin
+          err_records.push_back('{addr: {mem_addr[31:2], 2'b00},
+                                  entry: u_dut.u_data.u_write.req_head.entry, discarded: 1'b0});
+        end
         if (mem_we && !err_word[mem_addr[15:2]]) begin
           for (int lane = 0; lane < 4; lane++) begin
             if (mem_be[lane]) begin
@@ -207,6 +227,24 @@ module chv_lsu_tb;
       if (bus_err) begin
         count_bus_err++;
         bus_err_seen.push_back(bus_err_addr);
+        while (err_records.size() != 0 && err_records[0].discarded) begin
+          void'(err_records.pop_front());
+        end
+        if (err_records.size() == 0) begin
+          $error("bus error at %h without an error response", bus_err_addr);
+          errors++;
+        end else begin
+          if (err_records[0].addr != bus_err_addr) begin
+            $error("bus error at %h, expected %h", bus_err_addr, err_records[0].addr);
+            errors++;
+          end
+          void'(err_records.pop_front());
+        end
+      end
+      foreach (err_records[index]) begin
+        if (flush_mask[err_records[index].entry]) begin
+          err_records[index].discarded = 1'b1;
+        end
       end
     end
   end
@@ -369,6 +407,10 @@ module chv_lsu_tb;
           end
         end
       end
+      // An older writer that holds the write limit of the probed entry
+      if (limit_hold && entry == probe_entry) begin
+        limit_wr = min_of(limit_hold_eg, limit_wr);
+      end
       // Limits only grow for a live entry, as in the sequencer, so a stall holds them
       if (!live[entry]) begin
         rd_limit[entry] <= '0;
@@ -395,6 +437,7 @@ module chv_lsu_tb;
       end
       may_write[entry] <= rst_n && live[entry] && older_ok && (cycle >= resolve_at[entry])
                           && !flush_mask[entry];
+      may_read[entry]  <= rst_n && live[entry] && (cycle >= resolve_at[entry]) && !flush_mask[entry];
     end
   end
 
@@ -826,6 +869,48 @@ module chv_lsu_tb;
     end
   end
 
+  // Reads granted before the permission of their load, and responses of
+  // removed loads dropped by the unit (coverage only, taken from inside)
+  logic [WIN_IDX_W-1:0] probe_entry;
+  int unsigned          ahead_reads;
+  int unsigned          permit_cycle;
+  int unsigned          first_write;
+  logic                 permit_seen;
+  logic                 write_seen;
+  logic                 halt_on_ahead;
+  logic                 limit_hold;
+  int unsigned          limit_hold_eg;
+
+  always @(posedge clk) begin
+    if (rst_n && mem_req && mem_gnt && !mem_we
+        && !may_write[u_dut.u_data.u_write.req_head.entry]) begin
+      count_read_ahead++;
+    end
+    if (rst_n && u_dut.u_data.u_write.resp_drop) begin
+      count_dropped++;
+    end
+    if (mem_req && mem_gnt && !mem_we && !may_write[probe_entry]
+        && (u_dut.u_data.u_write.req_head.entry == probe_entry)) begin
+      ahead_reads++;
+    end
+    if (may_write[probe_entry] && !permit_seen) begin
+      permit_cycle = cycle;
+      permit_seen  = 1'b1;
+    end
+    if (wr_gnt && (wr_req.entry == probe_entry) && !write_seen) begin
+      first_write = cycle;
+      write_seen  = 1'b1;
+    end
+
+    // One halt of the oldest entry once the probed load has read ahead
+    if (halt_on_ahead && halt) begin
+      halt_pct      = 0;
+      halt_on_ahead = 1'b0;
+    end else if (halt_on_ahead && ahead_reads >= 2) begin
+      halt_pct = 1000;
+    end
+  end
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -962,6 +1047,12 @@ module chv_lsu_tb;
     range_seen     = 1'b0;
     halt_pct       = 0;
     commit_on_done = 1'b0;
+    exact_bus_err  = 1'b1;
+    err_records.delete();
+    probe_entry    = WIN_IDX_W'(1);
+    ahead_reads    = 0;
+    permit_seen    = 1'b0;
+    write_seen     = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
   endtask
@@ -1016,16 +1107,28 @@ module chv_lsu_tb;
         break;
       end
     end
-    if (bus_err_seen.size() != bus_err_expected.size()) begin
-      $error("%s: %0d bus errors, expected %0d", name, bus_err_seen.size(),
-             bus_err_expected.size());
-      errors++;
-    end else begin
-      foreach (bus_err_seen[index]) begin
-        if (bus_err_seen[index] != bus_err_expected[index]) begin
-          $error("%s: bus error at %h, expected %h", name, bus_err_seen[index],
-                 bus_err_expected[index]);
-          errors++;
+    foreach (err_records[index]) begin
+      if (!err_records[index].discarded) begin
+        $error("%s: error response at %h without a strobe", name, err_records[index].addr);
+        errors++;
+      end
+    end
+    err_records.delete();
+
+    // A halted load drops the words whose write was not out and reads them
+    // again when it restarts, so runs with halts are checked per response only
+    if (exact_bus_err) begin
+      if (bus_err_seen.size() != bus_err_expected.size()) begin
+        $error("%s: %0d bus errors, expected %0d", name, bus_err_seen.size(),
+               bus_err_expected.size());
+        errors++;
+      end else begin
+        foreach (bus_err_seen[index]) begin
+          if (bus_err_seen[index] != bus_err_expected[index]) begin
+            $error("%s: bus error at %h, expected %h", name, bus_err_seen[index],
+                   bus_err_expected[index]);
+            errors++;
+          end
         end
       end
     end
@@ -1183,6 +1286,127 @@ module chv_lsu_tb;
     compare_state("strided range check");
   endtask
 
+  // A load behind a store that it may not pass: the load reads ahead while the
+  // store finishes, and writes its first EG in the cycle after its permission
+  task automatic read_ahead_start();
+    reset_state();
+    fast_ports();
+    commit_on_done = 1'b1;
+    prog[0]  = '{op: LSU_STRIDED, store: 1'b1, eew: 2'd2, index_eew: 2'd0, regs: 4'd4,
+                 index_regs: 4'd1, vd: 5'd4, vs2: 5'd0, vm: 1'b1, base: 32'h9000,
+                 stride: 32'd8, vl: 8'd16, vstart: '0};
+    prog[1]  = '{op: LSU_UNIT, store: 1'b0, eew: 2'd2, index_eew: 2'd0, regs: 4'd4,
+                 index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b1, base: 32'hA000,
+                 stride: 32'd0, vl: 8'd16, vstart: '0};
+    prog_len = 2;
+    run_program(600);
+    checks++;
+    $display("FIGURE read ahead: %0d words read before the permission, first write %0d cycles after it",
+             ahead_reads, first_write - permit_cycle);
+    if (!permit_seen || !write_seen || ahead_reads != MEM_RESP_DEPTH
+        || first_write - permit_cycle != 1) begin
+      $error("read ahead: %0d words before the permission, first write %0d cycles after it, expected %0d and 1",
+             ahead_reads, first_write - permit_cycle, MEM_RESP_DEPTH);
+      errors++;
+    end
+    compare_state("read ahead");
+  endtask
+
+  // Halt input to the halted event of a load that has nothing in flight
+  localparam int unsigned HALT_ANSWER_CYCLES = 8;
+
+  // A load whose third EG waits on a write limit held by an older writer is
+  // halted. It must answer at once, restart at the first element of that EG,
+  // and complete after the restart.
+  task automatic halt_on_limit(logic [1:0] eew, logic [31:0] base);
+    int unsigned   halt_cycle;
+    int unsigned   answer_cycle;
+    int unsigned   expected;
+    logic [6:0]    answer_vstart;
+    logic          answer_wrote;
+    reset_state();
+    fast_ports();
+    commit_on_done = 1'b1;
+    probe_entry    = '0;
+    prog[0]  = '{op: LSU_UNIT, store: 1'b0, eew: eew, index_eew: 2'd0, regs: 4'd4,
+                 index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b1, base: base,
+                 stride: 32'd0, vl: 8'((4 * VLENB) >> eew), vstart: '0};
+    prog_len      = 1;
+    limit_hold_eg = 8 * 4 + 2;
+    limit_hold    = 1'b1;
+    prog_next     = 0;
+    fork
+      run_program(600);
+      begin
+        wait (write_seen);
+        repeat (12) @(posedge clk);
+        halt_pct = 1000;
+        wait (halt);
+        halt_cycle = cycle;
+        halt_pct   = 0;
+        wait (evt.halted);
+        answer_cycle = cycle;
+        answer_vstart = evt.halted_vstart;
+        answer_wrote  = evt.halted_wrote;
+        limit_hold    = 1'b0;
+      end
+    join
+    expected = (2 * 4) >> eew;
+    checks++;
+    $display("FIGURE halt on a held write limit, eew %0d: answered %0d cycles after the halt, restart %0d",
+             8 << eew, answer_cycle - halt_cycle, answer_vstart);
+    if (answer_cycle - halt_cycle > HALT_ANSWER_CYCLES || answer_vstart != expected
+        || !answer_wrote) begin
+      $error("halt on limit: answer after %0d cycles at %0d (wrote %0b), expected at most %0d and %0d",
+             answer_cycle - halt_cycle, answer_vstart, answer_wrote, HALT_ANSWER_CYCLES, expected);
+      errors++;
+    end
+    compare_state($sformatf("halt on limit %0d", 8 << eew));
+  endtask
+
+  // Loads that read ahead behind a slow strided load are removed by a halt
+  // of that load, with reads on error words outstanding or buffered. Nothing
+  // of the removed loads may be written or strobed, and when they run again
+  // they must see only their own responses.
+  task automatic ahead_flush(int unsigned latency);
+    int unsigned dropped_before;
+    reset_state();
+    fast_ports();
+    lat_max        = latency;
+    vrf_gnt_pct    = 15;
+    commit_on_done = 1'b1;
+    dropped_before = count_dropped;
+    prog[0]  = '{op: LSU_STRIDED, store: 1'b0, eew: 2'd2, index_eew: 2'd0, regs: 4'd4,
+                 index_regs: 4'd1, vd: 5'd4, vs2: 5'd0, vm: 1'b1, base: 32'h9000,
+                 stride: 32'd12, vl: 8'd16, vstart: '0};
+    for (int index = 1; index < WIN_DEPTH; index++) begin
+      prog[index] = '{op: LSU_UNIT, store: 1'b0, eew: 2'd2, index_eew: 2'd0, regs: 4'd4,
+                      index_regs: 4'd1, vd: 5'(4 * index + 4), vs2: 5'd0, vm: 1'b1,
+                      base: 32'hA000 + 32'(index) * 32'h100, stride: 32'd0, vl: 8'd16,
+                      vstart: '0};
+    end
+    prog_len = WIN_DEPTH;
+    for (int word = 0; word < MEM_BYTES / 4; word++) begin
+      err_word[word] = (word >= 32'hA100 / 4) && (word < 32'hA108 / 4);
+    end
+    halt_on_ahead = 1'b1;
+    exact_bus_err = 1'b0;
+    run_program(3000);
+    halt_on_ahead = 1'b0;
+    halt_pct      = 0;
+    checks++;
+    $display("FIGURE ahead flush, latency up to %0d: %0d responses of removed loads dropped",
+             latency, count_dropped - dropped_before);
+    if (count_dropped == dropped_before) begin
+      $error("ahead flush: no response of a removed load was dropped");
+      errors++;
+    end
+    compare_state($sformatf("ahead flush %0d", latency));
+    for (int word = 0; word < MEM_BYTES / 4; word++) begin
+      err_word[word] = 1'b0;
+    end
+  endtask
+
   // Picks a PMP hole at an element of a random instruction
   task automatic place_pmp_hole();
     instr_t      instr;
@@ -1204,6 +1428,7 @@ module chv_lsu_tb;
     resolve_max    = $urandom_range(12);
     disp_wait      = $urandom_range(50);
     halt_pct       = halt_rate;
+    exact_bus_err  = (halt_rate == 0);
     commit_on_done = (halt_rate != 0);
     prog_len       = 4 + $urandom_range(PROG_MAX - 4);
     for (int index = 0; index < prog_len; index++) begin
@@ -1236,6 +1461,8 @@ module chv_lsu_tb;
     count_ff_full         = 0;
     count_stride_zero     = 0;
     count_stride_negative = 0;
+    count_read_ahead      = 0;
+    count_dropped         = 0;
     foreach (count_trap[cause]) begin
       count_trap[cause] = 0;
     end
@@ -1248,6 +1475,9 @@ module chv_lsu_tb;
     halt       = 1'b0;
     halt_entry = '0;
     halt_before = 1'b0;
+    halt_on_ahead = 1'b0;
+    limit_hold    = 1'b0;
+    limit_hold_eg = 0;
     rst_n      = 1'b0;
     gnt_pct    = 100;
     lat_max    = 0;
@@ -1278,6 +1508,13 @@ module chv_lsu_tb;
     strided_check_time(32'd12);
     strided_check_time(-32'd40);
 
+    // Read-ahead start and the removal of loads that read ahead
+    read_ahead_start();
+    ahead_flush(0);
+    ahead_flush(6);
+    halt_on_limit(2'd2, 32'h9000);
+    halt_on_limit(2'd0, 32'h9001);
+
     // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
     for (int index = 0; index < 40; index++) begin
       random_test(index, 0, 0, 0, 0);
@@ -1302,6 +1539,8 @@ module chv_lsu_tb;
     $display("halts: %0d (%0d after a write), %0d finished first", count_halted,
              count_halted_wrote, count_halt_done);
     $display("bus errors %0d, element checks %0d", count_bus_err, count_element_checks);
+    $display("reads ahead of the permission %0d, responses of removed loads dropped %0d",
+             count_read_ahead, count_dropped);
     if (errors == 0) begin
       $display("chv_lsu_tb: %0d checks passed", checks);
     end else begin
