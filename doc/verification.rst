@@ -172,12 +172,12 @@ The results on the current design are listed in the table below. Both seeds give
 ==========================  ======  ===============  =============  =============
 Test                        Stops   Above 24 cycles  Worst latency  Outcome
 ==========================  ======  ===============  =============  =============
-``stop_mask_war``           960     27               29             Known failure
-``stop_mask_war_half``      960     15               29             Known failure
-``stop_mask_war_switch``    960     19               29             Known failure
-``stop_load_raw``           1024    3                26             Known failure
-``stop_load_raw_half``      1024    3                26             Known failure
-``stop_load_raw_switch``    1024    3                26             Known failure
+``stop_mask_war``           960     25               30             Known failure
+``stop_mask_war_half``      960     17               29             Known failure
+``stop_mask_war_switch``    960     18               30             Known failure
+``stop_load_raw``           1024    2                26             Known failure
+``stop_load_raw_half``      1024    2                26             Known failure
+``stop_load_raw_switch``    1024    2                26             Known failure
 ``stop_mul_wait``           960     0                17             Pass
 ``stop_mul_wait_half``      960     0                21             Pass
 ``stop_mul_wait_switch``    960     0                19             Pass
@@ -189,11 +189,11 @@ Test                        Stops   Above 24 cycles  Worst latency  Outcome
 ``stop_load_mul_switch``    576     0                19             Pass
 ==========================  ======  ===============  =============  =============
 
-The stops above 24 cycles rise in the cycle in which the older load is acknowledged, or up to four cycles later. In
+The stops above 24 cycles rise in the cycle in which the older load is acknowledged, or up to five cycles later. In
 ``stop_mask_war`` the candidate has results for v0 that it may write only after the masked load has read its mask
 to the end. In ``stop_load_raw`` the e8 ``vrgather.vv`` has started elements whose first index needs the last
 element of the load. In both cases the halt of the candidate follows the load instead of running beside it. Such
-a stop takes 25 or 26 cycles with most candidates and up to 29 cycles with ``vfadd.vv`` at e16, whose longest
+a stop takes 25 or 26 cycles with most candidates and up to 30 cycles with ``vfadd.vv`` at e16, whose longest
 stops come with LMUL 4. Every state check and resume of these runs matches the reference model. No load as
 candidate exceeds 21 cycles.
 
