@@ -19,14 +19,12 @@ module chv_div
 
   // Control
   input logic i_abort,
-  input logic i_stop,
   input logic i_ack,
 
   // Result
   output logic            o_busy,
   output logic            o_done,
-  output logic [EG_W-1:0] o_result,
-  output logic [     3:0] o_finished
+  output logic [EG_W-1:0] o_result
 );
 
   typedef enum logic [2:0] {
@@ -53,7 +51,6 @@ module chv_div
   logic                  neg_rem_r;
   logic                  zero_r;
   logic       [EG_W-1:0] result_r;
-  logic       [     3:0] finished_r;
 
   // ===========================================================================
   // Element operands
@@ -187,7 +184,6 @@ module chv_div
       neg_rem_r      <= 1'b0;
       zero_r         <= 1'b0;
       result_r       <= '0;
-      finished_r     <= '0;
     end else if (i_abort) begin
       state_r <= DIV_IDLE;
     end else begin
@@ -203,13 +199,10 @@ module chv_div
             divisor_word_r <= i_divisor;
             elem_r         <= '0;
             result_r       <= '0;
-            finished_r     <= '0;
           end
         end
         DIV_PREP: begin
-          if (i_stop) begin
-            state_r <= DIV_DONE;
-          end else if (!active_r[elem_r]) begin
+          if (!active_r[elem_r]) begin
             elem_r  <= elem_r + 2'd1;
             state_r <= (elem_r == last_elem) ? DIV_DONE : DIV_PREP;
           end else begin
@@ -225,22 +218,17 @@ module chv_div
           end
         end
         DIV_LOOP: begin
-          if (i_stop) begin
-            state_r <= DIV_DONE;
-          end else begin
-            quot_r  <= {quot_r[EG_W-2:0], fits};
-            part_r  <= fits ? trial[EG_W-1:0] : shifted[EG_W-1:0];
-            count_r <= count_r - 6'd1;
-            if (count_r == 6'd1) begin
-              state_r <= DIV_FIX;
-            end
+          quot_r  <= {quot_r[EG_W-2:0], fits};
+          part_r  <= fits ? trial[EG_W-1:0] : shifted[EG_W-1:0];
+          count_r <= count_r - 6'd1;
+          if (count_r == 6'd1) begin
+            state_r <= DIV_FIX;
           end
         end
         DIV_FIX: begin
-          result_r           <= (result_r & ~place_mask) | placed;
-          finished_r[elem_r] <= 1'b1;
-          elem_r             <= elem_r + 2'd1;
-          state_r            <= (elem_r == last_elem) ? DIV_DONE : DIV_PREP;
+          result_r <= (result_r & ~place_mask) | placed;
+          elem_r   <= elem_r + 2'd1;
+          state_r  <= (elem_r == last_elem) ? DIV_DONE : DIV_PREP;
         end
         DIV_DONE: begin
           if (i_ack) begin
@@ -255,10 +243,9 @@ module chv_div
     end
   end
 
-  assign o_busy     = state_r != DIV_IDLE;
-  assign o_done     = state_r == DIV_DONE;
-  assign o_result   = result_r;
-  assign o_finished = finished_r;
+  assign o_busy   = state_r != DIV_IDLE;
+  assign o_done   = state_r == DIV_DONE;
+  assign o_result = result_r;
 
   // ===========================================================================
   // Assertions

@@ -454,7 +454,6 @@ module chv_mul
   /* verilator lint_on UNUSEDSIGNAL */
   logic                 div_done;
   logic      [EG_W-1:0] div_result;
-  logic      [     3:0] div_finished;
   logic                 div_abort;
   logic                 div_push;
   mul_out_t             r_div;
@@ -475,12 +474,10 @@ module chv_mul
     .i_dividend(i_rd_data[1]),
     .i_divisor (word_b),
     .i_abort   (div_abort),
-    .i_stop    (1'b0),
     .i_ack     (div_push),
     .o_busy    (div_busy),
     .o_done    (div_done),
-    .o_result  (div_result),
-    .o_finished(div_finished)
+    .o_result  (div_result)
   );
 
   always_ff @(posedge i_clk) begin
@@ -491,7 +488,7 @@ module chv_mul
     end
   end
 
-  // The divider runs every element of a group, so a finished group is whole
+  // A group leaves the divider whole, because a halt aborts it
   always_comb begin
     r_div        = '0;
     r_div.valid  = 1'b1;
@@ -500,7 +497,7 @@ module chv_mul
     r_div.entry  = dstep_r.entry;
     r_div.addr   = dstep_r.addr;
     r_div.data   = div_result;
-    r_div.bit_en = EG_W'(expand(div_finished & dstep_r.active, dstep_r.sew_lg));
+    r_div.bit_en = EG_W'(expand(dstep_r.active, dstep_r.sew_lg));
   end
 
   // Divider results wait for the multiplier pipeline to drain, to keep the
