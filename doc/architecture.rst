@@ -117,8 +117,8 @@ Not a vector instruction, unresolved, or not     Discarded by the sequencer, res
 dispatched
 In a unit                                        The unit starts no further element and drops every element
                                                  whose register write is not yet requested, whether it waits for
-                                                 a read grant, the pipeline or a write limit. A write already
-                                                 requested completes. The unit reports whether it wrote
+                                                 a read limit or grant, the pipeline or a write limit. A write
+                                                 already requested completes. The unit reports whether it wrote
                                                  and the first element not written, and every element below it
                                                  is written
 Reduction or mask scan in a unit                 The unit drops its work and reports nothing written, restart

@@ -184,7 +184,9 @@ programs in ``dv/tests/cases`` unless stated otherwise.
        The answer no longer waits on an older instruction (architecture specification, section 2.5).
      - Assertions ``chv_unit_halt_prompt`` and ``chv_fpu_halt_prompt`` (answer within six cycles of the halt, not
        counting cycles in which a write of O is out) in ``test-unit-alu``, ``-perm``, ``-mul`` and ``-fpu``, the
-       restart checks of those testbenches, and ``random-latency-63`` in ``make test-random``
+       restart checks of those testbenches, ``random-latency-63`` in ``make test-random``, and ``stop_mask_war``
+       and ``stop_load_raw`` (a gather whose first index needs the last EG of a committed load) with their
+       half-width and switch variants
    * - DR-21
      - Review of the read-ahead proposal. A ``vdivu.vv`` is followed by a ``vsse32.v`` that faults at element 4 and a
        ``vle32.v`` that was resolved during the divide. The load presents its first read, the grant is two cycles
