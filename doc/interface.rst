@@ -234,18 +234,24 @@ Trapped before the stop                                Restart from the element 
 Killed during the stop                                 Removed as by any kill, ``o_stop_restart`` low
 =====================================================  ============================================================
 
-Elements already in a pipeline or with a memory request outstanding complete and are written, and the vxsat and
-fflags of exactly the written elements are accrued. A reduction, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` or
-``vmsof`` that restarts from element zero may leave part of its destination written, because it writes as it goes.
-The reissued instruction writes the destination completely, and its sources cannot overlap its destination, so the
-result is unchanged. An element of an iterative divide is abandoned. When the restart
-candidate has been halted or removed and every acknowledged instruction has finished, vl, vtype, vxrm and frm return
-to their values before the candidate, the vstart CSR takes the restart element, and ``o_stop_done`` pulses for one
-cycle with ``o_stop_restart`` high, the candidate's tag on ``o_stop_tag`` and the restart element on
+At the halt the candidate starts no further element. An element whose register write is already requested
+completes and is written. Every other element of an arithmetic instruction or a load is dropped, whether it waits
+for an operand, the pipeline, a memory response or a write limit, and a load takes the responses of its dropped
+words without writing them. An error response to a dropped word is still reported on the bus-error strobe. A store
+completes the words it has requested. The restart element is the first element not written (for a store, not
+sent), every element below it is written, and the vxsat and fflags of exactly the written elements are accrued.
+A reduction, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` or ``vmsof`` that restarts from element zero may leave
+part of its destination written, because it writes as it goes. The reissued instruction writes the destination
+completely, and its sources cannot overlap its destination, so the result is unchanged. A divide group in progress
+is abandoned whole.
+
+When the restart candidate has been halted or removed and every acknowledged instruction has finished, vl, vtype, vxrm
+and frm return to their values before the candidate, the vstart CSR takes the restart element, and ``o_stop_done``
+pulses for one cycle with ``o_stop_restart`` high, the candidate's tag on ``o_stop_tag`` and the restart element on
 ``o_stop_vstart``. The core must reissue that instruction after the interrupt. With ``o_stop_restart`` low the core
 resumes after the last acknowledged instruction. After ``o_stop_done`` nothing is in flight, and the block accepts
-instructions again once ``i_stop_req`` has been low for a cycle. A resolve naming an instruction that the stop
-removed is ignored, also in the cycle of ``o_stop_done``.
+instructions again once ``i_stop_req`` has been low for a cycle. A resolve naming an instruction that the stop removed
+is ignored, also in the cycle of ``o_stop_done``.
 
 Resolves and kills keep working during a stop, each taking effect in the cycle after the core sends it. A kill sent
 in the cycle in which ``i_stop_req`` rises, or later, is therefore seen no earlier than the registered request. While
