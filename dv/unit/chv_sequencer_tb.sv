@@ -49,6 +49,7 @@ module chv_sequencer_tb;
   logic [W-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit;
   logic [W-1:0][EG_LIMIT_W-1:0]              wr_limit;
   logic [W-1:0]                              may_write;
+  logic [W-1:0]                              may_read;
   logic [W-1:0]                              flush_mask;
   logic                                      halt_req;
   logic [WIN_IDX_W-1:0]                      halt_req_entry;
@@ -104,6 +105,7 @@ module chv_sequencer_tb;
     .o_rd_limit       (rd_limit),
     .o_wr_limit       (wr_limit),
     .o_may_write      (may_write),
+    .o_may_read       (may_read),
     .o_flush_mask     (flush_mask)
   );
 
@@ -261,10 +263,11 @@ module chv_sequencer_tb;
     for (int k = 0; k < RD_SLOTS; k++) begin
       if (m_uop[e].src[k].valid) left = max_int(left, int'(m_uop[e].src[k].hi) + 1 - m_rd_ptr[e][k]);
     end
-    // A unit-stride load that is trap-free and streaming: latency paid
+    // A unit-stride load that is trap-free and streaming: latency and the
+    // extra word of a misaligned base paid, one cycle to report done
     if (m_uop[e].unit == UNIT_LSU && m_uop[e].op == OP_W'(LSU_UNIT) && !m_uop[e].mem_store
         && m_trap_free[e] && started(e))
-      return min_int(BMAX, left + 2);
+      return min_int(BMAX, left + 1);
     return min_int(BMAX, left * beats(m_uop[e]) + fixed_cost(m_uop[e]));
   endfunction
 
@@ -591,6 +594,7 @@ module chv_sequencer_tb;
       expect_eq($sformatf("flush_mask[%0d]", e), flush_mask[e],
                 s_flush && m_live[e] && age_of(e) >= fdepth);
       expect_eq($sformatf("may_write[%0d]", e), may_write[e], exp_may_write(e));
+      expect_eq($sformatf("may_read[%0d]", e), may_read[e], m_live[e] && m_resolved[e]);
       expect_eq($sformatf("commit_ok[%0d]", e), commit_ok[e], exp_commit_ok(e));
       expect_eq($sformatf("bound[%0d]", e), dut.u_work.bound_r[e], m_bound[e]);
       expect_eq($sformatf("trapped[%0d]", e), trapped[e], m_live[e] && m_trapped[e]);
