@@ -1009,9 +1009,11 @@ class chv_rand_prog;
         kind = $urandom_range(3);
         if (kind == 3) kind = (word[14:12] == 3'b000) ? FAULT_DENY_ALL : FAULT_MISALIGN;
         else if (kind == 2 && word[14:12] == 3'b000) kind = FAULT_DENY_INSIDE;
-      end else if (pick < fault_percent + trim_percent && fault_first) begin
+      end else if (fault_first && trim_percent > 0 && $urandom_range(99) < trim_percent) begin
+        // Trims are a share of the fault-only-first loads alone, drawn apart
+        // from the pick, so that a trim share of 100 leaves room for errors
         kind = FAULT_TRIM;
-      end else if (pick >= fault_percent + trim_percent && pick < fault_percent + trim_percent + bus_err_percent) begin
+      end else if (pick < fault_percent + bus_err_percent) begin
         kind = FAULT_BUS_ERROR;
       end else begin
         kind = 8;

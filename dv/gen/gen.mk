@@ -93,6 +93,7 @@ GEN_TARGET_STOPS     := 1000
 GEN_TARGET_LATENCY   := 24
 GEN_TARGET_RESETS    := 200
 GEN_TARGET_COMPARED  := 50000
+GEN_TARGET_ERRORS    := 100
 
 # =============================================================================
 # Random programs through the testbench
@@ -171,6 +172,12 @@ define gen_figures
   echo "FIGURE compared: $$compared program instructions compared with the reference model"; \
   ok=1; [ $$compared -ge $(GEN_TARGET_COMPARED) ] || ok=0; \
   $(call verdict,random-compared) \
+  errors=$$(cat $$logs 2> /dev/null | sed -n 's/^cover: grants .* error responses \([0-9]*\).*/\1/p' | \
+    awk '{ n += $$1 } END { print n + 0 }'); \
+  echo "FIGURE errors: $$errors error responses"; \
+  ok=1; [ $$errors -ge $(GEN_TARGET_ERRORS) ] || ok=0; \
+  [ $$ok = 1 ] || echo "random-errors: below $(GEN_TARGET_ERRORS) error responses"; \
+  $(call verdict,random-errors) \
   switches=$$(cat $$logs 2> /dev/null | sed -n 's/^FIGURE width: \([0-9]*\) switches.*/\1/p' | \
     awk '{ n += $$1 } END { print n + 0 }'); \
   wworst=$$(cat $$logs 2> /dev/null | sed -n 's/^FIGURE width: .* worst \([0-9]*\) cycles.*/\1/p' | sort -n | tail -n 1); \
