@@ -43,6 +43,10 @@ GEN_FAULT_STOP_SEEDS ?= 3003 3006 3013 3015 3016 3019 3022
 GEN_FP_FAULT_SEEDS   ?= 5014 5022
 GEN_FOUND_LATENCY    ?= 51 63 81 82
 
+# FP16-rich programs of the fault-reference mix, where masked sum reductions
+# often find no active element and a NaN vs1[0]
+GEN_FP_NOFAULT_SEEDS ?= $(call gen_seeds,6001,2)
+
 GEN_SEEDS         := $(sort $(GEN_SEEDS))
 GEN_ILLEGAL_SEEDS := $(sort $(GEN_ILLEGAL_SEEDS))
 GEN_TRAP_SEEDS    := $(sort $(GEN_TRAP_SEEDS))
@@ -82,6 +86,7 @@ GEN_RESET_ARGS  := +RESETS=6 +STOP_PCT=4
 GEN_FAULT_STOP_SHARE := +GEN_FAULTS=30
 GEN_FAULT_STOP_ARGS  := $(GEN_FAULT_STOP_SHARE) +STOP_PCT=4
 GEN_FP_FAULT_ARGS    := +GEN_FAULTS=20 +GEN_FP=50
+GEN_FP_NOFAULT_ARGS  := $(GEN_FAULT_ARGS) +FAULTS_OFF +GEN_FP=50
 
 # =============================================================================
 # Targets of the totals
@@ -138,6 +143,8 @@ $(foreach s,$(GEN_FAULT_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-nofault-st
 $(foreach s,$(GEN_FAULT_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-fault-stop-$(s),\
   +GEN_SEED=$(s) $(GEN_FAULT_STOP_ARGS),random-nofault-stop-$(s))))
 $(foreach s,$(GEN_FP_FAULT_SEEDS),$(eval $(call GEN_RUN_RULE,random-fp-fault-$(s),+GEN_SEED=$(s) $(GEN_FP_FAULT_ARGS))))
+$(foreach s,$(sort $(GEN_FP_NOFAULT_SEEDS)),$(eval $(call GEN_RUN_RULE,random-fp-nofault-$(s),\
+  +GEN_SEED=$(s) $(GEN_FP_NOFAULT_ARGS))))
 $(foreach s,$(filter-out $(GEN_LATENCY_SEEDS),$(GEN_FOUND_LATENCY)),$(eval $(call GEN_RUN_RULE,random-latency-$(s),+GEN_SEED=$(s) $(GEN_LATENCY_ARGS))))
 
 # Totals over every log of the run, each a figure with its own verdict line
