@@ -373,6 +373,8 @@ Run                      Seeds                            Program and settings
                          (``GEN_RESET_SEEDS``)            (``RESETS=6``, ``STOP_PCT=4``), whose final memory
                                                           must equal that of ``random-nofault-N``
 ``random-reset-trim-N``  ``GEN_RESET_SEEDS``              The trim programs with six random resets and stops
+``random-fp-nofault-N``  6001 and 6002                    The ``random-nofault-N`` settings with FP16 on 50 %
+                         (``GEN_FP_NOFAULT_SEEDS``)       of the arithmetic (``GEN_FP=50``)
 =======================  ===============================  =====================================================
 
 Every run uses the default settings of section 3, so kills, resolve delays, issue bubbles, grant delays, response
@@ -431,29 +433,36 @@ Verdict               Total                                                Targe
 ``random-compared``   Acknowledges and trap reports of program             50,000
                       instructions compared with the reference model,
                       state-check instructions not counted
+``random-errors``     Error responses of the memory responder              100
 ====================  ===================================================  ===========================================
 
 A last ``FIGURE`` line gives the number of runs and the wall-clock time. The share of CI planned for the runner is
 about 8 minutes.
 
 ``make regress`` runs the same groups with ten times the seeds (``GEN_SCALE=10``) into ``build/regress``. It is not
-part of CI. Its last complete run was made on the design before the fixes DR-18 and DR-19. The figures are listed in
-the table below.
+part of CI. Its figures on the RTL with the fixes DR-18 and DR-19, before the load read-ahead, are listed in the
+table below. The trim groups of that run drew no error response because of a generator fault that has since been
+fixed, and the ``random-errors`` total was not yet counted.
 
 ====================  ========================================================================================
-Total                 ``make regress``, 2,378 runs
+Total                 ``make regress``, 2,378 runs, RTL with the fixes DR-18 and DR-19
 ====================  ========================================================================================
-Traps                 67,279: illegal 37,898, load-misaligned 5,950, load-fault 13,566, store-misaligned 2,444,
-                      store-fault 7,421
-Stops                 27,490 with one-cycle grants, worst latency 24 cycles
-Resets                2,880 in traffic: store outstanding 710, load outstanding 634, stop 683, width switch 695,
-                      fof trim 253
-Compared              1,566,928 program instructions
-Runs                  2,376 pass. ``random-latency-51`` and ``random-latency-81`` fail on the progress assertion
-                      (DR-19), and both now run in ``make test-random``. ``random-nofault-334`` of an earlier,
-                      partial run on an older design had one data byte wrong (0xFF in place of 0x0F at 0x82A3).
-                      It passes on the current design, and its cause was not found.
+Traps                 67,237: illegal 37,861, load-misaligned 5,950, load-fault 13,568, store-misaligned 2,438,
+                      store-fault 7,420
+Stops                 27,615 with one-cycle grants, worst latency 24 cycles
+Resets                2,880 in traffic: store outstanding 751, load outstanding 610, stop 666, width switch 714,
+                      fof trim 245
+Compared              1,566,312 program instructions
+Runs                  2,378, every one passing, in 4,481 s of wall-clock time on 3 jobs with other work running
 ====================  ========================================================================================
+
+An earlier, partial run on an older RTL ended ``random-nofault-334`` with two data bytes wrong (0xFF in place of 0x0F
+at 0x82A3 and of 0x7E at 0x82A4). They are element 0 of v27, written by a ``vfredusum.vs`` at e16 with vl 18, every
+element masked off and the NaN 0xFFFC in vs1[0]. The block wrote vs1[0] unchanged, whereas the reference model of
+that time wrote the canonical NaN 0x7E00, because the rule for a sum without an active element (architecture
+specification, section 5.4) was not yet stated. A ``vmsgtu.vx`` then set mask bits 0 to 3 of v27, and a
+``vs8r.v`` stored it. With the present reference model the same RTL passes that seed, so the block was right. The
+directed test ``reduce_empty_nan`` and the ``random-fp-nofault-N`` group cover such reductions.
 
 ``make random-report`` prints the verdicts and totals of the runs already in ``GEN_BUILD`` again, with
 the known-failure list as it is now, and counts a run without an outcome as failed.
