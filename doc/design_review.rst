@@ -1,7 +1,10 @@
-======================Chimayo-VPU Design Review
-======================
+=============================
+Chimayo-VPU Design Review
+=============================
+
 1. Findings
-====
+===========
+
 The architecture was reviewed before design work by working concrete cases through it: operations meeting on the
 same state, full queues, errors and resets in mid-operation, and the cycle budgets. A second review later worked
 three more cases through the revised plan, and one more case was found when the interrupt stop first ran under random
@@ -222,7 +225,8 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - The reviewer's ``ahead_trap`` and ``ahead_bus_err_removed`` with the request watch
 
 2. Review of the work bound change
-===========================
+==================================
+
 The change of DR-17 was reviewed before it was built, by working four cases through the proposal: a stop in the
 middle of a row load, a width switch in the middle of a row load, a kill while the load streams, and a fault found
 by the element checks after the range check failed. No fault could be shown with a failing case. The conditions that
