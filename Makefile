@@ -86,7 +86,7 @@ test-unit: test-unit-vrf test-unit-lsu test-unit-alu test-unit-seq test-unit-mul
 test-unit-vrf:
 	$(call check,test-unit-vrf,$(call UNIT_SIM_CMD,chv_vrf_tb,$(UNIT_RTL) dv/unit/chv_vrf_tb.sv))
 
-LSU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_lsu_pkg.sv chv_fifo.sv chv_lsu_queue.sv chv_lsu_check.sv chv_lsu_elem.sv chv_lsu_write.sv chv_lsu_addr.sv \
+LSU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_lsu_pkg.sv chv_lsu_queue.sv chv_lsu_check.sv chv_lsu_elem.sv chv_lsu_write.sv chv_lsu_addr.sv \
              chv_lsu_data.sv chv_lsu.sv)
 
 test-unit-lsu:

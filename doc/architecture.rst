@@ -23,7 +23,7 @@ Register file                   ``chv_vrf``, ``chv_vrf_bank``,       Four banks 
                                 ``chv_ram_2r1w``                     oldest-first arbitration, v0 shadow
 Integer and fixed point         ``chv_alu``, ``chv_alu_slice``       Integer, fixed-point, mask-logical and reduction
                                                                      instructions
-Load-store                      ``chv_lsu``, ``chv_fifo``            Memory instructions, PMP checks, two requests
+Load-store                      ``chv_lsu``, ``chv_lsu_queue``       Memory instructions, PMP checks, two requests
                                                                      outstanding
 Multiplier                      ``chv_mul``, ``chv_mul_slice``,      Four 8x8 slices, SEW 32 in four passes,
                                 ``chv_div``                          multiply-adds, ``vsmul``, iterative divide

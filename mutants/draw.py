@@ -23,7 +23,7 @@ UNITS = {
                "test-top-add_basic_random_state"),
     "seq":    (["rtl/chv_sequencer.sv", "rtl/chv_seq_work.sv", "rtl/chv_seq_halt.sv"], 4, 2, "test-unit-seq"),
     "vrf":    (["rtl/chv_vrf.sv", "rtl/chv_vrf_bank.sv", "rtl/chv_ram_2r1w.sv"], 2, 1, "test-unit-vrf"),
-    "lsu":    (["rtl/chv_lsu.sv", "rtl/chv_lsu_addr.sv", "rtl/chv_lsu_data.sv", "rtl/chv_fifo.sv",
+    "lsu":    (["rtl/chv_lsu.sv", "rtl/chv_lsu_addr.sv", "rtl/chv_lsu_data.sv", "rtl/chv_lsu_write.sv",
                "rtl/chv_lsu_check.sv", "rtl/chv_lsu_queue.sv"], 4, 2, "test-unit-lsu"),
     "alu":    (["rtl/chv_alu.sv", "rtl/chv_alu_pkg.sv", "rtl/chv_alu_slice.sv", "rtl/chv_alu_shift.sv",
                "rtl/chv_alu_red.sv", "rtl/chv_write_queue.sv", "rtl/chv_unit_events.sv"], 4, 2, "test-unit-alu"),

@@ -5,7 +5,6 @@ chv_alu_pkg.sv
 chv_fpu_pkg.sv
 chv_permute_pkg.sv
 chv_sync.sv
-chv_fifo.sv
 chv_ram_2r1w.sv
 chv_vrf_bank.sv
 chv_vrf.sv
