@@ -235,7 +235,10 @@ Killed during the stop                                 Removed as by any kill, `
 =====================================================  ============================================================
 
 Elements already in a pipeline or with a memory request outstanding complete and are written, and the vxsat and
-fflags of exactly the written elements are accrued. A reduction, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` or
+fflags of exactly the written elements are accrued. A load that is the restart candidate completes only the
+register writes it has already requested. It drops the words it has read but not yet written and reports as restart
+element the first element of the first register word it dropped, never below its own vstart, and the reissued load
+reads those words again. A reduction, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` or
 ``vmsof`` that restarts from element zero may leave part of its destination written, because it writes as it goes.
 The reissued instruction writes the destination completely, and its sources cannot overlap its destination, so the
 result is unchanged. An element of an iterative divide is abandoned. When the restart
@@ -243,8 +246,9 @@ candidate has been halted or removed and every acknowledged instruction has fini
 to their values before the candidate, the vstart CSR takes the restart element, and ``o_stop_done`` pulses for one
 cycle with ``o_stop_restart`` high, the candidate's tag on ``o_stop_tag`` and the restart element on
 ``o_stop_vstart``. The core must reissue that instruction after the interrupt. With ``o_stop_restart`` low the core
-resumes after the last acknowledged instruction. After ``o_stop_done`` nothing is in flight, and the block accepts
-instructions again once ``i_stop_req`` has been low for a cycle. A resolve naming an instruction that the stop
+resumes after the last acknowledged instruction. After ``o_stop_done`` nothing is in flight except reads of loads
+that the stop removed, whose responses are discarded (section 7), and the block accepts instructions again once
+``i_stop_req`` has been low for a cycle. A resolve naming an instruction that the stop
 removed is ignored, also in the cycle of ``o_stop_done``.
 
 Resolves and kills keep working during a stop, each taking effect in the cycle after the core sends it. A kill sent
@@ -297,7 +301,8 @@ Memory answers every request, read or write, with one ``i_mem_rvalid`` pulse, in
 the cycle after the grant. The block never refuses a response. ``i_mem_rdata`` carries the read data of a read.
 ``i_mem_err`` with the response marks an error response. An error cannot be a precise trap, because the instruction
 may already be acknowledged. The block pulses ``o_bus_err`` with the word address in ``o_bus_err_addr``, leaves the
-register bytes that the erroring read would have written unchanged, and completes the instruction. A store that gets
+register bytes that the erroring read would have written unchanged, and completes the instruction. A word that a
+halted load drops gets its strobe as well, and another one if the reissued load reads it and gets an error again. A store that gets
 an error response is not retried.
 
 The memory system must be reset with the block, and no response may arrive for a request granted before a reset.
