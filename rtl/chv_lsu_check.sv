@@ -72,10 +72,24 @@ module chv_lsu_check
   logic         keep;
   logic         clear_all;
 
+  // The index reader moves on to the next indexed access once the last index
+  // EG of the streaming one is read, so that its first indices are on hand
+  // when the last element of the streaming one is issued
+  logic                         read_next_r;
+  logic                         read_junk_r;
+  logic         [WIN_IDX_W-1:0] read_next_entry_r;
+  logic                         read_next_ok;
+  // The reader takes the index fields of its access only
+  /* verilator lint_off UNUSEDSIGNAL */
+  elem_access_t                 reader;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
-    access    = ahead_r ? i_next : i_current;
-    keep      = i_release && ahead_r && !junk_r && i_next_valid;
-    clear_all = i_clear && !keep;
+    access       = ahead_r ? i_next : i_current;
+    reader       = (ahead_r || read_next_r) ? i_next : i_current;
+    keep         = i_release && ahead_r && !junk_r && i_next_valid;
+    clear_all    = i_clear && !keep;
+    read_next_ok = i_next_valid && (i_next.entry == read_next_entry_r);
   end
 
   // ===========================================================================
@@ -100,6 +114,8 @@ module chv_lsu_check
   logic                   live;
   logic                   start;
   logic                   start_next;
+  logic                   read_switch;
+  logic                   read_done;
   logic                   index_granted;
   logic [ELEM_BYTE_W-1:0] read_next_byte;
   logic [ELEM_BYTE_W-1:0] read_end_byte;
@@ -113,15 +129,20 @@ module chv_lsu_check
     live = i_run && started_r && !junk_r && (!ahead_r || i_next_valid);
     index_granted = index_req_r && i_rd_gnt;
     read_next_byte = read_byte_r + (index_granted ? ELEM_BYTE_W'(32'd4) : '0);
-    read_end_byte = ELEM_BYTE_W'(access.vl) << access.index_eew;
-    read_next_eg = {access.vs2, 2'b00} + EG_ADDR_W'(read_next_byte >> 2);
+    read_end_byte = ELEM_BYTE_W'(reader.vl) << reader.index_eew;
+    read_next_eg = {reader.vs2, 2'b00} + EG_ADDR_W'(read_next_byte >> 2);
     read_room      = 32'(index_count) + 32'(index_pend_r) + 32'(index_granted)
                      < INDEX_DEPTH + 32'(index_pop);
-    index_nxt      = live && !start_next && access.indexed && read_room
-                     && (VL_W'(access.vstart) < access.vl)
+    read_done      = !reader.indexed || (VL_W'(reader.vstart) >= reader.vl)
+                     || (read_next_byte >= read_end_byte);
+    read_switch    = live && !ahead_r && !read_next_r && !read_junk_r && read_done
+                     && !index_granted && i_next_valid && i_next.indexed;
+    index_nxt      = live && !start_next && !read_switch && !read_junk_r && reader.indexed
+                     && read_room && (!read_next_r || ahead_r || read_next_ok)
+                     && (VL_W'(reader.vstart) < reader.vl)
                      && (read_next_byte < read_end_byte)
-                     && (i_rd_limit[access.entry][OPND_VS2] > {1'b0, read_next_eg})
-                     && !(ahead_r && i_store_read);
+                     && (i_rd_limit[reader.entry][OPND_VS2] > {1'b0, read_next_eg})
+                     && !((ahead_r || read_next_r) && i_store_read);
   end
 
   always_ff @(posedge i_clk) begin
@@ -137,13 +158,34 @@ module chv_lsu_check
   always_ff @(posedge i_clk) begin
     if (start) begin
       read_byte_r <= (ELEM_BYTE_W'(i_current.vstart) << i_current.index_eew) & ~ELEM_BYTE_W'(32'd3);
-    end else if (start_next) begin
+    end else if (read_switch || (start_next && !read_next_r)) begin
       read_byte_r <= (ELEM_BYTE_W'(i_next.vstart) << i_next.index_eew) & ~ELEM_BYTE_W'(32'd3);
     end else begin
       read_byte_r <= read_next_byte;
     end
-    index_entry_r <= access.entry;
+    if (read_switch) begin
+      read_next_entry_r <= i_next.entry;
+    end
+    index_entry_r <= reader.entry;
     index_addr_r  <= read_next_eg;
+  end
+
+  // The indices read for a next access that leaves the address stage in any
+  // other way are junk, and hold off the start of any other next access
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_all) begin
+      read_next_r <= 1'b0;
+      read_junk_r <= 1'b0;
+    end else begin
+      if (keep) begin
+        read_next_r <= 1'b0;
+      end else if (read_switch) begin
+        read_next_r <= 1'b1;
+      end
+      if (read_next_r && !ahead_r && !read_next_ok) begin
+        read_junk_r <= 1'b1;
+      end
+    end
   end
 
   // Nothing is cut, and only the head is read
@@ -199,6 +241,7 @@ module chv_lsu_check
   logic                        pending;
 
   logic                     issued_all;
+  logic                     next_ready;
   logic                     all_checked;
   logic                     known;
   logic                     active;
@@ -217,8 +260,9 @@ module chv_lsu_check
     start       = i_start && !started_r;
     issued_all  = (elem_r >= access.vl);
     pending     = (sent_r.valid && !sent_r.ahead) || (answer_r.valid && !answer_r.ahead);
+    next_ready  = i_next_valid && !read_junk_r && (!read_next_r || read_next_ok);
     all_checked = live && (ahead_r || issued_all) && !fault_r && !pending;
-    start_next  = live && !ahead_r && issued_all && !fault_r && i_next_valid;
+    start_next  = live && !ahead_r && issued_all && !fault_r && next_ready;
     known       = !access.masked || (i_rd_limit[access.entry][OPND_VM] > (elem_r >> 5));
     active      = !access.masked || i_v0[elem_r[ELEM_IDX_W-1:0]];
     index_ready = !access.indexed || (index_count != '0);
@@ -388,7 +432,7 @@ module chv_lsu_check
 
   chv_lsu_check_ahead_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_next |-> (index_count == '0) && !index_req_r && !index_pend_r);
+    (start_next && !read_next_r) |-> (index_count == '0) && !index_req_r && !index_pend_r);
 `endif
   // verilator coverage_on
 

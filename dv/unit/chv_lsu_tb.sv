@@ -120,6 +120,8 @@ module chv_lsu_tb;
   int unsigned count_stride_negative;
   int unsigned count_read_ahead;
   int unsigned count_dropped;
+  int unsigned count_index_early;
+  int unsigned count_index_junk;
 
   // ===========================================================================
   // Memory, PMP and register file models
@@ -889,6 +891,13 @@ module chv_lsu_tb;
     if (rst_n && u_dut.u_data.u_write.resp_drop) begin
       count_dropped++;
     end
+    if (rst_n && u_dut.u_data.u_elem.u_check.read_switch) begin
+      count_index_early++;
+    end
+    if (rst_n && u_dut.u_data.u_elem.u_check.read_next_r && !u_dut.u_data.u_elem.u_check.ahead_r
+        && !u_dut.u_data.u_elem.u_check.read_next_ok && !u_dut.u_data.u_elem.u_check.read_junk_r) begin
+      count_index_junk++;
+    end
     if (mem_req && mem_gnt && !mem_we && !may_write[probe_entry]
         && (u_dut.u_data.u_write.req_head.entry == probe_entry)) begin
       ahead_reads++;
@@ -1463,6 +1472,8 @@ module chv_lsu_tb;
     count_stride_negative = 0;
     count_read_ahead      = 0;
     count_dropped         = 0;
+    count_index_early     = 0;
+    count_index_junk      = 0;
     foreach (count_trap[cause]) begin
       count_trap[cause] = 0;
     end
@@ -1541,6 +1552,8 @@ module chv_lsu_tb;
     $display("bus errors %0d, element checks %0d", count_bus_err, count_element_checks);
     $display("reads ahead of the permission %0d, responses of removed loads dropped %0d",
              count_read_ahead, count_dropped);
+    $display("index reads started for the next access %0d, of which left as junk %0d",
+             count_index_early, count_index_junk);
     if (errors == 0) begin
       $display("chv_lsu_tb: %0d checks passed", checks);
     end else begin
