@@ -69,7 +69,8 @@ module chv_seq_work
     end else if (unit == UNIT_FPU) begin
       return (fpu_op_e'(op) == FPU_REDOSUM) ? 4'd6 : 4'd2;
     end else if (unit == UNIT_LSU) begin
-      return (lsu_op_e'(op) inside {LSU_STRIDED, LSU_INDEXED_UNORD, LSU_INDEXED_ORD}) ? 4'd4 : 4'd1;
+      if (lsu_op_e'(op) inside {LSU_INDEXED_UNORD, LSU_INDEXED_ORD}) return 4'd4 >> sew;
+      return (lsu_op_e'(op) == LSU_STRIDED) ? 4'd4 : 4'd1;
     end else if (unit == UNIT_PERM) begin
       // A gather reads one source element per cycle and waits a cycle for
       // its index, up to seven cycles per destination EG
@@ -86,7 +87,10 @@ module chv_seq_work
       return (fpu_op_e'(op) inside {FPU_REDUSUM, FPU_REDMIN, FPU_REDMAX}) ? WORK_W'(DEPTH_FPU + RED_TREE_FPU)
                                                                           : WORK_W'(DEPTH_FPU);
     end
-    if (unit == UNIT_LSU) return WORK_W'(DEPTH_LSU + LSU_LAT);
+    if (unit == UNIT_LSU) begin
+      return (lsu_op_e'(op) inside {LSU_INDEXED_UNORD, LSU_INDEXED_ORD}) ? WORK_W'(DEPTH_LSU + LSU_LAT + 4)
+                                                                         : WORK_W'(DEPTH_LSU + LSU_LAT);
+    end
     if (unit == UNIT_PERM) return WORK_W'(DEPTH_PERM);
     return (alu_op_e'(op) inside {ALU_REDSUM, ALU_REDAND, ALU_REDOR, ALU_REDXOR, ALU_REDMINU, ALU_REDMIN,
                                   ALU_REDMAXU, ALU_REDMAX, ALU_WREDSUMU, ALU_WREDSUM})

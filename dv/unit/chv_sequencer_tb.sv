@@ -230,8 +230,13 @@ module chv_sequencer_tb;
     case (u.unit)
       UNIT_MUL: return (u.vtype.vsew == SEW_8) ? 2 : (u.vtype.vsew == SEW_16) ? 4 : 8;
       UNIT_FPU: return (u.op == OP_W'(FPU_REDOSUM)) ? 6 : 2;
-      UNIT_LSU: return (u.op inside {OP_W'(LSU_STRIDED), OP_W'(LSU_INDEXED_UNORD),
-                                     OP_W'(LSU_INDEXED_ORD)}) ? 4 : 1;
+      UNIT_LSU: begin
+        // Indexed: one element a cycle, so the elements of an EG at SEW
+        if (u.op inside {OP_W'(LSU_INDEXED_UNORD), OP_W'(LSU_INDEXED_ORD)}) begin
+          return (u.vtype.vsew == SEW_8) ? 4 : (u.vtype.vsew == SEW_16) ? 2 : 1;
+        end
+        return (u.op == OP_W'(LSU_STRIDED)) ? 4 : 1;
+      end
       UNIT_PERM: return (u.op inside {OP_W'(PERM_RGATHER), OP_W'(PERM_RGATHEREI16)}) ? 7 : 2;
       default:  return 2;
     endcase
@@ -241,7 +246,7 @@ module chv_sequencer_tb;
     case (u.unit)
       UNIT_MUL:  return 7;
       UNIT_FPU:  return (u.op inside {OP_W'(FPU_REDUSUM), OP_W'(FPU_REDMIN), OP_W'(FPU_REDMAX)}) ? 21 : 5;
-      UNIT_LSU:  return 4;
+      UNIT_LSU:  return (u.op inside {OP_W'(LSU_INDEXED_UNORD), OP_W'(LSU_INDEXED_ORD)}) ? 8 : 4;
       UNIT_PERM: return 5;
       default:   return (u.op inside {[OP_W'(ALU_REDSUM) : OP_W'(ALU_WREDSUM)]}) ? 9 : 5;
     endcase
