@@ -192,17 +192,26 @@ covers an instruction that must wait for an older reader before it can write. Th
 later switch to half width cannot stretch a committed instruction past the stop budget, and are listed in the table
 below.
 
-=======================  =================================  ==========================================
-Unit                     Beats per EG                       Fixed cycles
-=======================  =================================  ==========================================
-Integer and fixed point  2                                  5, and 9 for reductions (three fold steps)
-Multiplier               2, 4 and 8 at SEW 8, 16 and 32     7
-FP16                     2, or 6 for the ordered reduction  5, and 21 for the other reductions (tree)
-Load-store               1, or 4 for strided and indexed    4 (memory latency and write path)
-Permutation              2, or 7 for gathers                5
-=======================  =================================  ==========================================
+=======================  ====================================  ==========================================
+Unit                     Beats per EG                          Fixed cycles
+=======================  ====================================  ==========================================
+Integer and fixed point  2                                     5, and 9 for reductions (three fold steps)
+Multiplier               2, 4 and 8 at SEW 8, 16 and 32        7
+FP16                     2, or 6 for the ordered reduction     5, and 21 for the other reductions (tree)
+Load-store               1, 4 for strided, and for indexed     4 (memory latency and write path), and 8
+                         4, 2 and 1 at SEW 8, 16 and 32        for indexed
+Permutation              2, or 7 for gathers                   5
+=======================  ====================================  ==========================================
 
 A divide has no per-EG rate that fits the bound, so it commits only once it is done.
+
+An indexed access moves one element per cycle, so its rate is the number of elements in an EG of its data (SEW). It
+is checked element by element and becomes trap-free only once every element has passed, so when it can commit its
+remaining elements are already checked and wait in the queue of the check pipeline. A load has at most left x
+(elements per EG) elements unwritten and writes its last one within six cycles of stepping it. A store reads its
+data at most one EG ahead of its steps and may hold three steps in the request queue, so it needs at most
+left x (elements per EG) + 4 + 3 requests and two cycles after the last one. The fixed term of 8 covers both
+without the port allowance.
 
 The three port cycles are the allowance for register-file ports and other cycles that the rates do not count. It
 is added for every entry, the oldest included. A version of the bound that dropped it once every older entry was
@@ -340,7 +349,8 @@ address of one element per cycle, from the running strided address or from the b
 PMP check when the access is checked element by element. The second stage holds the element while the PMP answers,
 and the third joins the registered answer to it and places it in a four-entry queue. For an indexed access the index
 EGs are read in order into a three-entry buffer, so the next EG is on hand when the last index of the present one is
-used. The walker takes one element per cycle from the queue, and a store reads its data EG for the next element in
+used. Once the last index EG of the streaming access is read, the reader moves on to the next access in the address
+stage if that is indexed, so its first indices wait in the buffer behind the last ones of the streaming access. The walker takes one element per cycle from the queue, and a store reads its data EG for the next element in
 the cycle before it is needed. Masked-off elements pass through the pipeline without a check. The first stage stops
 at an active element that is misaligned or whose check fails, so at most the two elements behind it have been
 checked when the walker traps.
@@ -352,8 +362,8 @@ waiting in the address stage, while the walker drains the queue. A failing answe
 access. The elements of the next access follow in the queue, and the access is handed to the walker, without an idle
 cycle, when the current one releases the streaming slot. A read of the next access's index EGs is held in a cycle in
 which the walker reads store data, because a read bundle carries one entry. If the next access leaves the address
-stage in any other way, what the pipeline has prepared for it is discarded when the current access releases the
-slot.
+stage in any other way, what the pipeline has prepared for it, index EGs included, is discarded when the current
+access releases the slot, and no other next access starts before that.
 
 A load reads ahead of its write permission. Once it is resolved without kill, which the sequencer signals per entry
 (``o_may_read``), its word or element steps advance and its read requests are sent as soon as every older access of
@@ -382,8 +392,8 @@ Stores are not dropped, because they have no write limit.
 
 Back-to-back element accesses are also limited by the commit rule, because a store sends no request before it may
 write, and an access may not close before it may write. The timing of the checks, the read-ahead and the element
-rates are listed in the table below, with every grant in the request cycle and one-cycle memory. The last row is
-the rate of the strided stream test, whose accesses are described in the verification document.
+rates are listed in the table below, with every grant in the request cycle and one-cycle memory. The last two rows
+are the rates of the strided and indexed stream tests, whose accesses are described in the verification document.
 
 ==============================================================  =================
 Event                                                           Cycles
@@ -396,7 +406,14 @@ Words read ahead of the write permission                        3
 First EG write of a load that read ahead, after the permission  1
 Halt answer of a load with no write out, after the halt          8 at most
 Strided stream, 16 accesses of eight elements back to back      1.55 per element
+Indexed stream, eight accesses of 32 elements, load and store   1.12 per element
 ==============================================================  =================
+
+The indexed stream gives 0.892 element requests per cycle against the 0.9 of the requirement (``make
+test-top-indexed_stream``). About four port cycles are lost at every switch between its accesses. A store that
+follows a load takes the walker only after the load's last element and needs its first element checked and its first
+data EG read before its first request. A load that follows a store cannot read its index EGs while the store reads
+its data every cycle, so its first element leaves the check pipeline about six cycles after the store's last one.
 
 5.3 Multiplier and divider
 --------------------------
