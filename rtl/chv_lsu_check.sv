@@ -137,8 +137,8 @@ module chv_lsu_check
                      || (read_next_byte >= read_end_byte);
     read_switch    = live && !ahead_r && !read_next_r && !read_junk_r && read_done
                      && !index_granted && i_next_valid && i_next.indexed;
-    index_nxt      = live && !start_next && !read_switch && !read_junk_r && reader.indexed
-                     && read_room && (!read_next_r || ahead_r || read_next_ok)
+    index_nxt      = live && !(start_next && !read_next_r) && !read_switch && !read_junk_r
+                     && reader.indexed && read_room && (!read_next_r || ahead_r || read_next_ok)
                      && (VL_W'(reader.vstart) < reader.vl)
                      && (read_next_byte < read_end_byte)
                      && (i_rd_limit[reader.entry][OPND_VS2] > {1'b0, read_next_eg})
