@@ -406,14 +406,15 @@ Words read ahead of the write permission                        3
 First EG write of a load that read ahead, after the permission  1
 Halt answer of a load with no write out, after the halt          8 at most
 Strided stream, 16 accesses of eight elements back to back      1.55 per element
-Indexed stream, eight accesses of 32 elements, load and store   1.12 per element
+Indexed stream, eight accesses of 32 elements, load and store   1.11 per element
 ==============================================================  =================
 
-The indexed stream gives 0.892 element requests per cycle against the 0.9 of the requirement (``make
-test-top-indexed_stream``). About four port cycles are lost at every switch between its accesses. A store that
-follows a load takes the walker only after the load's last element and needs its first element checked and its first
-data EG read before its first request. A load that follows a store cannot read its index EGs while the store reads
-its data every cycle, so its first element leaves the check pipeline about six cycles after the store's last one.
+The indexed stream gives 0.905 element requests per cycle (``make test-top-indexed_stream``, 256 requests in 283
+cycles), which meets the 0.9 of the requirement with little margin. About three port cycles are still lost at every
+switch between its accesses. A store that follows a load takes the walker only after the load's last element and
+needs its first data EG read before its first request. A load that follows a store cannot read its index EGs while
+the store reads its data every cycle, so its first element leaves the check pipeline several cycles after the
+store's last one.
 
 5.3 Multiplier and divider
 --------------------------
