@@ -16,7 +16,8 @@ The units of the block are listed in the table below. Every module carries the `
 Unit                            Modules                              Job
 ==============================  ===================================  ==================================================
 Issue and CSR                   ``chv_decode``, ``chv_issue``,       Issue handshake, decode and legality, vsetvl
-                                ``chv_issue_csr``, ``chv_issue_rq``  family, CSRs, snapshots, report queue
+                                ``chv_issue_accept``,                family, CSRs, snapshots, report queue
+                                ``chv_issue_csr``, ``chv_issue_rq``
 Sequencer                       ``chv_sequencer``,                   Four-entry window, EG hazards, dispatch, commit
                                 ``chv_seq_work``, ``chv_seq_halt``   inputs, work bound and halt answer
 Register file                   ``chv_vrf``, ``chv_vrf_bank``,       Four banks of two reads and one write,
@@ -115,10 +116,15 @@ O                                                Answer
 ===============================================  ==================================================================
 Not a vector instruction, unresolved, or not     Discarded by the sequencer, restart from its own vstart
 dispatched
-In a unit                                        The unit starts no further element, completes and writes the
-                                                 elements it has started, and reports whether it wrote and the
-                                                 first element not written
-Reduction or mask scan in a unit                 The unit drains and reports nothing written, restart from zero
+In a unit                                        The unit starts no further element and drops every element
+                                                 whose register write is not yet requested, whether it waits for
+                                                 a read limit or grant, the pipeline or a write limit. A write
+                                                 already requested completes. The unit reports whether it wrote
+                                                 and the first element not written, and every element below it
+                                                 is written
+Reduction or mask scan in a unit                 The unit drops its work and reports nothing written, restart
+                                                 from zero. A result write already requested completes the
+                                                 instruction instead
 Finished before the halt                         Acknowledged during the stop, nothing to restart
 Trapped before the halt                          Restart from the element of the trap
 ===============================================  ==================================================================
@@ -126,9 +132,11 @@ Trapped before the halt                          Restart from the element of the
 When O has been halted or removed and the committed instructions have finished, O's saved vl, vtype, vxrm and frm
 are restored, the vstart CSR takes the restart element and stop done is sent. The latency budget is one cycle to
 register the request, at most 16 cycles for committed instructions (their work bound), up to four cycles to free
-finished entries one a cycle, and one cycle to report. The halt of O runs in parallel with the committed work. An
-instruction that RVV does not allow to resume at a nonzero vstart restarts from element zero, which is safe because
-its destination may not overlap its sources.
+finished entries one a cycle, and one cycle to report. The halt of O runs in parallel with the committed work,
+because a unit never holds O's answer for a write limit that an older instruction sets. A unit answers within six
+cycles of the halt, not counting cycles in which a write of O that was requested before the halt waits for its
+grant. An instruction that RVV does not allow to resume at a nonzero vstart restarts from element zero, which is
+safe because its destination may not overlap its sources.
 
 3. Sequencer and chaining
 =========================
@@ -214,9 +222,15 @@ left x (elements per EG) + 4 + 3 requests and two cycles after the last one. The
 without the port allowance.
 
 The three port cycles are the allowance for register-file ports and other cycles that the rates do not count. It
-is added for every entry, the oldest included. A version of the bound that dropped it once every older entry was
-done let a committed FP16 mask compare at half width finish 19 cycles after its commit, so it was taken back. A
-unit-stride load that is trap-free and has written its first EG streams one word per cycle with its memory latency
+is added for every entry, the oldest included, because it also covers a switch of the FP16 unit to half width. A
+switch with full-width work in pipe 1 stops the unit until pipe 1 has drained, for at most three cycles (section 6).
+The rates do not count these cycles, and a version of the bound that dropped the allowance once every older entry was
+done let a committed FP16 mask compare finish 19 cycles after its commit (DR-19). The sweep of every switch time in
+``test-unit-bound``, run once on that version with the drain as now built, still found FP16 instructions done 17
+cycles after their commit, so the allowance stays for the oldest entry. The integer unit and the multiplier were done
+within 14 cycles in that run and in the test as it stands.
+
+A unit-stride load that is trap-free and has written its first EG streams one word per cycle with its memory latency
 already paid, so its own work is left + 1, the last cycle being the done report. The extra word of a base that is
 not word-aligned costs nothing here, because it is the first word of the access, which only fills the realignment
 window and is always taken before the first EG is written. A load whose range check failed is not trap-free until
@@ -315,6 +329,13 @@ Write request of the step's EG              3            4
 Done after the last write grant             1            1
 Reduction write after the last vs2 grant    6            7
 ==========================================  ===========  ===========
+
+At a halt the unit loads no further step and drops the halted instruction's steps from the request register and
+both stages, and its results from the write-back queue, except a head whose write request is already registered.
+A narrowing or mask destination EG that holds only part of its steps is therefore not written, and the restart
+point is its first element at or above vstart. ``chv_unit_events`` records, for every window entry, the last
+destination EG written, and the restart point is the first element of the EG after it. The same queue rule and
+record serve the permutation unit and the multiplier.
 
 5.2 Load-store unit
 -------------------
@@ -429,8 +450,9 @@ and vs2, and widening multiply-adds read vs1 with the even wide destination EG a
 bundle needs three reads of one bank. At half width only two slices work and a pass takes two beats. The width is
 sampled at every beat, and a change to full width in the middle of a pass finishes the pass at half width with the
 partial sum kept. Divide and remainder run in ``chv_div``, a radix-2 restoring loop of SEW + 2 cycles per active
-element that gives the RVV results for division by zero and overflow. A divide element in progress is abandoned at
-a halt.
+element that gives the RVV results for division by zero and overflow. At a halt the halted instruction's steps are
+flushed from every stage and from the divider, so a divide group in progress is abandoned whole. Its results in
+the write-back queue are dropped, except a head whose write request was already out in the cycle before.
 
 5.4 FP16 unit
 -------------
@@ -460,6 +482,11 @@ Reduction          Order
 
 Every addition in these orders is one binary16 addition rounded under the instruction's frm.
 
+At a halt the halted instruction's steps are flushed from the request register, the operand stage and both lanes,
+and a reduction clears its partial sums. Its write-back slots are dropped, an open narrowing or mask group
+included, except the head slot whose write request is already registered. The write-back queue records the last
+destination EG written by every window entry, and the restart point is the first element of the EG after it.
+
 5.5 Permutation unit
 --------------------
 
@@ -470,6 +497,10 @@ of each active element, E + 2 cycles per destination EG with E elements per EG. 
 source EG a step and writes each destination EG once it is full. Mask scans read one mask EG a step. Scalar results
 (``vmv.x.s``, ``vfmv.f.s``, ``vcpop.m``, ``vfirst.m``) go to the sequencer with the done event. Sources read out of
 order are whole-group reads in the hazard scheme.
+
+At a halt the walk stops at once, also in the middle of a gather's destination EG, and the halted instruction's
+steps are dropped from the request register, the result stage and the write-back queue as in the integer unit. The
+lanes gathered for a destination EG that is not yet written are lost, and the restart point is its first element.
 
 6. Width switch
 ===============
@@ -482,10 +513,11 @@ input of slices 2 and 3 is held, the carry and equality chained from slice 1 and
 from the first step issued at half width and whenever stage 1 is empty at half width. The multiplier enables no
 upper slice from the first beat after the switch. A multi-pass SEW 32 multiply
 keeps its partial sum across a change. When the FP16 unit switches to half width with full-width work still inside
-its pipes, the two pipes advance on alternate cycles until the second pipe is empty, so that both are never active
-together after the switch, and no new step starts before that. The load-store unit, the permutation unit and the
-register file are not affected. Results are bit-identical at both widths, because every operation's order of
-evaluation is fixed.
+its pipes, the second pipe advances alone until it is empty while the first pipe and the operand stage wait, so that
+both are never active together after the switch. No new step starts before that, so the switch costs at most three
+cycles, the depth of the second pipe. The additions of a reduction keep the first pipe. The load-store unit, the
+permutation unit and the register file are not affected. Results are bit-identical at both widths, because every
+operation's order of evaluation is fixed.
 
 7. Reset
 ========

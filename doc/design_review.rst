@@ -1,10 +1,7 @@
-=============================
-Chimayo-VPU Design Review
-=============================
-
+======================Chimayo-VPU Design Review
+======================
 1. Findings
-===========
-
+====
 The architecture was reviewed before design work by working concrete cases through it: operations meeting on the
 same state, full queues, errors and resets in mid-operation, and the cycle budgets. A second review later worked
 three more cases through the revised plan, and one more case was found when the interrupt stop first ran under random
@@ -171,8 +168,31 @@ programs in ``dv/tests/cases`` unless stated otherwise.
        the progress assertion failed (random latency seeds 51, 81 and 82 of ``make regress``, one-cycle grants,
        width toggling).
      - high
-     - The allowance is added for every entry again, as before DR-17.
-     - ``random-latency-51``, ``-81`` and ``-82`` in ``make test-random`` with the progress assertion
+     - The allowance is added for every entry again, as before DR-17. The cause was the FP16 unit's switch to half
+       width. With full-width results still in pipe 1, no new step started until pipe 1 was empty, and pipe 1
+       advanced only on alternate cycles and not at all while pipe 0 took the two beats of the step granted at the
+       switch. Even with the allowance, a committed ``vfmacc.vv`` at m1 was done 21 cycles after its commit and a
+       mask compare 19. Pipe 1 now drains alone while pipe 0 waits, so a switch costs at most the three cycles of
+       its depth, which the allowance covers. The allowance therefore stays for the oldest entry.
+     - ``test-unit-bound`` (every switch time, worst 16 cycles from commit to done), ``random-latency-51``,
+       ``-81`` and ``-82`` in ``make test-random`` with the progress assertion
+   * - DR-20
+     - Random latency seed 63 with one-cycle memory, on an earlier design: a stop answered 25 cycles after the
+       request. O was a ``vslidedown.vx`` into v0-v7, and the entry ahead a masked ``vle32`` (v0.t) into v20-v21,
+       committed at the stop with a bound of 15 and not yet started. The slide had read its source for destination
+       EGs 0 to 3, but their writes waited on the write limit (WAR on the load's v0 mask). The permutation unit
+       completed the started EGs at the halt, so O's answer came after the load (14 cycles) and the four writes (8
+       more). Revoking O's write permission in the sequencer cannot work, because units decide a write one cycle
+       ahead with the permission they saw.
+     - high
+     - At a halt the integer, permutation, multiplier and FP16 units drop every element of O whose write request
+       is not yet out, and report the first element after the last EG written. Writes already requested complete.
+       The answer no longer waits on an older instruction (architecture specification, section 2.5).
+     - Assertions ``chv_unit_halt_prompt`` and ``chv_fpu_halt_prompt`` (answer within six cycles of the halt, not
+       counting cycles in which a write of O is out) in ``test-unit-alu``, ``-perm``, ``-mul`` and ``-fpu``, the
+       restart checks of those testbenches, ``random-latency-63`` in ``make test-random``, and ``stop_mask_war``
+       and ``stop_load_raw`` (a gather whose first index needs the last EG of a committed load) with their
+       half-width and switch variants
    * - DR-21
      - Review of the read-ahead proposal. A ``vdivu.vv`` is followed by a ``vsse32.v`` that faults at element 4 and a
        ``vle32.v`` that was resolved during the divide. The load presents its first read, the grant is two cycles
@@ -202,8 +222,7 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - The reviewer's ``ahead_trap`` and ``ahead_bus_err_removed`` with the request watch
 
 2. Review of the work bound change
-==================================
-
+===========================
 The change of DR-17 was reviewed before it was built, by working four cases through the proposal: a stop in the
 middle of a row load, a width switch in the middle of a row load, a kill while the load streams, and a fault found
 by the element checks after the range check failed. No fault could be shown with a failing case. The conditions that

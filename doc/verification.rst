@@ -116,6 +116,87 @@ back with the restart value, waits for ``o_idle`` and compares the whole memory 
 then resumes at the restart instruction, which is presented again with the vstart that the block left. A run with
 stops must end with the same memory as a run of the same program without them.
 
+Two settings serve the stop sweeps of section 1.4.1. ``STOP_HALF=n`` toggles ``i_half_req`` n cycles after every
+stop request rises, so every stop sees a width switch. ``STOP_COUNT=n`` fails the run unless exactly n stops were
+taken and each was followed by its state check and, with ``STOP_HALF``, by its switch. The meter then prints a
+second ``FIGURE stop`` line with the stops above 24 cycles, the state checks and the switches.
+
+1.4.1 Stop sweeps
+~~~~~~~~~~~~~~~~~
+
+The stop sweeps aim stops at a restart candidate that has issued but must wait for an older instruction before
+it can write or read. Each program is a series of blocks, and each block holds an older instruction, the
+candidate, a younger instruction that the stop removes, a ``csrr`` of vxsat and a scalar instruction. The ``csrr``
+leaves decode only with the sequencer empty and the scalar instruction waits for its acknowledge, so every block
+starts from the same state. Each block carries one ``TB_STOP(d)`` hint, and d runs from 1 to 32 cycles after the
+first instruction of the block is accepted. Offset 1 stops before the candidate is accepted, and the last offsets
+stop after it has finished, except behind the e32 multiply, which still runs at offset 32. Every sweep covers the
+window twice, the second time with an LMUL-2 multiply at e8 ahead of the older instruction, so that the older
+instruction commits later. Every group is LMUL 2 unless the table below gives LMUL 4. The programs load v0 to v23
+with fixed contents first, so that the masks that candidates leave in v0 and every other wait that depends on data
+are the same on every seed (all ones in ``stop_mask_war``, which gave longer stops than a pseudo-random series).
+The gather indices in v12 and the offsets of the indexed loads in v20 run from the last element down, so the first
+element of a gather or indexed load needs the last element of its source.
+
+The programs are listed in the table below.
+
+=================  ============================  =================================================================
+Program            Older instruction             Candidates
+=================  ============================  =================================================================
+``stop_mask_war``  Masked load (``v0.t``)        ``vslideup.vi``, ``vrgather.vv``, ``vadd.vv`` and ``vmul.vv`` at
+                                                 e8, e16 and e32 and ``vfadd.vv`` at e16, all writing v0, and
+                                                 ``vmul.vv`` at e8 and ``vfadd.vv`` at e16 with LMUL 4
+``stop_load_raw``  Unit-stride load into v4      ``vslidedown.vi``, ``vrgather.vv``, ``vadd.vv`` and ``vmul.vv``
+                                                 at e8, e16 and e32 and ``vfmul.vv`` at e16, all reading v4
+``stop_load_raw``  ``vlm.v`` into v0             ``vadd.vv`` masked by v0 at e8, e16 and e32
+``stop_mul_wait``  ``vmul.vv`` of v8 and v12     ``vslideup.vi``, ``vadd.vv`` and ``vmacc.vv`` writing v8 and
+                   into v4                       ``vrgather.vv`` reading v4 at e8, e16 and e32, ``vadd.vv``
+                                                 reading v4 at e32, ``vfadd.vv`` writing v8 and reading v4 at e16
+``stop_load_v0``   Masked store (``v0.t``)       ``vle`` into v0 at e8, e16 and e32, ``vluxei`` into v0 at the
+                                                 same SEWs with SEW-wide offsets
+``stop_load_v0``   Masked load (``v0.t``)        ``vle`` into v0 at e8, e16 and e32, ``vloxei`` into v0 at the
+                                                 same SEWs
+``stop_load_v0``   Masked ``vmul.vv``            ``vle`` into v0 at e8, e16 and e32
+``stop_load_mul``  ``vmul.vv`` of v8 and v12     ``vle``, ``vluxei`` and ``vloxei`` into v8 at e8, e16 and e32
+                   into v4
+=================  ============================  =================================================================
+
+Each program runs as three tests: at full width, at half width (``_half``, ``HALF=1``) and with a width switch one
+cycle into every stop (``_switch``, ``STOP_HALF=1``). The tests use one-cycle memory and resolve every instruction
+in the cycle after its acceptance (``RESOLVE_MAX=0``), so an offset always meets the same cycle of its block. Every
+stop must end within 24 cycles, and its state check and the resumed instruction must match the reference model.
+``make test-stop-sweep`` runs the fifteen tests, which are also part of ``make test-top``.
+
+The results on the current design are listed in the table below. Both seeds give the same figures.
+
+==========================  ======  ===============  =============  =============
+Test                        Stops   Above 24 cycles  Worst latency  Outcome
+==========================  ======  ===============  =============  =============
+``stop_mask_war``           960     25               30             Known failure
+``stop_mask_war_half``      960     17               29             Known failure
+``stop_mask_war_switch``    960     18               30             Known failure
+``stop_load_raw``           1024    2                26             Known failure
+``stop_load_raw_half``      1024    2                26             Known failure
+``stop_load_raw_switch``    1024    2                26             Known failure
+``stop_mul_wait``           960     0                17             Pass
+``stop_mul_wait_half``      960     0                21             Pass
+``stop_mul_wait_switch``    960     0                19             Pass
+``stop_load_v0``            960     0                17             Pass
+``stop_load_v0_half``       960     0                21             Pass
+``stop_load_v0_switch``     960     0                19             Pass
+``stop_load_mul``           576     0                17             Pass
+``stop_load_mul_half``      576     0                21             Pass
+``stop_load_mul_switch``    576     0                19             Pass
+==========================  ======  ===============  =============  =============
+
+The stops above 24 cycles rise in the cycle in which the older load is acknowledged, or up to five cycles later. In
+``stop_mask_war`` the candidate has results for v0 that it may write only after the masked load has read its mask
+to the end. In ``stop_load_raw`` the e8 ``vrgather.vv`` has started elements whose first index needs the last
+element of the load. In both cases the halt of the candidate follows the load instead of running beside it. Such
+a stop takes 25 or 26 cycles with most candidates and up to 30 cycles with ``vfadd.vv`` at e16, whose longest
+stops come with LMUL 4. Every state check and resume of these runs matches the reference model. No load as
+candidate exceeds 21 cycles.
+
 1.5 Memory and PMP
 ------------------
 
@@ -373,6 +454,8 @@ Run                      Seeds                            Program and settings
                          (``GEN_RESET_SEEDS``)            (``RESETS=6``, ``STOP_PCT=4``), whose final memory
                                                           must equal that of ``random-nofault-N``
 ``random-reset-trim-N``  ``GEN_RESET_SEEDS``              The trim programs with six random resets and stops
+``random-fp-nofault-N``  6001 and 6002                    The ``random-nofault-N`` settings with FP16 on 50 %
+                         (``GEN_FP_NOFAULT_SEEDS``)       of the arithmetic (``GEN_FP=50``)
 =======================  ===============================  =====================================================
 
 Every run uses the default settings of section 3, so kills, resolve delays, issue bubbles, grant delays, response
@@ -431,29 +514,36 @@ Verdict               Total                                                Targe
 ``random-compared``   Acknowledges and trap reports of program             50,000
                       instructions compared with the reference model,
                       state-check instructions not counted
+``random-errors``     Error responses of the memory responder              100
 ====================  ===================================================  ===========================================
 
 A last ``FIGURE`` line gives the number of runs and the wall-clock time. The share of CI planned for the runner is
 about 8 minutes.
 
 ``make regress`` runs the same groups with ten times the seeds (``GEN_SCALE=10``) into ``build/regress``. It is not
-part of CI. Its last complete run was made on the design before the fixes DR-18 and DR-19. The figures are listed in
-the table below.
+part of CI. Its figures on the RTL with the fixes DR-18 and DR-19, before the load read-ahead, are listed in the
+table below. The trim groups of that run drew no error response because of a generator fault that has since been
+fixed, and the ``random-errors`` total was not yet counted.
 
 ====================  ========================================================================================
-Total                 ``make regress``, 2,378 runs
+Total                 ``make regress``, 2,378 runs, RTL with the fixes DR-18 and DR-19
 ====================  ========================================================================================
-Traps                 67,279: illegal 37,898, load-misaligned 5,950, load-fault 13,566, store-misaligned 2,444,
-                      store-fault 7,421
-Stops                 27,490 with one-cycle grants, worst latency 24 cycles
-Resets                2,880 in traffic: store outstanding 710, load outstanding 634, stop 683, width switch 695,
-                      fof trim 253
-Compared              1,566,928 program instructions
-Runs                  2,376 pass. ``random-latency-51`` and ``random-latency-81`` fail on the progress assertion
-                      (DR-19), and both now run in ``make test-random``. ``random-nofault-334`` of an earlier,
-                      partial run on an older design had one data byte wrong (0xFF in place of 0x0F at 0x82A3).
-                      It passes on the current design, and its cause was not found.
+Traps                 67,237: illegal 37,861, load-misaligned 5,950, load-fault 13,568, store-misaligned 2,438,
+                      store-fault 7,420
+Stops                 27,615 with one-cycle grants, worst latency 24 cycles
+Resets                2,880 in traffic: store outstanding 751, load outstanding 610, stop 666, width switch 714,
+                      fof trim 245
+Compared              1,566,312 program instructions
+Runs                  2,378, every one passing, in 4,481 s of wall-clock time on 3 jobs with other work running
 ====================  ========================================================================================
+
+An earlier, partial run on an older RTL ended ``random-nofault-334`` with two data bytes wrong (0xFF in place of 0x0F
+at 0x82A3 and of 0x7E at 0x82A4). They are element 0 of v27, written by a ``vfredusum.vs`` at e16 with vl 18, every
+element masked off and the NaN 0xFFFC in vs1[0]. The block wrote vs1[0] unchanged, whereas the reference model of
+that time wrote the canonical NaN 0x7E00, because the rule for a sum without an active element (architecture
+specification, section 5.4) was not yet stated. A ``vmsgtu.vx`` then set mask bits 0 to 3 of v27, and a
+``vs8r.v`` stored it. With the present reference model the same RTL passes that seed, so the block was right. The
+directed test ``reduce_empty_nan`` and the ``random-fp-nofault-N`` group cover such reductions.
 
 ``make random-report`` prints the verdicts and totals of the runs already in ``GEN_BUILD`` again, with
 the known-failure list as it is now, and counts a run without an outcome as failed.
@@ -857,12 +947,23 @@ Testbench                    Target                    Checks
 ``chv_permute_tb``           ``test-unit-perm``        Every permutation and mask-scan operation, halts
 ``chv_fp16_check``           ``test-model-fp16``       The reference model's binary16 arithmetic against
                                                        softfloatpy vectors
+``chv_bound_tb``             ``test-unit-bound``       Commit-to-done time of FP16, integer and multiply
+                                                       instructions at the oldest entry, under the progress
+                                                       assertion, for every width-switch time
 ===========================  ========================  ===========================================================
 
 The integer, multiply and permutation testbenches share the window, the register-file ports, the halts and the
 retire checks, which are kept in ``dv/unit/chv_unit_harness.svh`` and included inside each testbench module. Each
 testbench supplies its own model, stimulus and the few rules that differ between units, such as the operations that
 start again after a halt.
+
+``chv_bound_tb`` runs the real sequencer, decoder and units with a register file that grants every request in its
+own cycle. Each case allocates one instruction, or an FP16 mask compare behind an older FP16 instruction, commits it
+as soon as the sequencer allows, and flips the width a chosen number of cycles after the allocation. The switch time
+is swept from the allocation to past the last step, on both parities of the cycle count, for LMUL 1 to 8, full and
+short vl, masked and unmasked. A case fails when an instruction is done more than 16 cycles after the cycle of its
+commit, one cycle stricter than ``chv_seq_progress``, which also runs. The test prints the worst time as a
+``FIGURE`` line.
 
 9. Coverage
 ===========
