@@ -358,7 +358,7 @@ module chv_sequencer_tb;
     if (u.unit == UNIT_FPU && kind == 1) u.op = OP_W'(FPU_REDOSUM);
     if (u.unit == UNIT_LSU) begin
       u.op        = (kind < 3) ? OP_W'(LSU_UNIT_FF) : (kind < 5) ? OP_W'(LSU_STRIDED)
-                                                    : OP_W'(LSU_UNIT);
+                  : (kind == 5) ? OP_W'(LSU_INDEXED_UNORD) : OP_W'(LSU_UNIT);
       if (kind == 8) begin
         u.op        = OP_W'(LSU_WHOLE);
         u.mem_nregs = 4'(1 << $urandom_range(0, 3));
