@@ -756,6 +756,18 @@ module chv_lsu_tb;
         end
       end
 
+      // Removal of the next access alone, as a trap of an instruction between
+      // the two does, once the index reader has moved on to it
+      if (flush_next_arm && !flushing && !halt && live[1] && dispatched[1]
+          && u_dut.u_data.u_elem.u_check.read_next_r && !u_dut.u_data.u_elem.u_check.ahead_r) begin
+        flush_mask     <= remove_from(age[1]);
+        flushing       = 1'b1;
+        tail_age       = age[1];
+        prog_next      = prog_index[1] + 1;
+        flush_next_arm = 1'b0;
+        flush_next_hit = 1'b1;
+      end
+
       start_halt(flushing);
       allocate_and_dispatch(flushing);
     end
@@ -882,6 +894,8 @@ module chv_lsu_tb;
   logic                 halt_on_ahead;
   logic                 limit_hold;
   int unsigned          limit_hold_eg;
+  logic                 flush_next_arm;
+  logic                 flush_next_hit;
 
   always @(posedge clk) begin
     if (rst_n && mem_req && mem_gnt && !mem_we
@@ -1321,6 +1335,39 @@ module chv_lsu_tb;
     compare_state("read ahead");
   endtask
 
+  // The next indexed access is removed after the index reader has moved on to
+  // it, and a new one with another vstart takes the same entry while the
+  // streaming access still issues. The new access must use only its own indices.
+  task automatic next_flush_reuse();
+    int unsigned junk_before;
+    reset_state();
+    fast_ports();
+    gnt_pct     = 30;
+    junk_before = count_index_junk;
+    prog[0]  = '{op: LSU_INDEXED_UNORD, store: 1'b0, eew: 2'd2, index_eew: 2'd2, regs: 4'd8,
+                 index_regs: 4'd8, vd: 5'd8, vs2: 5'(INDEX_REG), vm: 1'b1, base: 32'h8000,
+                 stride: 32'd0, vl: 8'd32, vstart: '0};
+    prog[1]  = '{op: LSU_INDEXED_UNORD, store: 1'b0, eew: 2'd2, index_eew: 2'd2, regs: 4'd4,
+                 index_regs: 4'd4, vd: 5'd16, vs2: 5'(INDEX_REG), vm: 1'b1, base: 32'h9000,
+                 stride: 32'd0, vl: 8'd16, vstart: '0};
+    prog[2]  = '{op: LSU_INDEXED_UNORD, store: 1'b0, eew: 2'd2, index_eew: 2'd2, regs: 4'd4,
+                 index_regs: 4'd4, vd: 5'd20, vs2: 5'(INDEX_REG + 4), vm: 1'b1, base: 32'hA000,
+                 stride: 32'd0, vl: 8'd16, vstart: 7'd3};
+    prog_len       = 3;
+    flush_next_arm = 1'b1;
+    run_program(3000);
+    flush_next_arm = 1'b0;
+    checks++;
+    $display("FIGURE next access removed after its index reads: removed %0b, junk index reads %0d",
+             flush_next_hit, count_index_junk - junk_before);
+    if (!flush_next_hit || count_index_junk == junk_before) begin
+      $error("next flush: removal %0b, junk index reads %0d, expected both",
+             flush_next_hit, count_index_junk - junk_before);
+      errors++;
+    end
+    compare_state("next flush");
+  endtask
+
   // Halt input to the halted event of a load that has nothing in flight
   localparam int unsigned HALT_ANSWER_CYCLES = 8;
 
@@ -1489,6 +1536,8 @@ module chv_lsu_tb;
     halt_on_ahead = 1'b0;
     limit_hold    = 1'b0;
     limit_hold_eg = 0;
+    flush_next_arm = 1'b0;
+    flush_next_hit = 1'b0;
     rst_n      = 1'b0;
     gnt_pct    = 100;
     lat_max    = 0;
@@ -1525,6 +1574,7 @@ module chv_lsu_tb;
     ahead_flush(6);
     halt_on_limit(2'd2, 32'h9000);
     halt_on_limit(2'd0, 32'h9001);
+    next_flush_reuse();
 
     // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
     for (int index = 0; index < 40; index++) begin
