@@ -249,9 +249,10 @@ When the restart candidate has been halted or removed and every acknowledged ins
 and frm return to their values before the candidate, the vstart CSR takes the restart element, and ``o_stop_done``
 pulses for one cycle with ``o_stop_restart`` high, the candidate's tag on ``o_stop_tag`` and the restart element on
 ``o_stop_vstart``. The core must reissue that instruction after the interrupt. With ``o_stop_restart`` low the core
-resumes after the last acknowledged instruction. After ``o_stop_done`` nothing is in flight, and the block accepts
-instructions again once ``i_stop_req`` has been low for a cycle. A resolve naming an instruction that the stop removed
-is ignored, also in the cycle of ``o_stop_done``.
+resumes after the last acknowledged instruction. After ``o_stop_done`` nothing is in flight except reads of loads
+that the stop removed, whose responses are discarded (section 7), and the block accepts instructions again once
+``i_stop_req`` has been low for a cycle. A resolve naming an instruction that the stop removed is ignored, also in the
+cycle of ``o_stop_done``.
 
 Resolves and kills keep working during a stop, each taking effect in the cycle after the core sends it. A kill sent
 in the cycle in which ``i_stop_req`` rises, or later, is therefore seen no earlier than the registered request. While
@@ -303,8 +304,9 @@ Memory answers every request, read or write, with one ``i_mem_rvalid`` pulse, in
 the cycle after the grant. The block never refuses a response. ``i_mem_rdata`` carries the read data of a read.
 ``i_mem_err`` with the response marks an error response. An error cannot be a precise trap, because the instruction
 may already be acknowledged. The block pulses ``o_bus_err`` with the word address in ``o_bus_err_addr``, leaves the
-register bytes that the erroring read would have written unchanged, and completes the instruction. A store that gets
-an error response is not retried.
+register bytes that the erroring read would have written unchanged, and completes the instruction. A word that a
+halted load drops is read again by the reissued load, so it can get a strobe each time. A store that gets an error
+response is not retried.
 
 The memory system must be reset with the block, and no response may arrive for a request granted before a reset.
 
