@@ -322,6 +322,10 @@ Test                        Checks                                              
                             unordered, with word offsets spread over 1 KiB (figure)
 ``strided_stream``          Sixteen back-to-back LMUL-2 strided loads and stores at SEW 32, eight        one-cycle memory
                             elements each, strides 12, 20, -8 and 36 (figure)
+``reduce_empty_nan``        FP16 sum, min and max reductions with every element masked off and a NaN     width toggling
+                            or signaling NaN in vs1[0] at LMUL 1, 2 and 8, sums with two active
+                            elements, vl 0, then a mask compare into one result and a ``vs8r.v``
+                            from an odd base
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3

@@ -69,6 +69,10 @@ TOP_TESTS := add_basic chain sew_chain widen_overlap masked_vstart kill_config \
              ahead_order ahead_kill ahead_trap ahead_bus_err ahead_bus_err_removed \
              ahead_stop ahead_stop_half ahead_stop_slow ahead_bound ahead_halt
 
+# FP16 reductions without an active element, with the width toggling
+TOP_TESTS                        += reduce_empty_nan
+TEST_ARGS_reduce_empty_nan       := +HALF=2
+
 TOP_SEEDS ?= 1 2
 
 # Defaults: random resolve delays, kills, grant delays and latencies
