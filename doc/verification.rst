@@ -167,35 +167,23 @@ in the cycle after its acceptance (``RESOLVE_MAX=0``), so an offset always meets
 stop must end within 24 cycles, and its state check and the resumed instruction must match the reference model.
 ``make test-stop-sweep`` runs the fifteen tests, which are also part of ``make test-top``.
 
-The results on the current design are listed in the table below. Both seeds give the same figures.
+The results on the current design are listed in the table below. Both seeds give the same figures, and the
+half-width and switch runs give the same worst latency as the full-width run of each program.
 
 ==========================  ======  ===============  =============  =============
 Test                        Stops   Above 24 cycles  Worst latency  Outcome
 ==========================  ======  ===============  =============  =============
-``stop_mask_war``           960     25               30             Known failure
-``stop_mask_war_half``      960     17               29             Known failure
-``stop_mask_war_switch``    960     18               30             Known failure
-``stop_load_raw``           1024    2                26             Known failure
-``stop_load_raw_half``      1024    2                26             Known failure
-``stop_load_raw_switch``    1024    2                26             Known failure
-``stop_mul_wait``           960     0                17             Pass
-``stop_mul_wait_half``      960     0                21             Pass
-``stop_mul_wait_switch``    960     0                19             Pass
-``stop_load_v0``            960     0                17             Pass
-``stop_load_v0_half``       960     0                21             Pass
-``stop_load_v0_switch``     960     0                19             Pass
-``stop_load_mul``           576     0                17             Pass
-``stop_load_mul_half``      576     0                21             Pass
-``stop_load_mul_switch``    576     0                19             Pass
+``stop_mask_war``           960     0                16             Pass
+``stop_load_raw``           1024    0                15             Pass
+``stop_mul_wait``           960     0                9              Pass
+``stop_load_v0``            960     0                15             Pass
+``stop_load_mul``           576     0                12             Pass
 ==========================  ======  ===============  =============  =============
 
-The stops above 24 cycles rise in the cycle in which the older load is acknowledged, or up to five cycles later. In
-``stop_mask_war`` the candidate has results for v0 that it may write only after the masked load has read its mask
-to the end. In ``stop_load_raw`` the e8 ``vrgather.vv`` has started elements whose first index needs the last
-element of the load. In both cases the halt of the candidate follows the load instead of running beside it. Such
-a stop takes 25 or 26 cycles with most candidates and up to 30 cycles with ``vfadd.vv`` at e16, whose longest
-stops come with LMUL 4. Every state check and resume of these runs matches the reference model. No load as
-candidate exceeds 21 cycles.
+Before a halted candidate was limited to the elements whose register write it had already requested (interface
+specification, section 4), ``stop_mask_war`` took up to 30 cycles and ``stop_load_raw`` up to 26. Those stops rose
+in the cycle in which the older load was acknowledged, or up to five cycles later, and the halt of the candidate
+waited for the load to complete. Every state check and resume of these runs matches the reference model.
 
 1.5 Memory and PMP
 ------------------
