@@ -154,6 +154,24 @@ TEST_ARGS_stop_load_mul_switch    := $(STOP_SWEEP) +STOP_COUNT=576 +STOP_HALF=1
 TEST_ARGS_indexed_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=90
 TEST_ARGS_strided_stream         := $(ONE_CYCLE_MEMORY) +CHECK_ELEMENTS=64
 
+# Indexed accesses with index EEW other than SEW, older units on the ports,
+# back-to-back accesses and a failing element, under the progress check, and
+# stop sweeps in which a committed indexed access is the older instruction
+TOP_TESTS                         += indexed_bound indexed_bound_half
+INDEXED_DENY                      := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f
+TEST_ARGS_indexed_bound           := $(ONE_CYCLE_MEMORY) $(INDEXED_DENY)
+TEST_PROG_indexed_bound_half      := indexed_bound
+TEST_ARGS_indexed_bound_half      := $(ONE_CYCLE_MEMORY) $(INDEXED_DENY) +HALF=2
+STOP_INDEXED_TESTS                := stop_indexed_commit stop_indexed_commit_half \
+                                     stop_indexed_commit_switch
+STOP_SWEEP_TESTS                  += $(STOP_INDEXED_TESTS)
+TOP_TESTS                         += $(STOP_INDEXED_TESTS)
+TEST_ARGS_stop_indexed_commit     := $(STOP_SWEEP) +STOP_COUNT=576 $(INDEXED_DENY)
+TEST_PROG_stop_indexed_commit_half := stop_indexed_commit
+TEST_ARGS_stop_indexed_commit_half := $(STOP_SWEEP) +STOP_COUNT=576 $(INDEXED_DENY) +HALF=1
+TEST_PROG_stop_indexed_commit_switch := stop_indexed_commit
+TEST_ARGS_stop_indexed_commit_switch := $(STOP_SWEEP) +STOP_COUNT=576 $(INDEXED_DENY) +STOP_HALF=1
+
 # Loads held behind an unfinished divide, with stores, kills, stops, older
 # faults and error responses around them. No request may touch a quiet
 # region, which holds only words of killed accesses, masked-off elements and
