@@ -197,6 +197,61 @@ a stop takes 25 or 26 cycles with most candidates and up to 30 cycles with ``vfa
 stops come with LMUL 4. Every state check and resume of these runs matches the reference model. No load as
 candidate exceeds 21 cycles.
 
+1.4.2 Indexed accesses under the work bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An indexed access counts one cycle per data element and 8 fixed cycles in the work bound, and the index reader
+starts on the next indexed access once the last index EG of the current one is read. Two programs check the bound
+with one-cycle memory, the progress check (``CHV_SEQ_PROGRESS``) and the PMP deny region 0xA040-0xA07F. Their
+offsets run from the last element down in steps of four bytes, as 32-bit indices in v8 to v15, 16-bit indices in
+v16 to v19 and 8-bit indices in v20 and v21, so the index EEW is above, equal to and below the SEW.
+
+``indexed_bound`` runs loads and stores, ordered and unordered, masked and unmasked, at e8, e16 and e32 with every
+index EEW. Each access runs once behind an LMUL-8 ``vadd.vv`` and once behind an e32 ``vmacc.vv`` on other
+registers, so that these units take register-file ports without being linked to the access. The program also
+holds accesses alone in the sequencer, accesses of 4, 5 and 8 elements that are checked in full before they may
+write, behind an add, a gather and a multiply-add, back-to-back accesses in both orders, and a load and a store
+with a failing element followed by further accesses. It runs at full width and with the width toggling
+(``indexed_bound_half``).
+
+``stop_indexed_commit`` is a stop sweep (section 1.4.1) whose older instruction is an indexed access, so a stop
+waits for that access whenever it has committed. ``stop_indexed_fault`` runs the same blocks with a candidate that
+has an element that fails its check. The sweeps of both programs are listed in the table below.
+
+=========================  =====  ========================  ============================================
+Program                    SEW    Older instruction         Candidate
+=========================  =====  ========================  ============================================
+``stop_indexed_commit``    8      ``vluxei32.v`` into v4    ``vadd.vv`` reading v4
+``stop_indexed_commit``    8      ``vsuxei32.v`` masked     ``vluxei32.v`` of the stored words
+``stop_indexed_commit``    8      ``vluxei32.v`` masked     ``vsuxei32.v``
+``stop_indexed_commit``    16     ``vsoxei32.v``            ``vloxei32.v`` masked
+``stop_indexed_commit``    32     ``vluxei8.v``             ``vsuxei8.v``
+``stop_indexed_commit``    8      ``vsuxei8.v``             ``vadd.vv`` reading the stored register
+``stop_indexed_commit``    8      ``vluxei8.v`` masked      ``vsoxei8.v``
+``stop_indexed_fault``     8      ``vsuxei32.v``            ``vluxei32.v`` failing at element 8
+``stop_indexed_fault``     32     ``vluxei8.v``             ``vsuxei8.v`` failing at element 2
+=========================  =====  ========================  ============================================
+
+Each program runs as the three tests of section 1.4.1 (plain, ``_half`` and ``_switch``), which are part of
+``make test-stop-sweep`` and ``make test-top``. The results on the current design are listed in the table below.
+Both seeds give the same figures, and ``indexed_bound`` and ``indexed_bound_half`` pass on both seeds.
+
+===============================  ======  ===============  =============  =============
+Test                             Stops   Above 24 cycles  Worst latency  Outcome
+===============================  ======  ===============  =============  =============
+``stop_indexed_commit``          448     0                12             Pass
+``stop_indexed_commit_half``     448     0                15             Pass
+``stop_indexed_commit_switch``   448     0                14             Pass
+``stop_indexed_fault``           128     0                12             Known failure
+``stop_indexed_fault_half``      128     0                12             Known failure
+``stop_indexed_fault_switch``    128     0                12             Known failure
+===============================  ======  ===============  =============  =============
+
+In every run of ``stop_indexed_fault`` one stop rises in the cycle in which the candidate's trap is reported. The
+block answers it two cycles later with no restart, and the state check that follows serves the trap and the stop
+together. The testbench counts that check only as a trap check, so the run ends with 127 of 128 stop checks and
+fails. The check itself matches the reference model.
+
 1.5 Memory and PMP
 ------------------
 

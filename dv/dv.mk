@@ -163,14 +163,20 @@ TEST_ARGS_indexed_bound           := $(ONE_CYCLE_MEMORY) $(INDEXED_DENY)
 TEST_PROG_indexed_bound_half      := indexed_bound
 TEST_ARGS_indexed_bound_half      := $(ONE_CYCLE_MEMORY) $(INDEXED_DENY) +HALF=2
 STOP_INDEXED_TESTS                := stop_indexed_commit stop_indexed_commit_half \
-                                     stop_indexed_commit_switch
+                                     stop_indexed_commit_switch stop_indexed_fault \
+                                     stop_indexed_fault_half stop_indexed_fault_switch
 STOP_SWEEP_TESTS                  += $(STOP_INDEXED_TESTS)
 TOP_TESTS                         += $(STOP_INDEXED_TESTS)
-TEST_ARGS_stop_indexed_commit     := $(STOP_SWEEP) +STOP_COUNT=576 $(INDEXED_DENY)
+TEST_ARGS_stop_indexed_commit     := $(STOP_SWEEP) +STOP_COUNT=448
 TEST_PROG_stop_indexed_commit_half := stop_indexed_commit
-TEST_ARGS_stop_indexed_commit_half := $(STOP_SWEEP) +STOP_COUNT=576 $(INDEXED_DENY) +HALF=1
+TEST_ARGS_stop_indexed_commit_half := $(STOP_SWEEP) +STOP_COUNT=448 +HALF=1
 TEST_PROG_stop_indexed_commit_switch := stop_indexed_commit
-TEST_ARGS_stop_indexed_commit_switch := $(STOP_SWEEP) +STOP_COUNT=576 $(INDEXED_DENY) +STOP_HALF=1
+TEST_ARGS_stop_indexed_commit_switch := $(STOP_SWEEP) +STOP_COUNT=448 +STOP_HALF=1
+TEST_ARGS_stop_indexed_fault      := $(STOP_SWEEP) +STOP_COUNT=128 $(INDEXED_DENY)
+TEST_PROG_stop_indexed_fault_half := stop_indexed_fault
+TEST_ARGS_stop_indexed_fault_half := $(STOP_SWEEP) +STOP_COUNT=128 $(INDEXED_DENY) +HALF=1
+TEST_PROG_stop_indexed_fault_switch := stop_indexed_fault
+TEST_ARGS_stop_indexed_fault_switch := $(STOP_SWEEP) +STOP_COUNT=128 $(INDEXED_DENY) +STOP_HALF=1
 
 # Loads held behind an unfinished divide, with stores, kills, stops, older
 # faults and error responses around them. No request may touch a quiet

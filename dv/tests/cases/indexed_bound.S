@@ -74,6 +74,28 @@ main:
         vsuxei32.v v4, (a2), v8
         csrr    t1, vxsat
 
+        # Short accesses, checked in full before they may write, behind three
+        # units that read every cycle
+        .irp    count, 4, 5, 8
+        li      a0, \count
+        vsetvli t0, x0, e8, m8, ta, mu
+        vadd.vv v24, v24, v24
+        vsetvli t0, x0, e8, m2, ta, mu
+        vrgather.vv v16, v18, v20
+        vsetvli t0, x0, e16, m2, ta, mu
+        vmacc.vv v12, v14, v14
+        vsetvli t0, a0, e8, m1, ta, mu
+        vsuxei8.v v4, (a2), v20
+        vsetvli t0, x0, e8, m8, ta, mu
+        vadd.vv v24, v24, v24
+        vsetvli t0, x0, e16, m2, ta, mu
+        vmacc.vv v12, v14, v14
+        vsetvli t0, a0, e8, m1, ta, mu
+        vluxei8.v v5, (a1), v20
+        vsetvli t0, a0, e32, m1, ta, mu
+        vsuxei8.v v4, (a2), v20, v0.t
+        .endr
+
         # Back to back, so the index reads of each access start early
         vsetvli t0, x0, e8, m2, ta, mu
         vsuxei32.v v4, (a2), v8

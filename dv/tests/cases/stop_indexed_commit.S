@@ -5,9 +5,6 @@
 #include "chv_test.h"
 #include "stop_sweep.inc"
 
-# The testbench denies 0xa040-0xa07f
-#define AREA      0xa000
-
 # The older instruction of each block is an indexed access, so the stop
 # waits for it whenever it has committed. The index EEW differs from the SEW
 # in most sweeps, and some candidates are indexed accesses whose index reads
@@ -16,10 +13,8 @@
         .text
         .globl  main
 main:
-        TRAP_SKIP_ON
         la_data a1, source
         la_data a2, buffer
-        li      a3, AREA + 0x20
         fixed_registers
 
         # Word offsets, last element first, in v8-v15 (32-bit) and v20-v21 (8-bit)
@@ -37,10 +32,6 @@ main:
         stop_sweep 32, "vluxei8.v v4, (a1), v20", "vsuxei8.v v6, (a2), v20"
         stop_sweep 8, "vsuxei8.v v4, (a2), v20", "vadd.vv v6, v4, v4"
         stop_sweep 8, "vluxei8.v v4, (a1), v20, v0.t", "vsoxei8.v v6, (a2), v20"
-
-        # Element 8 of the candidate fails its check
-        stop_sweep 8, "vsuxei32.v v4, (a2), v8", "vluxei32.v v6, (a3), v8"
-        stop_sweep 32, "vluxei8.v v4, (a1), v20", "vsuxei8.v v6, (a3), v20, v0.t"
 
         ecall
 
