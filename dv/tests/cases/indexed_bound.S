@@ -113,6 +113,24 @@ main:
         vsuxei32.v v2, (a2), v8
         vluxei32.v v6, (a2), v8
 
+        # Indices written just ahead of the access that reads them, by an
+        # indexed load and by an add behind a streaming indexed store
+        la_data a4, offsets
+        vsetvli t0, x0, e32, m2, ta, mu
+        vluxei8.v v12, (a4), v20
+        vluxei32.v v4, (a1), v12
+        vsuxei32.v v4, (a2), v12, v0.t
+        vsetvli t0, x0, e32, m8, ta, mu
+        vluxei8.v v24, (a4), v20
+        vsetvli t0, x0, e8, m2, ta, mu
+        vluxei32.v v4, (a1), v24
+        vsuxei32.v v6, (a2), v24
+        vsuxei32.v v4, (a2), v8
+        vxor.vi v20, v20, 4
+        vluxei8.v v6, (a1), v20
+        vsuxei8.v v6, (a2), v20, v0.t
+        vxor.vi v20, v20, 4
+
         # Element 8 fails its check, then the next access must still finish
         li      a3, AREA + 0x20
         vsetvli t0, x0, e8, m2, ta, mu
@@ -134,3 +152,9 @@ source:
         .endr
 buffer:
         .space  128
+offsets:
+        .set    index, 0
+        .rept   32
+        .word   ((index * 13) % 32) * 4
+        .set    index, index + 1
+        .endr
