@@ -210,8 +210,9 @@ v16 to v19 and 8-bit indices in v20 and v21, so the index EEW is above, equal to
 index EEW. Each access runs once behind an LMUL-8 ``vadd.vv`` and once behind an e32 ``vmacc.vv`` on other
 registers, so that these units take register-file ports without being linked to the access. The program also
 holds accesses alone in the sequencer, accesses of 4, 5 and 8 elements that are checked in full before they may
-write, behind an add, a gather and a multiply-add, back-to-back accesses in both orders, and a load and a store
-with a failing element followed by further accesses. It runs at full width and with the width toggling
+write, behind an add, a gather and a multiply-add, back-to-back accesses in both orders, accesses whose indices
+an indexed load or an add writes just ahead of them, a load and a store with a failing element followed by further
+accesses, and accesses with every element masked off. It runs at full width and with the width toggling
 (``indexed_bound_half``).
 
 ``stop_indexed_commit`` is a stop sweep (section 1.4.1) whose older instruction is an indexed access, so a stop

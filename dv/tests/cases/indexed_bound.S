@@ -139,6 +139,17 @@ main:
         vsuxei32.v v6, (a3), v8, v0.t
         vluxei32.v v2, (a1), v8
 
+        # Every element masked off
+        vsetvli t0, x0, e8, m1, ta, mu
+        vmv.v.i v0, 0
+        vsetvli t0, x0, e8, m2, ta, mu
+        vluxei32.v v4, (a1), v8, v0.t
+        vsuxei32.v v4, (a2), v8, v0.t
+        vsetvli t0, x0, e32, m2, ta, mu
+        vsuxei8.v v4, (a2), v20, v0.t
+        vluxei8.v v6, (a1), v20, v0.t
+        vadd.vv v2, v6, v4
+
         vs8r.v  v0, (a2)
         ecall
 
