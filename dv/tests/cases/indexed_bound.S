@@ -8,9 +8,9 @@
 # The testbench denies 0xa040-0xa07f
 #define AREA      0xa000
 
-# An older integer or multiply instruction on other registers runs ahead of
-# each access, so its register-file reads and writes compete with the index
-# and store data reads of the access. Neither is linked to the access.
+# An older integer or multiply instruction runs ahead of each access, so its
+# register-file reads and writes compete with the index and store data reads
+# of the access. Neither is linked to an access that stays clear of v24-v31.
 .macro  indexed_case sew, lmul, access
         vsetvli t0, x0, e8, m8, ta, mu
         vadd.vv v24, v24, v24
