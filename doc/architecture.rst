@@ -191,7 +191,7 @@ the bound trails the pointers by two cycles. Values saturate at 255.
    left  = max over the valid ranges r of {dst, vs1, vs2, vs3} of (hi_r + 1 - ptr_r)
    own   = 0 when done, 255 for a divide, left + 1 for a streaming unit-stride load,
            else min(255, left x beats + fixed)
-   ports = 3 while an older entry is live and not done, or while the entry has not written its first EG, else 0
+   ports = 3 for every entry (the port allowance)
    bound = 0 when done, else min(255, own + max(bound of linked entries) + ports)
 
 An older entry is linked when it is live and not done and it runs in the same unit, or its destination overlaps a
@@ -217,9 +217,11 @@ An indexed access moves one element per cycle, so its rate is the number of elem
 is checked element by element and becomes trap-free only once every element has passed, so when it can commit its
 remaining elements are already checked and wait in the queue of the check pipeline. A load has at most left x
 (elements per EG) elements unwritten and writes its last one within six cycles of stepping it. A store reads its
-data at most one EG ahead of its steps and may hold three steps in the request queue, so it needs at most
-left x (elements per EG) + 4 + 3 requests and two cycles after the last one. The fixed term of 8 covers both
-without the port allowance.
+data at most one EG ahead of its steps and may hold three steps in the request queue. Because it commits only once
+trap-free, its unrequested elements at the commit are those of the check queue and the request queue, and it needs
+at most left x (elements per EG) + 6 cycles to send them and two more after the last one. The fixed term of 8
+covers both without the port allowance. The worst time from commit to done measured by ``indexed_bound`` and
+``stop_indexed_commit`` is 12 cycles.
 
 The three port cycles are the allowance for register-file ports and other cycles that the rates do not count. It
 is added for every entry, the oldest included, because it also covers a switch of the FP16 unit to half width. A
