@@ -217,11 +217,12 @@ An indexed access moves one element per cycle, so its rate is the number of elem
 is checked element by element and becomes trap-free only once every element has passed, so when it can commit its
 remaining elements are already checked and wait in the queue of the check pipeline. A load has at most left x
 (elements per EG) elements unwritten and writes its last one within six cycles of stepping it. A store reads its
-data at most one EG ahead of its steps and may hold three steps in the request queue. Because it commits only once
-trap-free, its unrequested elements at the commit are those of the check queue and the request queue, and it needs
-at most left x (elements per EG) + 6 cycles to send them and two more after the last one. The fixed term of 8
-covers both without the port allowance. The worst time from commit to done measured by ``indexed_bound`` and
-``stop_indexed_commit`` is 12 cycles.
+data at most one EG ahead of its steps and may hold three steps in the request queue, so it needs at most
+left x (elements per EG) + 4 + 3 requests and two cycles after the last one. Counted term by term, with the first
+request as a cycle of its own, this is one cycle more than the fixed term of 8. The bound still holds, because a
+store commits only once it is trap-free, and its unrequested elements are then only those of the check queue and the
+request queue. The worst time from commit to done measured by ``indexed_bound`` and ``stop_indexed_commit`` is 12
+cycles.
 
 The three port cycles are the allowance for register-file ports and other cycles that the rates do not count. It
 is added for every entry, the oldest included, because it also covers a switch of the FP16 unit to half width. A
