@@ -165,7 +165,8 @@ Each program runs as three tests: at full width, at half width (``_half``, ``HAL
 cycle into every stop (``_switch``, ``STOP_HALF=1``). The tests use one-cycle memory and resolve every instruction
 in the cycle after its acceptance (``RESOLVE_MAX=0``), so an offset always meets the same cycle of its block. Every
 stop must end within 24 cycles, and its state check and the resumed instruction must match the reference model.
-``make test-stop-sweep`` runs the fifteen tests, which are also part of ``make test-top``.
+``make test-stop-sweep`` runs these fifteen tests and the six of section 1.4.2, which are also part of ``make
+test-top``.
 
 The results on the current design are listed in the table below. Both seeds give the same figures, and the
 half-width and switch runs give the same worst latency as the full-width run of each program.
@@ -231,15 +232,14 @@ Test                             Stops   Above 24 cycles  Worst latency  Outcome
 ``stop_indexed_commit``          448     0                12             Pass
 ``stop_indexed_commit_half``     448     0                15             Pass
 ``stop_indexed_commit_switch``   448     0                14             Pass
-``stop_indexed_fault``           128     0                12             Known failure
-``stop_indexed_fault_half``      128     0                12             Known failure
-``stop_indexed_fault_switch``    128     0                12             Known failure
+``stop_indexed_fault``           128     0                12             Pass         
+``stop_indexed_fault_half``      128     0                12             Pass         
+``stop_indexed_fault_switch``    128     0                12             Pass         
 ===============================  ======  ===============  =============  =============
 
 In every run of ``stop_indexed_fault`` one stop rises in the cycle in which the candidate's trap is reported. The
 block answers it two cycles later with no restart, and the state check that follows serves the trap and the stop
-together. The testbench counts that check only as a trap check, so the run ends with 127 of 128 stop checks and
-fails. The check itself matches the reference model.
+together, so the testbench counts it as both.
 
 1.5 Memory and PMP
 ------------------

@@ -146,6 +146,7 @@ class chv_tb_core;
 
   // Trap taken, handled once the state check is done
   bit        trap_pending;
+  bit        check_at_stop;
   entry_t    trap_entry;
   bit [3:0]  trap_cause;
   bit [31:0] trap_tval;
@@ -218,6 +219,7 @@ class chv_tb_core;
     reset_check       = 0;
     pmp_checker.reset();
     trap_pending      = 0;
+    check_at_stop     = 0;
     misalign_pc       = NO_PC;
     lift_faults();
     idle_outputs();
@@ -577,6 +579,7 @@ class chv_tb_core;
 
     stop_state = STOP_IDLE;
     if (cfg.stop_check || trap_pending) begin
+      check_at_stop = 1;
       build_state_check(restart ? vif.stop_vstart : (trap_pending && skips(trap_cause)) ? 7'd0 :
                         7'(scoreboard.model.vstart));
       stop_state = STOP_CHECK;
@@ -648,13 +651,18 @@ class chv_tb_core;
   endfunction
 
   function void finish_state_check();
+    bit at_stop = check_at_stop;
+
     scoreboard.compare_memory();
-    stop_state = STOP_IDLE;
+    stop_state    = STOP_IDLE;
+    check_at_stop = 0;
     if (reset_check) begin
       reset_check = 0;
       meter.count_reset_checks++;
     end else if (trap_pending) begin
+      // A trap report that meets a stop is checked once, at the stop's done
       count_trap_checks++;
+      if (at_stop) meter.count_stop_checks++;
       handle_trap();
     end else begin
       meter.count_stop_checks++;
