@@ -232,9 +232,9 @@ Test                             Stops   Above 24 cycles  Worst latency  Outcome
 ``stop_indexed_commit``          448     0                12             Pass
 ``stop_indexed_commit_half``     448     0                15             Pass
 ``stop_indexed_commit_switch``   448     0                14             Pass
-``stop_indexed_fault``           128     0                12             Pass         
-``stop_indexed_fault_half``      128     0                12             Pass         
-``stop_indexed_fault_switch``    128     0                12             Pass         
+``stop_indexed_fault``           128     0                12             Pass
+``stop_indexed_fault_half``      128     0                12             Pass
+``stop_indexed_fault_switch``    128     0                12             Pass
 ===============================  ======  ===============  =============  =============
 
 In every run of ``stop_indexed_fault`` one stop rises in the cycle in which the candidate's trap is reported. The
