@@ -265,3 +265,35 @@ the build must meet are listed in the table below, with the test that shows each
      - A load whose range check failed is not trap-free before its last element is checked, so the streaming rate
        never applies to it and nothing younger writes before it.
      - ``fault_unit_stride``, ``pmp_vstart``, the ``random-trap-N`` runs of ``test-random``
+
+3. Review of the indexed work bound
+===================================
+
+The rate of one cycle per element with a fixed term of 8 for indexed accesses, and the early index reads of the next
+indexed access, were reviewed after they were built, by working ten cases through the architecture specification
+and the change without reading the RTL. The cases were a load and a store at the oldest entry, index EEW above,
+equal to and below SEW, the half width and a width switch, register-file ports taken by older units, the next
+access's early index reads with a register hazard on the index group, a failing element, the halt of an indexed
+candidate, and the stop budget. No fault could be shown with a failing case. Two statements of section 3.3 did not
+match the design (the port allowance and the store's count at its commit) and were corrected. The conditions are
+listed in the table below, with the test that shows each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 44
+
+   * - ID
+     - Condition
+     - Shown by
+   * - IB-1
+     - A committed indexed load or store, masked or unmasked, at every pairing of SEW and index EEW, is done within
+       16 cycles of its commit, also behind older units that take register-file ports and with the width toggling.
+     - ``indexed_bound`` and ``indexed_bound_half`` with the progress assertion and one-cycle memory
+   * - IB-2
+     - A stop behind a committed indexed access ends within 24 cycles with one-cycle grants, at full and half width
+       and with a switch in every stop.
+     - ``stop_indexed_commit``, ``_half`` and ``_switch`` (448 stops each, worst 15 cycles)
+   * - IB-3
+     - A candidate with an element that fails its check is halted or trapped precisely, and a stop that meets its
+       trap report is answered within the budget.
+     - ``stop_indexed_fault``, ``_half`` and ``_switch`` (128 stops each, worst 12 cycles)
