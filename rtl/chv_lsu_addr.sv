@@ -237,11 +237,16 @@ module chv_lsu_addr
   logic signed [PARTIAL_W-1:0] first_high_r;
   logic signed [PARTIAL_W-1:0] last_low_r;
   logic signed [PARTIAL_W-1:0] last_high_r;
+  logic        [   SPAN_W-1:0] offset_first_r;
+  logic        [   SPAN_W-1:0] offset_last_r;
+  logic        [   SPAN_W-1:0] offset_first_end_r;
+  logic        [   SPAN_W-1:0] offset_last_end_r;
   logic        [   SPAN_W-1:0] span_first_r;
   logic        [   SPAN_W-1:0] span_last_r;
-  logic        [   SPAN_W-1:0] span_lo_r;
-  logic        [   SPAN_W-1:0] span_hi_r;
-  logic        [   SPAN_W-1:0] span_len;
+  logic        [   SPAN_W-1:0] span_first_end_r;
+  logic        [   SPAN_W-1:0] span_last_end_r;
+  logic        [   SPAN_W-1:0] span_lo;
+  logic        [   SPAN_W-1:0] span_hi;
   logic                        span_wrap;
   logic        [   ADDR_W-1:0] span_len_r;
   logic                        span_wrap_r;
@@ -257,14 +262,19 @@ module chv_lsu_addr
     return $unsigned(SPAN_W'(low) + (SPAN_W'(high) << DIGIT_W));
   endfunction
 
+  // The stride sign picks the low and high ends only after the sums, so that
+  // no stage puts a select in front of its 41-bit carry chain
   always_comb begin
     eew_bytes = SPAN_W'(32'd1) << a_eew_r;
-    span_len = span_hi_r - span_lo_r;
-    span_wrap    = span_lo_r[SPAN_W-1] || (span_lo_r[SPAN_W-1:ADDR_W] != '0)
-                   || (span_hi_r[SPAN_W-1:ADDR_W] > (SPAN_W - ADDR_W)'(32'd1))
-                   || ((span_hi_r[SPAN_W-1:ADDR_W] == (SPAN_W - ADDR_W)'(32'd1))
-                       && (span_hi_r[ADDR_W-1:0] != '0))
-                   || (span_len[SPAN_W-1:ADDR_W] != '0);
+    span_lo   = a_stride_r[XLEN-1] ? span_last_r : span_first_r;
+    span_hi   = a_stride_r[XLEN-1] ? span_first_end_r : span_last_end_r;
+
+    // The high end is above the low end, so the length needs no check of its
+    // own. It reaches 2^32 only when the span is exactly the address space.
+    span_wrap = (span_lo[SPAN_W-1:ADDR_W] != '0)
+                || (span_hi[SPAN_W-1:ADDR_W] > (SPAN_W - ADDR_W)'(32'd1))
+                || ((span_hi[SPAN_W-1:ADDR_W] == (SPAN_W - ADDR_W)'(32'd1))
+                    && ((span_hi[ADDR_W-1:0] != '0) || (span_lo[ADDR_W-1:0] == '0)));
   end
 
   always_ff @(posedge i_clk) begin
@@ -274,19 +284,26 @@ module chv_lsu_addr
       last_low_r   <= partial(a_stride_r, last_elem_r[DIGIT_W-1:0]);
       last_high_r  <= partial(a_stride_r, DIGIT_W'(last_elem_r[VSTART_W-1:DIGIT_W]));
     end
+
+    // The element width joins the partial sums, whose low digit has one operand
+    // only. The base is added alone a cycle later, because the base and both
+    // partial products in one sum missed the clock.
     if (a_state_r == A_SPAN) begin
-      span_first_r <= SPAN_W'(a_base_r) + offset(first_low_r, first_high_r);
-      span_last_r  <= SPAN_W'(a_base_r) + offset(last_low_r, last_high_r);
-    end
-    if (a_state_r == A_LIMIT) begin
-      span_lo_r <= a_stride_r[XLEN-1] ? span_last_r : span_first_r;
-      span_hi_r <= (a_stride_r[XLEN-1] ? span_first_r : span_last_r) + eew_bytes;
+      offset_first_r     <= offset(first_low_r, first_high_r);
+      offset_last_r      <= offset(last_low_r, last_high_r);
+      offset_first_end_r <= offset(first_low_r, first_high_r) + eew_bytes;
+      offset_last_end_r  <= offset(last_low_r, last_high_r) + eew_bytes;
     end
 
-    // Length and wrap get a cycle of their own, because the 41-bit difference
-    // does not fit in front of the range-check decision
+    if (a_state_r == A_LIMIT) begin
+      span_first_r     <= SPAN_W'(a_base_r) + offset_first_r;
+      span_last_r      <= SPAN_W'(a_base_r) + offset_last_r;
+      span_first_end_r <= SPAN_W'(a_base_r) + offset_first_end_r;
+      span_last_end_r  <= SPAN_W'(a_base_r) + offset_last_end_r;
+    end
+
     if (a_state_r == A_WIDTH) begin
-      span_len_r  <= span_len[ADDR_W-1:0];
+      span_len_r  <= span_hi[ADDR_W-1:0] - span_lo[ADDR_W-1:0];
       span_wrap_r <= span_wrap;
     end
   end
@@ -399,7 +416,7 @@ module chv_lsu_addr
     end
 
     if (a_state_r == A_WIDTH) begin
-      a_range_addr_r <= span_lo_r[ADDR_W-1:0];
+      a_range_addr_r <= span_lo[ADDR_W-1:0];
     end
 
     if ((a_state_r == A_ANSWER) && allow_r) begin
@@ -433,7 +450,7 @@ module chv_lsu_addr
       pmp_len_r   <= 32'd1 << i_elem_pmp_eew;
       pmp_write_r <= i_elem_pmp_write;
     end else if (a_pmp_issue) begin
-      pmp_addr_r  <= (a_op_r == LSU_STRIDED) ? span_lo_r[ADDR_W-1:0] : a_range_addr_r;
+      pmp_addr_r  <= a_range_addr_r;
       pmp_len_r   <= (a_op_r == LSU_STRIDED) ? span_len_r : a_range_len_r;
       pmp_write_r <= a_store_r;
     end
