@@ -353,7 +353,8 @@ write. A store also sends no request before it may write, and a load sends none 
 The address stage checks each access once over the bytes from its first element at or above vstart to its last
 element, masked-off elements included. A strided access needs stride x vstart and stride x (vl - 1) for its range.
 Each product is formed as two partial products of the stride, by the low four and the high three bits of the element
-index, which are registered and then added to the base in the next cycle. The answer of the range check is
+index. The partial products are registered and summed in the next cycle, and the base is added in the cycle after,
+because a sum of the base and both partial products does not fit in one cycle. The answer of the range check is
 registered, so a passing access is trap-free two cycles after its request.
 
 If the check fails, or the range crosses the top of the address space, each active element is checked on its own, in
