@@ -100,7 +100,7 @@ ALU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_alu_pkg.sv chv
 test-unit-alu:
 	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) +incdir+dv/unit dv/unit/chv_alu_tb.sv))
 
-SEQ_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv) formal/chv_seq_props.sv formal/chv_seq_bind.sv
+SEQ_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_seq_limits.sv chv_sequencer.sv) formal/chv_seq_props.sv formal/chv_seq_bind.sv
 
 test-unit-seq:
 	$(call check,test-unit-seq,$(call UNIT_SIM_CMD,chv_sequencer_tb,$(SEQ_RTL) dv/unit/chv_sequencer_tb.sv))
@@ -157,7 +157,7 @@ test-unit-fpu: $(FPU_VECTORS)
 # The integer unit, the multiplier and the FP16 unit behind the sequencer,
 # with the progress check of the work bound
 BOUND_RTL := $(addprefix $(RTL_DIR)/,chv_decode_pkg.sv chv_decode_rows.sv chv_decode_table.sv chv_decode.sv \
-               chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv) formal/chv_seq_props.sv formal/chv_seq_bind.sv
+               chv_seq_work.sv chv_seq_halt.sv chv_seq_limits.sv chv_sequencer.sv) formal/chv_seq_props.sv formal/chv_seq_bind.sv
 
 test-unit-bound:
 	$(call check,test-unit-bound,$(call UNIT_SIM_CMD,chv_bound_tb,+define+CHV_SEQ_PROGRESS $(ALU_RTL) \

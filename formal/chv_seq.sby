@@ -45,12 +45,12 @@ progress: timeout 1800
 smtbmc bitwuzla
 
 [script]
-raw:      read_slang -D FORMAL -D CHV_SEQ_GROUPS=33 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
-war:      read_slang -D FORMAL -D CHV_SEQ_GROUPS=34 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
-commit:   read_slang -D FORMAL -D CHV_SEQ_GROUPS=36 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
-window:   read_slang -D FORMAL -D CHV_SEQ_GROUPS=40 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
-stop:     read_slang -D FORMAL -D CHV_SEQ_GROUPS=48 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
-bounded:  read_slang -D FORMAL -D CHV_SEQ_PROGRESS -D CHV_SEQ_GROUPS=64 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
+raw:      read_slang -D FORMAL -D CHV_SEQ_GROUPS=33 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_seq_limits.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
+war:      read_slang -D FORMAL -D CHV_SEQ_GROUPS=34 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_seq_limits.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
+commit:   read_slang -D FORMAL -D CHV_SEQ_GROUPS=36 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_seq_limits.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
+window:   read_slang -D FORMAL -D CHV_SEQ_GROUPS=40 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_seq_limits.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
+stop:     read_slang -D FORMAL -D CHV_SEQ_GROUPS=48 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_seq_limits.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
+bounded:  read_slang -D FORMAL -D CHV_SEQ_PROGRESS -D CHV_SEQ_GROUPS=64 --top chv_seq_formal chv_pkg.sv chv_seq_work.sv chv_seq_halt.sv chv_seq_limits.sv chv_sequencer.sv chv_seq_props.sv chv_seq_bind.sv chv_seq_formal.sv
 prep -top chv_seq_formal
 unbounded: cutpoint w:u_seq.u_work.ready_r
 unbounded: opt_clean
@@ -60,6 +60,7 @@ unbounded: opt_clean
 rtl/chv_pkg.sv
 rtl/chv_seq_work.sv
 rtl/chv_seq_halt.sv
+rtl/chv_seq_limits.sv
 rtl/chv_sequencer.sv
 formal/chv_seq_props.sv
 formal/chv_seq_bind.sv

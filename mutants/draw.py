@@ -21,7 +21,7 @@ UNITS = {
                 "rtl/chv_decode_pkg.sv"], 3, 2, "test-top-illegal_random_state"),
     "issue":  (["rtl/chv_issue.sv", "rtl/chv_issue_accept.sv", "rtl/chv_issue_csr.sv", "rtl/chv_issue_rq.sv"], 4, 2,
                "test-top-add_basic_random_state"),
-    "seq":    (["rtl/chv_sequencer.sv", "rtl/chv_seq_work.sv", "rtl/chv_seq_halt.sv"], 4, 2, "test-unit-seq"),
+    "seq":    (["rtl/chv_sequencer.sv", "rtl/chv_seq_work.sv", "rtl/chv_seq_halt.sv", "rtl/chv_seq_limits.sv"], 4, 2, "test-unit-seq"),
     "vrf":    (["rtl/chv_vrf.sv", "rtl/chv_vrf_bank.sv", "rtl/chv_ram_2r1w.sv"], 2, 1, "test-unit-vrf"),
     "lsu":    (["rtl/chv_lsu.sv", "rtl/chv_lsu_addr.sv", "rtl/chv_lsu_data.sv", "rtl/chv_lsu_write.sv",
                "rtl/chv_lsu_check.sv", "rtl/chv_lsu_queue.sv", "rtl/chv_lsu_elem.sv"], 4, 2, "test-unit-lsu"),

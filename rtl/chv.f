@@ -19,6 +19,7 @@ chv_issue_accept.sv
 chv_issue.sv
 chv_seq_work.sv
 chv_seq_halt.sv
+chv_seq_limits.sv
 chv_sequencer.sv
 chv_unit_events.sv
 chv_write_queue.sv

@@ -115,16 +115,7 @@ module chv_sequencer
   logic   [WIN_DEPTH-1:0]                               evt_halted_wrote;
   logic   [WIN_DEPTH-1:0][ VSTART_W-1:0]                evt_halted_vstart;
 
-  // Chaining and commit state
-  logic [WIN_DEPTH-1:0][NUM_SRC-1:0][EG_LIMIT_W-1:0] rd_limit_r, rd_limit_nxt;
-  logic [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] wr_limit_r, wr_limit_nxt;
-
-  localparam int unsigned TERMS_PER_ENTRY = NUM_SRC + 1;
-  localparam int unsigned NUM_PTRS = WIN_DEPTH * TERMS_PER_ENTRY;
-  localparam int unsigned NUM_TERMS = NUM_PTRS + 1;
-
-  logic [NUM_TERMS-1:0][EG_LIMIT_W-1:0] term_ptr;
-  logic [NUM_TERMS-1:0][ NUM_TERMS-1:0] term_first;
+  // Commit state
   logic [WIN_DEPTH-1:0] may_write_r, may_write_nxt;
   logic [WIN_DEPTH-1:0] may_read_r, may_read_nxt;
   logic [WIN_DEPTH-1:0][WIN_DEPTH-1:0] overlap;
@@ -163,11 +154,6 @@ module chv_sequencer
         age_order[e][o] = valid[e] && valid[o] && ((WIN_IDX_W'(o) - head) < (WIN_IDX_W'(e) - head));
       end
     end
-  endfunction
-
-  function automatic logic [EG_LIMIT_W-1:0] limit_min(logic [EG_LIMIT_W-1:0] a,
-                                                      logic [EG_LIMIT_W-1:0] b);
-    return (a < b) ? a : b;
   endfunction
 
   function automatic logic [EG_LIMIT_W-1:0] eg_next(logic [EG_ADDR_W-1:0] addr);
@@ -438,70 +424,21 @@ module chv_sequencer
   // Chaining limits
   // ===========================================================================
 
-  // The write limit is the least of twenty pointers, where a pointer that no
-  // hazard selects counts as NUM_EGS. Every pair is compared once for all
-  // entries, and each entry then picks the one selected term that no other
-  // selected term undercuts, with ties to the lower index, because a tree of
-  // two-input minimums is too deep for the clock.
-  always_comb begin
-    for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-      for (int unsigned k = 0; k < NUM_SRC; k++) begin
-        term_ptr[o*TERMS_PER_ENTRY+k] = rd_ptr_r[o][k];
-      end
-      term_ptr[o*TERMS_PER_ENTRY+NUM_SRC] = wr_ptr_r[o];
-    end
-    term_ptr[NUM_PTRS] = EG_LIMIT_W'(NUM_EGS);
-
-    for (int unsigned t = 0; t < NUM_TERMS; t++) begin
-      term_first[t][t] = 1'b1;
-      for (int unsigned j = t + 1; j < NUM_TERMS; j++) begin
-        term_first[t][j] = term_ptr[t] <= term_ptr[j];
-        term_first[j][t] = !term_first[t][j];
-      end
-    end
-  end
-
-  // Every term comes from registered state. An entry's limits read 0 until the
-  // cycle after its first full cycle in the window.
-  always_comb begin
-    for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-      logic                                  keep;
-      logic [ WIN_DEPTH-1:0][EG_LIMIT_W-1:0] per_older;
-      logic [ NUM_TERMS-1:0]                 wr_hit;
-      logic [EG_LIMIT_W-1:0]                 wr_min;
-      keep = live[e] && !o_flush_mask[e] && !(free_head && (head_idx == WIN_IDX_W'(e)));
-
-      // Read after write
-      for (int unsigned k = 0; k < NUM_SRC; k++) begin
-        for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-          per_older[o] = EG_LIMIT_W'(NUM_EGS);
-          if (older[e][o] && !done_r[o] && ranges_meet(uop_r[o].dst, uop_r[e].src[k])) begin
-            per_older[o] = wr_ptr_r[o];
-          end
-        end
-        rd_limit_nxt[e][k] = keep ? limit_min(limit_min(per_older[0], per_older[1]),
-                                              limit_min(per_older[2], per_older[3])) : '0;
-      end
-
-      // Write after write and write after read
-      wr_hit = '0;
-      for (int unsigned o = 0; o < WIN_DEPTH; o++) begin
-        if (older[e][o] && !done_r[o]) begin
-          for (int unsigned k = 0; k < NUM_SRC; k++) begin
-            wr_hit[o*TERMS_PER_ENTRY+k] = ranges_meet(uop_r[o].src[k], uop_r[e].dst);
-          end
-          wr_hit[o*TERMS_PER_ENTRY+NUM_SRC] = ranges_meet(uop_r[o].dst, uop_r[e].dst);
-        end
-      end
-      wr_hit[NUM_PTRS] = !(&wr_hit[NUM_PTRS-1:0]);
-
-      wr_min = '0;
-      for (int unsigned t = 0; t < NUM_TERMS; t++) begin
-        if (wr_hit[t] && &(~wr_hit | term_first[t])) wr_min |= term_ptr[t];
-      end
-      wr_limit_nxt[e] = keep ? wr_min : '0;
-    end
-  end
+  chv_seq_limits u_limits (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_live      (live),
+    .i_older     (older),
+    .i_flush_mask(o_flush_mask),
+    .i_free_head (free_head),
+    .i_head      (head_idx),
+    .i_uop       (uop_r),
+    .i_done      (done_r),
+    .i_rd_ptr    (rd_ptr_r),
+    .i_wr_ptr    (wr_ptr_r),
+    .o_rd_limit  (o_rd_limit),
+    .o_wr_limit  (o_wr_limit)
+  );
 
   // ===========================================================================
   // Write permission
@@ -581,16 +518,12 @@ module chv_sequencer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_limit_r    <= '0;
-      wr_limit_r    <= '0;
       may_write_r   <= '0;
       may_read_r    <= '0;
       ff_vl_valid_r <= 1'b0;
       ff_vl_entry_r <= '0;
       ff_vl_value_r <= '0;
     end else begin
-      rd_limit_r    <= rd_limit_nxt;
-      wr_limit_r    <= wr_limit_nxt;
       may_write_r   <= may_write_nxt;
       may_read_r    <= may_read_nxt;
       ff_vl_valid_r <= ff_vl_valid_nxt;
@@ -654,8 +587,6 @@ module chv_sequencer
   assign o_ff_vl_valid = ff_vl_valid_r;
   assign o_ff_vl_entry = ff_vl_entry_r;
   assign o_ff_vl_value = ff_vl_value_r;
-  assign o_rd_limit    = rd_limit_r;
-  assign o_wr_limit    = wr_limit_r;
   assign o_may_write   = may_write_r;
   assign o_may_read    = may_read_r;
 
