@@ -19,7 +19,8 @@ Issue and CSR                   ``chv_decode``, ``chv_issue``,       Issue hands
                                 ``chv_issue_accept``,                family, CSRs, snapshots, report queue
                                 ``chv_issue_csr``, ``chv_issue_rq``
 Sequencer                       ``chv_sequencer``,                   Four-entry window, EG hazards, dispatch, commit
-                                ``chv_seq_work``, ``chv_seq_halt``   inputs, work bound and halt answer
+                                ``chv_seq_work``, ``chv_seq_halt``,  inputs, work bound and halt answer
+                                ``chv_seq_limits``
 Register file                   ``chv_vrf``, ``chv_vrf_bank``,       Four banks of two reads and one write,
                                 ``chv_ram_2r1w``                     oldest-first arbitration, v0 shadow
 Integer and fixed point         ``chv_alu``, ``chv_alu_slice``       Integer, fixed-point, mask-logical and reduction
