@@ -144,7 +144,7 @@ test-unit-mul:
 	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) +incdir+dv/unit dv/unit/chv_mul_tb.sv))
 
 FPU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fpu_pkg.sv chv_fpu_out.sv chv_fma16.sv chv_fpu_cmp.sv chv_fpu_cvt.sv \
-             chv_fpu_red.sv chv_fpu_wb.sv chv_fpu_opnd.sv chv_fpu.sv)
+             chv_fpu_red.sv chv_fpu_wb.sv chv_fpu_opnd.sv chv_fpu_halt.sv chv_fpu.sv)
 FPU_VECTORS := $(BUILD)/unit/fp16_vectors.txt
 
 $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py

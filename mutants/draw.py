@@ -33,7 +33,7 @@ UNITS = {
                "test-unit-mul"),
     "fpu":    (["rtl/chv_fpu.sv", "rtl/chv_fpu_pkg.sv", "rtl/chv_fpu_cmp.sv", "rtl/chv_fpu_cvt.sv",
                "rtl/chv_fpu_red.sv", "rtl/chv_fma16.sv", "rtl/chv_fpu_opnd.sv", "rtl/chv_fpu_out.sv",
-               "rtl/chv_fpu_wb.sv"], 3, 1,
+               "rtl/chv_fpu_wb.sv", "rtl/chv_fpu_halt.sv"], 3, 1,
                "test-unit-fpu"),
     "perm":   (["rtl/chv_permute.sv", "rtl/chv_permute_pkg.sv", "rtl/chv_permute_exec.sv",
                "rtl/chv_permute_decode.sv", "rtl/chv_trap_ctrl.sv"], 3, 2, "test-unit-perm"),

@@ -42,6 +42,7 @@ chv_fpu_cvt.sv
 chv_fpu_red.sv
 chv_fpu_wb.sv
 chv_fpu_opnd.sv
+chv_fpu_halt.sv
 chv_fpu.sv
 chv_permute_decode.sv
 chv_permute_exec.sv

@@ -550,61 +550,34 @@ module chv_fpu
   );
 
   // ===========================================================================
-  // Halt
+  // Halt and events
   // ===========================================================================
 
-  logic                 wb_holds_halted;
-  logic                 halt_held_r;
-  logic                 halt_done_r;
-  logic                 halt_present;
-  logic                 halt_answer;
-  logic                 halt_wrote;
-  logic [ VSTART_W-1:0] halt_resume;
-  logic                 halted_r;
-  logic [WIN_IDX_W-1:0] halted_entry_r;
-  logic                 halted_wrote_r;
-  logic [ VSTART_W-1:0] halted_vstart_r;
+  logic                wb_holds_halted;
+  logic                halt_wrote;
+  logic [VSTART_W-1:0] halt_resume;
 
-  // Work of the halted entry still in the unit. Its lane work is flushed
-  // at the edge after the halt, before the answer can be formed.
-  always_comb begin
-    halt_present = (cur_valid_r && (cur_r.entry == i_halt_entry)) ||
-                   (req_r.valid && (req_r.entry == i_halt_entry)) ||
-                   (d_valid_r && (d_r.entry == i_halt_entry)) || wb_holds_halted;
-  end
-
-  // The answer comes once nothing of the entry is left, unless its last
-  // write was already requested and it completed.
-  assign halt_answer = i_halt && halt_held_r && !halt_present && !halt_done_r && !halted_r &&
-                       !(done && (done_entry == i_halt_entry)) && !i_flush_mask[i_halt_entry];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      halt_held_r     <= 1'b0;
-      halt_done_r     <= 1'b0;
-      halted_r        <= 1'b0;
-      halted_entry_r  <= '0;
-      halted_wrote_r  <= 1'b0;
-      halted_vstart_r <= '0;
-    end else begin
-      if (!i_halt) begin
-        halt_held_r <= 1'b0;
-        halt_done_r <= 1'b0;
-      end else begin
-        if (halt_present) begin
-          halt_held_r <= 1'b1;
-        end
-        if (done && (done_entry == i_halt_entry)) begin
-          halt_done_r <= 1'b1;
-        end
-      end
-
-      halted_r        <= halt_answer;
-      halted_entry_r  <= i_halt_entry;
-      halted_wrote_r  <= halt_wrote;
-      halted_vstart_r <= halt_resume;
-    end
-  end
+  chv_fpu_halt u_halt (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_halt       (i_halt),
+    .i_halt_entry (i_halt_entry),
+    .i_flush_mask (i_flush_mask),
+    .i_cur_valid  (cur_valid_r),
+    .i_cur_entry  (cur_r.entry),
+    .i_req_valid  (req_r.valid),
+    .i_req_entry  (req_r.entry),
+    .i_stage_valid(d_valid_r),
+    .i_stage_entry(d_r.entry),
+    .i_wb_holds   (wb_holds_halted),
+    .i_done       (done),
+    .i_done_entry (done_entry),
+    .i_wrote      (halt_wrote),
+    .i_resume     (halt_resume),
+    .i_wr_valid   (o_wr_req.valid),
+    .i_wr_entry   (o_wr_req.entry),
+    .o_evt        (o_evt)
+  );
 
   // ===========================================================================
   // Write-back queue
@@ -692,16 +665,6 @@ module chv_fpu
     .o_halt_resume    (halt_resume)
   );
 
-  always_comb begin
-    o_evt               = '0;
-    o_evt.done          = done;
-    o_evt.done_entry    = done_entry;
-    o_evt.halted        = halted_r;
-    o_evt.halted_entry  = halted_entry_r;
-    o_evt.halted_wrote  = halted_wrote_r;
-    o_evt.halted_vstart = halted_vstart_r;
-  end
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -717,26 +680,9 @@ module chv_fpu
       ({1'b0, o_rd_req.addr[0]} <
        i_rd_limit[o_rd_req.entry][macc_scalar(cur_r) ? OPND_VS3 : OPND_VS1]));
 
-  // A halt is answered within a few cycles, not counting those in which a
-  // write of its entry is out
-  localparam int unsigned HALT_LIMIT = 6;
-
-  int unsigned chk_halt_age;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_halt || !(halt_held_r || halt_present) || halted_r || halt_done_r) begin
-      chk_halt_age <= 0;
-    end else if (!(o_wr_req.valid && (o_wr_req.entry == i_halt_entry))) begin
-      chk_halt_age <= chk_halt_age + 1;
-    end
-  end
-
-  chv_fpu_halt_prompt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_halt_age <= HALT_LIMIT);
-
   // A halted reduction leaves no addition of its own behind
   chv_fpu_halt_red_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> !red_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.halted |-> !red_busy);
 
   // The request always belongs to the current step
   chv_fpu_req_current :
