@@ -153,8 +153,8 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - medium
      - A streaming unit-stride load counts left + 2, and an entry that could write through the two cycles of the
        bound's lag commits at a bound of 18 (architecture specification, sections 3.3 and 3.4). A third part, which
-       ended the port allowance once every older entry was done, was built and taken back (DR-19). Both kernels
-       stay below 1.6 (see the known failures).
+       ended the port allowance once every older entry was done, was built and taken back (DR-19). The kernels
+       reached 1.6 only with the read-ahead of resolved loads (architecture specification, section 3.4).
      - ``gemm_fwd``, ``gemm_bwd`` (FMAs per cycle), ``test-unit-seq``
    * - DR-18
      - A halt reaches a ``vmadc.vvm`` at e8 with vl 9 after the integer unit has gathered mask bits 0 to 7 and before
