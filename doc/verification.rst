@@ -525,9 +525,24 @@ A last ``FIGURE`` line gives the number of runs and the wall-clock time. The sha
 about 8 minutes.
 
 ``make regress`` runs the same groups with ten times the seeds (``GEN_SCALE=10``) into ``build/regress``. It is not
-part of CI. Its figures on the RTL with the fixes DR-18 and DR-19, before the load read-ahead, are listed in the
-table below. The trim groups of that run drew no error response because of a generator fault that has since been
-fixed, and the ``random-errors`` total was not yet counted.
+part of CI. Its last run was made on the RTL with the halt that drops unrequested writes, before the work bound of
+indexed accesses and the early index reader. The figures are listed in the table below.
+
+====================  ========================================================================================
+Total                 ``make regress``, 2,398 runs, RTL with the halt that drops unrequested writes
+====================  ========================================================================================
+Traps                 67,617: illegal 38,349, load-misaligned 5,947, load-fault 13,489, store-misaligned 2,441,
+                      store-fault 7,391
+Stops                 28,680 with one-cycle grants, worst latency 17 cycles
+Resets                2,880 in traffic: store outstanding 716, load outstanding 654, stop 677, width switch 741,
+                      fof trim 232
+Compared              1,586,181 program instructions
+Error responses       4,483
+Runs                  2,398, every one passing, in 3,621 s of wall-clock time on 3 jobs with other work running
+====================  ========================================================================================
+
+The run before it, on the RTL with the fixes DR-18 and DR-19 and before the load read-ahead, is listed in the table
+below. Its trim groups drew no error response because of a generator fault that has since been fixed.
 
 ====================  ========================================================================================
 Total                 ``make regress``, 2,378 runs, RTL with the fixes DR-18 and DR-19
