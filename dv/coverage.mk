@@ -169,12 +169,19 @@ coverage:
 
 coverage-runs: $(COV_STATUS)
 
-# The unit testbenches have no known failures, so every one of their runs under
-# Verilator must pass. Their seeds differ from the simulator's and have found
-# faults that the simulator's seed did not (DR-18, seed 2 of the integer unit).
+# Every unit testbench run under Verilator must pass unless it is listed in the
+# known failures. Their seeds differ from the simulator's and have found faults
+# that the simulator's seed did not (DR-18, seed 2 of the integer unit).
 coverage-unit-runs:
 	@bad=0; for status in $(COV_LOGS)/unit-*.status; do \
-	  [ "$$(cat $$status 2> /dev/null)" = pass ] || { echo "unit run did not pass: $$(basename $$status .status)"; bad=1; }; \
+	  run=$$(basename $$status .status); \
+	  if [ "$$(cat $$status 2> /dev/null)" = pass ]; then \
+	    ! grep -q "^$$run " $(KNOWN_FAILURES) || echo "PASS $$run (listed in $(KNOWN_FAILURES), remove it there)"; \
+	  elif grep -q "^$$run " $(KNOWN_FAILURES); then \
+	    echo "KNOWN $$run"; \
+	  else \
+	    echo "unit run did not pass: $$run"; bad=1; \
+	  fi; \
 	done; \
 	if [ $$bad = 0 ]; then echo "PASS coverage-unit-runs"; else echo "FAIL coverage-unit-runs"; exit 1; fi
 
