@@ -923,7 +923,9 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. At present the list is empty.
+run. At present it holds one entry, ``unit-lsu-1``, a run of the load-store unit testbench under Verilator. Its
+random program 187 halts the streaming access about every 40 cycles, and a strided store whose stepped elements
+are all masked off reports nothing written at each halt, so it restarts from its own vstart and never completes.
 
 7. Running
 ==========
@@ -1058,8 +1060,8 @@ assertion section (``ifndef SYNTHESIS``) is bracketed this way.
 
 The target fails below 90 % of lines or of branches, when a report is missing or cannot be read, and when a cover
 bin of section 5 was never hit. A run that does not pass still gives its coverage up to its failure and is named
-in the report. The unit testbenches have no known failures, so ``coverage-unit-runs`` fails when any of their runs
-under Verilator does not pass, because their seeds differ from the simulator's (seed 2 of the integer unit found
+in the report. ``coverage-unit-runs`` fails when a unit testbench run under Verilator does not pass and is not
+listed in the known failures, because their seeds differ from the simulator's (seed 2 of the integer unit found
 DR-18). The missed bins are written to ``build/coverage/missed-bins.txt``. Verilator 5.052 places the counter of an
 arm that ends in ``return`` after the return, so such arms count as missed although they run.
 
