@@ -794,11 +794,11 @@ below.
 Figure      Result (seed 1)
 ==========  ====================================================================================================
 Chain       First consumer read at cycle 191, last producer write at 219, lead 28 cycles
-Chain port  Acknowledge 30 cycles after the last load response, first store request 34 cycles after it
+Chain port  Acknowledge 28 cycles after the last load response, first store request 32 cycles after it
 Stream      128 read grants in 128 cycles, longest run 128 words
-Work        9 cycles
-Stop        13 cycles in ``stop_masked``, 24 cycles over the 4713 stops with one-cycle grants of ``make
-            test-random`` (27 cycles in ``stop_indexed`` with long delays)
+Work        5 cycles
+Stop        12 cycles in ``stop_masked``, 17 cycles over the 4699 stops with one-cycle grants of ``make
+            test-random`` (26 cycles in ``stop_indexed`` with long delays)
 FMA         1.612 per cycle in ``gemm_fwd`` (24576 in 15241 cycles), 1.694 in ``gemm_bwd`` (24576 in 14511 cycles)
 Elements    0.905 per cycle in ``indexed_stream`` (256 in 283 cycles), 0.643 in ``strided_stream`` (128 in 199
             cycles)
@@ -1065,16 +1065,18 @@ listed in the known failures, because their seeds differ from the simulator's (s
 DR-18). The missed bins are written to ``build/coverage/missed-bins.txt``. Verilator 5.052 places the counter of an
 arm that ends in ``return`` after the return, so such arms count as missed although they run.
 
-The figures measured on the current design by ``make coverage`` are listed in the table below.
+The figures measured on the current design by ``make coverage`` are listed in the table below. The count of
+branches grew from 10,827 to 15,395 with the unit testbench of the work bound, which instantiates the sequencer and
+three units a second time, and with the new load-store logic. Which of them holds the missed branches was not
+analysed.
 
 =================  ==========================================================================================
 Figure             Result
 =================  ==========================================================================================
-Lines              99.0 % (5018 of 5067)
-Branches           98.0 % (10613 of 10827)
+Lines              99.1 % (5109 of 5156)
+Branches           92.2 % (14197 of 15395)
 Cover bins         210 of 210 hit
-Time               3.6 minutes of wall-clock time on a shared 8-core machine, builds included
-Runs               231 of 238 pass, and the other 7 stop on known failures or on a fault under triage
+Runs               309 of 310 pass, and ``unit-lsu-1`` stops on its known failure (section 6)
 =================  ==========================================================================================
 
 10. Mutation testing
