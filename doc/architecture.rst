@@ -120,9 +120,10 @@ dispatched
 In a unit                                        The unit starts no further element and drops every element
                                                  whose register write is not yet requested, whether it waits for
                                                  a read limit or grant, the pipeline or a write limit. A write
-                                                 already requested completes. The unit reports whether it wrote
-                                                 and the first element not written, and every element below it
-                                                 is written
+                                                 already requested completes. The unit reports whether it made
+                                                 progress and the first element not done. Every element below it
+                                                 is written, or is masked off and stepped by an access with its
+                                                 write permission
 Reduction or mask scan in a unit                 The unit drops its work and reports nothing written, restart
                                                  from zero. A result write already requested completes the
                                                  instruction instead

@@ -225,8 +225,8 @@ Restart candidate                                      Outcome
 =====================================================  ============================================================
 None                                                   ``o_stop_done`` with ``o_stop_restart`` low
 Not a vector instruction, unresolved, or not started   Removed, restart from its own vstart
-A vector instruction that has written elements         Halted at an element boundary, restart from the first
-                                                       element not written
+A vector instruction that has written elements, or     Halted at an element boundary, restart from the first
+a committed access that has stepped elements           element not done
 A reduction, ``vcompress``, ``viota``, ``vmsbf``,      Removed, restart from element zero
 ``vmsif``, ``vmsof``, ``vcpop`` or ``vfirst``
 Finished before it could be halted                     Acknowledged during the stop, ``o_stop_restart`` low
@@ -238,8 +238,10 @@ At the halt the candidate starts no further element. An element whose register w
 completes and is written. Every other element of an arithmetic instruction or a load is dropped, whether it waits
 for an operand, the pipeline, a memory response or a write limit, and a load takes the responses of its dropped
 words without writing them. An error response to a dropped word is still reported on the bus-error strobe. A store
-completes the words it has requested. The restart element is the first element not written (for a store, not
-sent), every element below it is written, and the vxsat and fflags of exactly the written elements are accrued.
+completes the words it has requested. The restart element is the first element not done. Every element below it is
+written (for a store, sent) or masked off, and the vxsat and fflags of exactly the written elements are accrued.
+An access that has its write permission counts the masked-off elements it has stepped as done, so a strided or
+indexed access whose mask is mostly clear still advances under frequent stops.
 A reduction, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` or ``vmsof`` that restarts from element zero may leave
 part of its destination written, because it writes as it goes. The reissued instruction writes the destination
 completely, and its sources cannot overlap its destination, so the result is unchanged. A divide group in progress
