@@ -297,3 +297,113 @@ listed in the table below, with the test that shows each.
      - A candidate with an element that fails its check is halted or trapped precisely, and a stop that meets its
        trap report is answered within the budget.
      - ``stop_indexed_fault``, ``_half`` and ``_switch`` (128 stops each, worst 12 cycles)
+
+4. Review of forward progress at a halt
+=======================================
+
+The rule that a halted access counts the masked-off elements it has stepped with its write permission as done
+(interface specification, section 4) was reviewed against the RTL on main as it stood when the rule was written,
+before the fix was built. The load-store unit (``chv_lsu`` and its address stage, element walker, check pipeline,
+word walker and writer), the stop sequence (``chv_trap_ctrl``), the halt answer of the sequencer (``chv_seq_halt``)
+and the write permission of ``chv_sequencer`` were read in full, and the cases were worked by hand through them. No
+simulation was run for this part. The cases covered strided, indexed and unit-stride accesses, masked and
+unmasked, loads and stores, with and without the write permission, with read-ahead, with a failing element later in
+the access, with element checks in flight, an access still in the address stage, and the half width.
+
+4.1 Faults on main
+------------------
+
+The cases in which main does not meet the rule are listed in the table below. DR-24 is the known failure of
+``unit-lsu-1``. The others were found by hand and have not been shown in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 46 8 40
+
+   * - ID
+     - Case
+     - Severity
+     - Fix or condition
+   * - DR-24
+     - ``vsse8.v v8,(a0),a1,v0.t`` with vl 128 and v0 zero is halted after its walker has stepped elements 0 to 39
+       with the write permission. The restart element must be 40. The element walker sets its progress flag only
+       for a step that requests memory, so the halt reports nothing written, and the stop restarts the store from
+       its own vstart. Under halts that come more often than the store takes, it never finishes. An indexed store
+       behaves the same, and so does a store whose only active elements lie below the vstart of its reissue. If an
+       active element near the end fails its check, the walker never reaches it and the trap is never taken.
+     - high
+     - The walker counts every element it steps under the write permission.
+   * - DR-25
+     - ``vse8.v v8,(a0),v0.t`` with vl 128 and v0 zero is halted after 20 word steps. The restart element must be
+       80. The word walker sets its progress flag only for a step with an enabled byte, so the halt reports nothing
+       written and the store restarts from its own vstart. The access needs 32 word steps after its range check,
+       so halts at a shorter period stop its progress. This path is not named in the known issues.
+     - high
+     - The word walker counts every word it steps under the write permission.
+   * - DR-26
+     - ``vle8.v v8,(a0),v0.t`` with v0 zero has stepped 8 words, and their EG writes, which enable no byte, are
+       done. The walker then waits for the read limit of v0, which an older committed mask compare still writes, and
+       the writer is empty when the halt comes. Nothing is dropped, the word walker's flag is clear, and the load
+       restarts from its own vstart instead of element 32. The reissued load runs without the older instruction, so
+       it advances, but the restart is below what is done.
+     - low
+     - Same fix as DR-25.
+   * - DR-27
+     - ``vlse8.v v8,(a0),a1,v0.t`` with v0 zero is halted after stepping elements 0 to 41 with the write
+       permission, when the writer has taken elements 40 and 41 into the EG it assembles. The writer drops that EG,
+       so the restart element is 40, although both elements are masked off and therefore done. A word load whose held write is dropped restarts at the first element of that
+       EG in the same way. The restart is at most three elements below the first element not done, and every
+       earlier EG counts, so the access still advances.
+     - low
+     - None needed for progress. The restart can be lower than the rule states by less than one EG.
+
+4.2 Conditions for the fix
+--------------------------
+
+The cases in which main meets the rule are listed in the table below. The fix must keep each of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 60 34
+
+   * - ID
+     - Condition
+     - Case worked
+   * - HP-1
+     - A halted store closes only after the response of every word it has requested, so every element below the
+       walker's halt element is sent or masked off.
+     - Strided store with active elements 0 to 9 requested and element 10 masked off, halted at element 11
+   * - HP-2
+     - Only elements taken from the head of the check queue count. Elements still in the check pipeline, those
+       behind a failing element, and a failing element itself never count, and the halt takes priority over the
+       trap step. A store whose elements below a failing one are masked off restarts at the failing element and
+       traps there when reissued.
+     - Strided store with a failed range check, elements 0 to 9 masked off, element 10 failing, halted while the
+       check of element 10 is in flight and again with the trap step ready
+   * - HP-3
+     - For a load, the first element of the first dropped EG or step replaces the walker's halt element whenever
+       anything was dropped, whether the walker's flag is set or not, so an active element whose write is not out
+       is never passed.
+     - Strided load with element 0 active and its response late, elements 1 to 7 masked off and stepped
+   * - HP-4
+     - A store steps only with its write permission. A load can step ahead of it, and masked-off elements stepped
+       that way do not count by themselves. Only an access with nothing counted closes its halt without the
+       permission. At the top level the halted instruction is resolved and every older instruction is committed, so
+       it always holds the permission (assertion ``chv_lsu_halt_may_write``).
+     - Strided load that read ahead over masked-off elements, halted before and after its permission
+   * - HP-5
+     - A walker that has stepped every element completes instead of halting, so the restart element is below vl and
+       fits the vstart CSR.
+     - Strided store with v0 zero, halted in the cycle after its last element
+   * - HP-6
+     - An access halted in the address stage, including one whose elements the check pipeline has prepared as the
+       next access, reports nothing done and restarts from its own vstart.
+     - Indexed store halted behind an older committed strided load that is still streaming
+   * - HP-7
+     - The stop takes the unit's restart element only when progress is reported, and that element is never below
+       the instruction's own vstart (assertions ``chv_stop_vstart_monotonic`` and ``chv_seq_halted_vstart``).
+     - Every case above
+   * - HP-8
+     - The load-store unit accrues neither vxsat nor fflags and does not depend on the width, and the halt answers
+       of the other units are not changed by the rule. No flag or half-width case applies to it.
+     - Read of the halt answers of the integer, multiplier, FP16 and permutation units
