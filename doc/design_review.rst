@@ -305,8 +305,9 @@ The rule that a halted access counts the masked-off elements it has stepped with
 (interface specification, section 4) was reviewed against the RTL on main as it stood when the rule was written,
 before the fix was built. The load-store unit (``chv_lsu`` and its address stage, element walker, check pipeline,
 word walker and writer), the stop sequence (``chv_trap_ctrl``), the halt answer of the sequencer (``chv_seq_halt``)
-and the write permission of ``chv_sequencer`` were read in full, and the cases were worked by hand through them. No
-simulation was run for this part. The cases covered strided, indexed and unit-stride accesses, masked and
+and the write permission of ``chv_sequencer`` were read in full, and the cases were worked by hand through them.
+DR-24 and DR-25 were then run once in the top-level testbench with a short program that is not part of the suite
+(section 4.1). The cases covered strided, indexed and unit-stride accesses, masked and
 unmasked, loads and stores, with and without the write permission, with read-ahead, with a failing element later in
 the access, with element checks in flight, an access still in the address stage, and the half width.
 
@@ -314,7 +315,15 @@ the access, with element checks in flight, an access still in the address stage,
 ------------------
 
 The cases in which main does not meet the rule are listed in the table below. DR-24 is the known failure of
-``unit-lsu-1``. The others were found by hand and have not been shown in simulation.
+``unit-lsu-1``. DR-26 and DR-27 were found by hand and have not been shown in simulation.
+
+DR-24 and DR-25 were shown in the top-level testbench (simulator, seed 1, one-cycle grants) with a program that
+sets vl to 128 at e8 and m8, loads a zero mask into v0, waits in a scalar loop until the mask load is acknowledged,
+and then runs ``vse8.v v8,(a5),v0.t`` and ``vsse8.v v8,(a5),a2,v0.t`` with a stride of 4, each with a
+``TB_STOP`` hint. With the stop requested 12, 20 and 28 cycles after the unit-stride store was accepted, stop done
+named the store with restart vstart 0 each time, and with 36 cycles the store had finished. The strided store
+restarted from 0 in all four runs. The runs pass, because a restart from the own vstart is correct, but the store
+advances only when no stop comes before it ends.
 
 .. list-table::
    :header-rows: 1
