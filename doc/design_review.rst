@@ -341,14 +341,16 @@ advances only when no stop comes before it ends.
        behaves the same, and so does a store whose only active elements lie below the vstart of its reissue. If an
        active element near the end fails its check, the walker never reaches it and the trap is never taken.
      - high
-     - The walker counts every element it steps under the write permission.
+     - Fixed. The element walker sets its progress flag on every step taken with the write permission. Shown by
+       ``masked halt progress`` in ``test-unit-lsu``, which fails on main for the strided and indexed stores.
    * - DR-25
      - ``vse8.v v8,(a0),v0.t`` with vl 128 and v0 zero is halted after 20 word steps. The restart element must be
        80. The word walker sets its progress flag only for a step with an enabled byte, so the halt reports nothing
        written and the store restarts from its own vstart. The access needs 32 word steps after its range check,
        so halts at a shorter period stop its progress. This path is not named in the known issues.
      - high
-     - The word walker counts every word it steps under the write permission.
+     - Fixed. The word walker sets its progress flag on every word step taken with the write permission. Shown by
+       ``masked halt progress`` in ``test-unit-lsu``, which fails on main for the unit-stride store.
    * - DR-26
      - ``vle8.v v8,(a0),v0.t`` with v0 zero has stepped 8 words, and their EG writes, which enable no byte, are
        done. The walker then waits for the read limit of v0, which an older committed mask compare still writes, and
@@ -356,7 +358,8 @@ advances only when no stop comes before it ends.
        restarts from its own vstart instead of element 32. The reissued load runs without the older instruction, so
        it advances, but the restart is below what is done.
      - low
-     - Same fix as DR-25.
+     - Fixed by the change of DR-25. A load that stepped the words ahead of its permission counts them from the
+       cycle the permission arrives. No test shows either case.
    * - DR-27
      - ``vlse8.v v8,(a0),a1,v0.t`` with v0 zero is halted after stepping elements 0 to 41 with the write
        permission, when the writer has taken elements 40 and 41 into the EG it assembles. The writer drops that EG,
@@ -364,7 +367,8 @@ advances only when no stop comes before it ends.
        EG in the same way. The restart is at most three elements below the first element not done, and every
        earlier EG counts, so the access still advances.
      - low
-     - None needed for progress. The restart can be lower than the rule states by less than one EG.
+     - Kept. The interface specification (section 4) now allows a load to restart at the first element of a
+       register write it dropped.
 
 4.2 Conditions for the fix
 --------------------------
@@ -416,3 +420,80 @@ The cases in which main meets the rule are listed in the table below. The fix mu
      - The load-store unit accrues neither vxsat nor fflags and does not depend on the width, and the halt answers
        of the other units are not changed by the rule. No flag or half-width case applies to it.
      - Read of the halt answers of the integer, multiplier, FP16 and permutation units
+
+4.3 Review of the fix
+---------------------
+
+The fix was reviewed as committed in the six commits listed in the table below. The RTL hunks of
+``chv_lsu_elem.sv`` and ``chv_lsu_data.sv``, the unit testbench hunk, the specification hunks, the removed known
+failure and the two moved mutant rows were read in full, and every case of sections 4.1 and 4.2 was worked again
+through the changed walkers. The stop sequence, the halt answer of the sequencer and the writer's drop logic are
+unchanged.
+
+======================  ==========================================================================================
+Commit                  Subject
+======================  ==========================================================================================
+``e7803c9``             Load-store walkers: count steps taken under the write permission as progress at a halt
+``b7c3c10``             Load-store walkers: count steps a load took ahead of its write permission once it may write
+``be65529``             Load-store unit testbench: masked accesses halted periodically must finish
+``fd69717``             Specification: progress flag of the load-store walkers, and the restart of a load at a
+                        dropped write
+``dd2641c``             Known failures: the load-store unit testbench under Verilator, seed 1, passes
+``e5bbc39``             Mutants: two load-store rows follow their lines, moved by the walkers' new flags
+======================  ==========================================================================================
+
+Each walker now sets its progress flag on a requested step, on any step taken with the write permission, and in
+any cycle with the permission once it has stepped at all. The flag is still cleared when the walker releases the
+access, so a next access handed over without an idle cycle starts with it clear. Only steps popped from the check
+queue set it, a store steps only with the permission, and the halting tail still closes without the permission
+only while the flag is clear, so HP-2, HP-4 and HP-5 hold. The writer's dropped element still replaces the walker's
+element for a load (HP-3), and the address stage and ``chv_trap_ctrl`` are untouched (HP-6, HP-7). No fault was
+found, and no case was sent back to the designer.
+
+The runs made for this review are listed in the table below. Each was run once, with seed 1.
+
+==============================================  ==============================================================
+Run                                             Outcome
+==============================================  ==============================================================
+Load-store unit testbench at ``e5bbc39``        Passes, 12814 checks. ``masked halt progress``: strided store
+                                                9 halts in 325 cycles, indexed store 8 in 279, unit-stride store
+                                                2 in 75, and the three loads 15, 11 and 3 halts
+The same testbench with the RTL of main         3 errors. The strided, indexed and unit-stride stores reach the
+                                                4000-cycle limit after 125, 125 and 160 halts. The loads pass
+                                                as on the fix
+The top-level program of section 4.1 at         With stops 12, 20 and 28 cycles after acceptance the
+``e5bbc39``                                     unit-stride store restarts at 24, 56 and 88, and the strided
+                                                store at 17 in every run. Every run passes its state checks
+Lint of the RTL at ``e5bbc39``                  Verilator lint clean, and both changed files meet the format
+==============================================  ==============================================================
+
+The tests that hold the findings and conditions are listed in the table below. They must stay in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Holds
+     - Test or assertion
+   * - DR-24, DR-25
+     - ``masked halt progress`` in ``test-unit-lsu`` (the three store cases fail without the fix), and the
+       Verilator run of the same testbench with seed 1 (``unit-lsu-1`` of ``make coverage``)
+   * - HP-1, HP-3
+     - The final state comparison of ``masked halt progress`` (element 5 is active), the halted random programs of
+       ``test-unit-lsu``, and ``halt on a held write limit`` in the same testbench
+   * - HP-2
+     - ``stop_indexed_fault`` and its half-width and switch variants, and the ``random-trap-N`` runs of
+       ``test-random``
+   * - HP-4
+     - Assertions ``chv_lsu_halt_may_write``, ``chv_lsu_elem_close_may_write`` and
+       ``chv_lsu_word_close_may_write``, and ``ahead_halt`` and ``ahead_stop``
+   * - HP-7
+     - Assertions ``chv_stop_vstart_monotonic`` and ``chv_seq_halted_vstart``
+
+The following were not reviewed. The timing of the new flag logic was not checked, and synthesis was not run on
+the fix. No test shows the change of ``b7c3c10``, because the load cases of ``masked halt progress`` pass on main
+as well, so a load that steps masked-off elements ahead of its permission and is then halted with nothing left to
+drop is covered by reading only. HP-5 and HP-6 have no dedicated test. The top-level forward-progress tests
+written alongside the fix, the mutants, the formal proofs and ``make test-random`` were not run on the fix. The address
+stage split that followed the fix, and the halt answers of the other units beyond the point of HP-8, were not
+reviewed.
