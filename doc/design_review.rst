@@ -490,10 +490,10 @@ The tests that hold the findings and conditions are listed in the table below. T
    * - HP-7
      - Assertions ``chv_stop_vstart_monotonic`` and ``chv_seq_halted_vstart``
 
-The following were not reviewed. The timing of the new flag logic was not checked, and synthesis was not run on
-the fix. No test shows the change of ``b7c3c10``, because the load cases of ``masked halt progress`` pass on main
-as well, so a load that steps masked-off elements ahead of its permission and is then halted with nothing left to
-drop is covered by reading only. HP-5 and HP-6 have no dedicated test. The top-level forward-progress tests
-written alongside the fix, the mutants, the formal proofs and ``make test-random`` were not run on the fix. The address
+The following were not reviewed. The timing of the new flag logic was not checked, and synthesis was not run on the
+fix. No test shows the change of ``b7c3c10``, because the load cases of ``masked halt progress`` pass on main as
+well, so a load that steps masked-off elements ahead of its permission and is then halted with nothing left to drop
+is covered by reading only. HP-5 and HP-6 have no dedicated test. The top-level forward-progress tests written
+alongside the fix, the mutants, the formal proofs and ``make test-random`` were not run on the fix. The address
 stage split that followed the fix, and the halt answers of the other units beyond the point of HP-8, were not
 reviewed.
