@@ -363,9 +363,9 @@ advances only when no stop comes before it ends.
    * - DR-27
      - ``vlse8.v v8,(a0),a1,v0.t`` with v0 zero is halted after stepping elements 0 to 41 with the write
        permission, when the writer has taken elements 40 and 41 into the EG it assembles. The writer drops that EG,
-       so the restart element is 40, although both elements are masked off and therefore done. A word load whose held write is dropped restarts at the first element of that
-       EG in the same way. The restart is at most three elements below the first element not done, and every
-       earlier EG counts, so the access still advances.
+       so the restart element is 40, although both elements are masked off and therefore done. A word load whose
+       held write is dropped restarts at the first element of that EG in the same way. The restart is at most
+       three elements below the first element not done, and every earlier EG counts, so the access still advances.
      - low
      - Kept. The interface specification (section 4) now allows a load to restart at the first element of a
        register write it dropped.
