@@ -307,9 +307,9 @@ before the fix was built. The load-store unit (``chv_lsu`` and its address stage
 word walker and writer), the stop sequence (``chv_trap_ctrl``), the halt answer of the sequencer (``chv_seq_halt``)
 and the write permission of ``chv_sequencer`` were read in full, and the cases were worked by hand through them.
 DR-24 and DR-25 were then run once in the top-level testbench with a short program that is not part of the suite
-(section 4.1). The cases covered strided, indexed and unit-stride accesses, masked and
-unmasked, loads and stores, with and without the write permission, with read-ahead, with a failing element later in
-the access, with element checks in flight, an access still in the address stage, and the half width.
+(section 4.1). The cases covered strided, indexed and unit-stride accesses, masked and unmasked, loads and stores,
+with and without the write permission, with read-ahead, with a failing element later in the access, with element
+checks in flight, an access still in the address stage, and the half width.
 
 4.1 Faults on main
 ------------------
@@ -482,8 +482,7 @@ The tests that hold the findings and conditions are listed in the table below. T
      - The final state comparison of ``masked halt progress`` (element 5 is active), the halted random programs of
        ``test-unit-lsu``, and ``halt on a held write limit`` in the same testbench
    * - HP-2
-     - ``stop_indexed_fault`` and its half-width and switch variants, and the ``random-trap-N`` runs of
-       ``test-random``
+     - ``stop_indexed_fault`` and its half-width and switch variants
    * - HP-4
      - Assertions ``chv_lsu_halt_may_write``, ``chv_lsu_elem_close_may_write`` and
        ``chv_lsu_word_close_may_write``, and ``ahead_halt`` and ``ahead_stop``
