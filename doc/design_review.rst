@@ -303,13 +303,14 @@ listed in the table below, with the test that shows each.
 
 The rule that a halted access counts the masked-off elements it has stepped with its write permission as done
 (interface specification, section 4) was reviewed against the RTL on main as it stood when the rule was written,
-before the fix was built. The load-store unit (``chv_lsu`` and its address stage, element walker, check pipeline,
-word walker and writer), the stop sequence (``chv_trap_ctrl``), the halt answer of the sequencer (``chv_seq_halt``)
-and the write permission of ``chv_sequencer`` were read in full, and the cases were worked by hand through them.
-DR-24 and DR-25 were then run once in the top-level testbench with a short program that is not part of the suite
-(section 4.1). The cases covered strided, indexed and unit-stride accesses, masked and unmasked, loads and stores,
-with and without the write permission, with read-ahead, with a failing element later in the access, with element
-checks in flight, an access still in the address stage, and the half width.
+before the fix was built. The top of the load-store unit (``chv_lsu``), its element walker, check pipeline, word
+walker, writer and queues, the stop sequence (``chv_trap_ctrl``) and the halt answer of the sequencer
+(``chv_seq_halt``) were read in full. Of the address stage only the halt and the element checks of word accesses
+were read, and of ``chv_sequencer`` only the dispatch hold, the write permission and the halt answer. The cases were
+worked by hand through them. DR-24 and DR-25 were then run once in the top-level testbench with a short program that
+is not part of the suite (section 4.1). The cases covered strided, indexed and unit-stride accesses, masked and
+unmasked, loads and stores, with and without the write permission, with read-ahead, with a failing element later in
+the access, with element checks in flight, an access still in the address stage, and the half width.
 
 4.1 Faults on main
 ------------------
