@@ -451,7 +451,7 @@ only while the flag is clear, so HP-2, HP-4 and HP-5 hold. The writer's dropped 
 element for a load (HP-3), and the address stage and ``chv_trap_ctrl`` are untouched (HP-6, HP-7). No fault was
 found, and no case was sent back to the designer.
 
-The runs made for this review are listed in the table below. Each was run once, with seed 1.
+The runs made for this review are listed in the table below. Each simulation was run once, with seed 1.
 
 ==============================================  ==============================================================
 Run                                             Outcome
@@ -465,6 +465,11 @@ The same testbench with the RTL of main         3 errors. The strided, indexed a
 The top-level program of section 4.1 at         With stops 12, 20 and 28 cycles after acceptance the
 ``e5bbc39``                                     unit-stride store restarts at 24, 56 and 88, and the strided
                                                 store at 17 in every run. Every run passes its state checks
+Top-level forward-progress tests, testbench     All seven pass with one-cycle memory and the progress
+at ``ed69cfe`` with the RTL of ``e5bbc39``      assertion. ``progress_strided`` takes 45 stops at 40 cycles
+                                                (also at half width) and 74 at 30, ``progress_indexed`` 43
+                                                and 67, and ``progress_unit`` 17 and 25, the worst stop
+                                                latency being 15 cycles
 Lint of the RTL at ``e5bbc39``                  Verilator lint clean, and both changed files meet the format
 ==============================================  ==============================================================
 
@@ -477,8 +482,9 @@ The tests that hold the findings and conditions are listed in the table below. T
    * - Holds
      - Test or assertion
    * - DR-24, DR-25
-     - ``masked halt progress`` in ``test-unit-lsu`` (the three store cases fail without the fix), and the
-       Verilator run of the same testbench with seed 1 (``unit-lsu-1`` of ``make coverage``)
+     - ``masked halt progress`` in ``test-unit-lsu`` (the three store cases fail without the fix), the Verilator
+       run of the same testbench with seed 1 (``unit-lsu-1`` of ``make coverage``), and the top-level
+       ``progress_strided``, ``progress_indexed`` and ``progress_unit`` runs with periodic stops
    * - HP-1, HP-3
      - The final state comparison of ``masked halt progress`` (element 5 is active), the halted random programs of
        ``test-unit-lsu``, and ``halt on a held write limit`` in the same testbench
@@ -493,7 +499,6 @@ The tests that hold the findings and conditions are listed in the table below. T
 The following were not reviewed. The timing of the new flag logic was not checked, and synthesis was not run on the
 fix. No test shows the change of ``b7c3c10``, because the load cases of ``masked halt progress`` pass on main as
 well, so a load that steps masked-off elements ahead of its permission and is then halted with nothing left to drop
-is covered by reading only. HP-5 and HP-6 have no dedicated test. The top-level forward-progress tests written
-alongside the fix, the mutants, the formal proofs and ``make test-random`` were not run on the fix. The address
-stage split that followed the fix, and the halt answers of the other units beyond the point of HP-8, were not
-reviewed.
+is covered by reading only. HP-5 and HP-6 have no dedicated test. The forward-progress tests were run with seed 1
+only, and the mutants, the formal proofs and ``make test-random`` were not run on the fix. The address stage split
+that followed the fix, and the halt answers of the other units beyond the point of HP-8, were not reviewed.
