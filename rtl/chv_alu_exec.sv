@@ -223,69 +223,163 @@ module chv_alu_exec
     end
   end
 
-  // Shifters, one set per element width
-  logic [ EG_W-1:0] sh8_res;
-  logic [      3:0] sh8_rnd;
-  logic [ EG_W-1:0] sh16_res;
-  logic [      1:0] sh16_rnd;
-  logic [     31:0] sh32_res;
-  logic             sh32_rnd;
-  logic [ EG_W-1:0] sh_res;
-  logic [LANES-1:0] sh_rnd;
+  // Shifters. The lower set (byte lanes 0 and 1, halfword lane 0 and the low
+  // part of the word) gives bits 15:0 of the result and the upper set bits
+  // 31:16. A split step runs the lower set on bits 15:0 and then on bits
+  // 31:16, with every input of the upper set held. The shifted value of every
+  // shift is vs2 as read.
+  localparam int unsigned HALF_W = EG_W / 2;
 
-  for (genvar lane = 0; lane < 4; lane++) begin : g_sh8
+  logic               sh_hi_part;
+  logic  [HALF_W-1:0] sh_lo_value;
+  logic  [  EG_W-1:0] sh_hi_value;
+  logic  [       4:0] sh_hi_word_amount;
+  // Each lane takes the low bits of its own amount
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [HALF_W-1:0] sh_lo_amount;
+  logic  [HALF_W-1:0] sh_hi_amount;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               sh_hi_left;
+  logic               sh_hi_arith;
+  vxrm_e              sh_hi_vxrm;
+  logic  [HALF_W-1:0] sh8_lo_res;
+  logic  [       1:0] sh8_lo_rnd;
+  logic  [HALF_W-1:0] sh8_hi_res;
+  logic  [       1:0] sh8_hi_rnd;
+  logic  [HALF_W-1:0] sh16_lo_res;
+  logic               sh16_lo_rnd;
+  logic  [HALF_W-1:0] sh16_hi_res;
+  logic               sh16_hi_rnd;
+  logic  [HALF_W-1:0] sh32_lo_res;
+  logic               sh32_lo_rnd;
+  logic  [HALF_W-1:0] sh32_hi_res;
+  logic  [HALF_W-1:0] sh_lo_res;
+  logic  [       1:0] sh_lo_rnd;
+  logic  [HALF_W-1:0] sh_hi_res;
+  logic  [       1:0] sh_hi_rnd;
+
+  assign sh_hi_part        = split && p1_beat_r;
+  assign sh_lo_value       = sh_hi_part ? raw2[EG_W-1:HALF_W] : raw2[HALF_W-1:0];
+  assign sh_lo_amount      = sh_hi_part ? opnd_b[EG_W-1:HALF_W] : opnd_b[HALF_W-1:0];
+  assign sh_hi_value       = upper_off ? '0 : raw2;
+  assign sh_hi_amount      = upper_off ? '0 : opnd_b[EG_W-1:HALF_W];
+  assign sh_hi_word_amount = upper_off ? '0 : opnd_b[4:0];
+  assign sh_hi_left        = ctl1.left && !upper_off;
+  assign sh_hi_arith       = ctl1.arith && !upper_off;
+  assign sh_hi_vxrm        = upper_off ? VXRM_RNU : p1_r.vxrm;
+
+  // Lower set
+  for (genvar lane = 0; lane < 2; lane++) begin : g_sh8_lo
     chv_alu_shift #(
       .WIDTH(8)
     ) u_shift (
-      .i_value (opnd_a[lane*8+:8]),
-      .i_amount(opnd_b[lane*8+:3]),
+      .i_value (sh_lo_value[lane*8+:8]),
+      .i_amount(sh_lo_amount[lane*8+:3]),
+      .i_part  (1'b0),
       .i_left  (ctl1.left),
       .i_arith (ctl1.arith),
       .i_vxrm  (p1_r.vxrm),
-      .o_result(sh8_res[lane*8+:8]),
-      .o_round (sh8_rnd[lane])
-    );
-  end
-
-  for (genvar lane = 0; lane < 2; lane++) begin : g_sh16
-    chv_alu_shift #(
-      .WIDTH(16)
-    ) u_shift (
-      .i_value (opnd_a[lane*16+:16]),
-      .i_amount(opnd_b[lane*16+:4]),
-      .i_left  (ctl1.left),
-      .i_arith (ctl1.arith),
-      .i_vxrm  (p1_r.vxrm),
-      .o_result(sh16_res[lane*16+:16]),
-      .o_round (sh16_rnd[lane])
+      .o_result(sh8_lo_res[lane*8+:8]),
+      .o_round (sh8_lo_rnd[lane])
     );
   end
 
   chv_alu_shift #(
-    .WIDTH(32)
-  ) u_sh32 (
-    .i_value (opnd_a),
-    .i_amount(opnd_b[4:0]),
+    .WIDTH(16)
+  ) u_sh16_lo (
+    .i_value (sh_lo_value),
+    .i_amount(sh_lo_amount[3:0]),
+    .i_part  (1'b0),
     .i_left  (ctl1.left),
     .i_arith (ctl1.arith),
     .i_vxrm  (p1_r.vxrm),
-    .o_result(sh32_res),
-    .o_round (sh32_rnd)
+    .o_result(sh16_lo_res),
+    .o_round (sh16_lo_rnd)
   );
 
+  chv_alu_shift #(
+    .WIDTH (32),
+    .PART_W(HALF_W)
+  ) u_sh32_lo (
+    .i_value (raw2),
+    .i_amount(opnd_b[4:0]),
+    .i_part  (sh_hi_part),
+    .i_left  (ctl1.left),
+    .i_arith (ctl1.arith),
+    .i_vxrm  (p1_r.vxrm),
+    .o_result(sh32_lo_res),
+    .o_round (sh32_lo_rnd)
+  );
+
+  // Upper set
+  for (genvar lane = 0; lane < 2; lane++) begin : g_sh8_hi
+    chv_alu_shift #(
+      .WIDTH(8)
+    ) u_shift (
+      .i_value (sh_hi_value[HALF_W+lane*8+:8]),
+      .i_amount(sh_hi_amount[lane*8+:3]),
+      .i_part  (1'b0),
+      .i_left  (sh_hi_left),
+      .i_arith (sh_hi_arith),
+      .i_vxrm  (sh_hi_vxrm),
+      .o_result(sh8_hi_res[lane*8+:8]),
+      .o_round (sh8_hi_rnd[lane])
+    );
+  end
+
+  chv_alu_shift #(
+    .WIDTH(16)
+  ) u_sh16_hi (
+    .i_value (sh_hi_value[EG_W-1:HALF_W]),
+    .i_amount(sh_hi_amount[3:0]),
+    .i_part  (1'b0),
+    .i_left  (sh_hi_left),
+    .i_arith (sh_hi_arith),
+    .i_vxrm  (sh_hi_vxrm),
+    .o_result(sh16_hi_res),
+    .o_round (sh16_hi_rnd)
+  );
+
+  // The rounding increment of a word comes from the low part
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sh32_hi_rnd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  chv_alu_shift #(
+    .WIDTH (32),
+    .PART_W(HALF_W)
+  ) u_sh32_hi (
+    .i_value (sh_hi_value),
+    .i_amount(sh_hi_word_amount),
+    .i_part  (1'b1),
+    .i_left  (sh_hi_left),
+    .i_arith (sh_hi_arith),
+    .i_vxrm  (sh_hi_vxrm),
+    .o_result(sh32_hi_res),
+    .o_round (sh32_hi_rnd)
+  );
+
+  // Results by element width. The rounding increments sit at the lowest
+  // byte of their element.
   always_comb begin
     case (p1_r.ow)
       2'd0: begin
-        sh_res = sh8_res;
-        sh_rnd = sh8_rnd;
+        sh_lo_res = sh8_lo_res;
+        sh_lo_rnd = sh8_lo_rnd;
+        sh_hi_res = sh8_hi_res;
+        sh_hi_rnd = sh8_hi_rnd;
       end
       2'd1: begin
-        sh_res = sh16_res;
-        sh_rnd = {2'b00, sh16_rnd};
+        sh_lo_res = sh16_lo_res;
+        sh_lo_rnd = {1'b0, sh16_lo_rnd};
+        sh_hi_res = sh16_hi_res;
+        sh_hi_rnd = {1'b0, sh16_hi_rnd};
       end
       default: begin
-        sh_res = sh32_res;
-        sh_rnd = {3'b000, sh32_rnd};
+        sh_lo_res = sh32_lo_res;
+        sh_lo_rnd = {1'b0, sh32_lo_rnd};
+        sh_hi_res = sh32_hi_res;
+        sh_hi_rnd = 2'b00;
       end
     endcase
   end
@@ -305,7 +399,7 @@ module chv_alu_exec
   logic      [    EG_W-1:0] p2_x_r;
   logic      [    EG_W-1:0] p2_y_r;
   logic      [    EG_W-1:0] p2_sh_r;
-  logic      [   LANES-1:0] p2_rnd_r;
+  logic      [EG_BYTES-1:0] p2_rnd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -320,12 +414,21 @@ module chv_alu_exec
       p2_rnd_r   <= '0;
     end else begin
       p2_valid_r <= p1_valid_r && last_beat && !i_flush_mask[p1_r.entry];
+      if (p1_valid_r && !p1_beat_r) begin
+        p2_sh_r[HALF_W-1:0] <= sh_lo_res;
+        p2_rnd_r[1:0]       <= sh_lo_rnd;
+      end
       if (p1_valid_r && last_beat) begin
-        p2_r     <= p1_r;
-        p2_x_r   <= opnd_x;
-        p2_y_r   <= opnd_y;
-        p2_sh_r  <= sh_res;
-        p2_rnd_r <= sh_rnd;
+        p2_r   <= p1_r;
+        p2_x_r <= opnd_x;
+        p2_y_r <= opnd_y;
+        if (p1_beat_r) begin
+          p2_sh_r[EG_W-1:HALF_W] <= sh_lo_res;
+          p2_rnd_r[3:2]          <= sh_lo_rnd;
+        end else begin
+          p2_sh_r[EG_W-1:HALF_W] <= sh_hi_res;
+          p2_rnd_r[3:2]          <= sh_hi_rnd;
+        end
         if (p1_beat_r) begin
           p2_res_r  <= {sl_res[1], sl_res[0], lo_res_r};
           p2_cout_r <= {sl_cout[1:0], lo_cout_r};
@@ -454,21 +557,22 @@ module chv_alu_exec
   end
 
   // Rounding increment, chained per byte within an element
-  logic             inc_avg;
-  logic [ EG_W-1:0] inc_in;
-  logic [LANES-1:0] inc_rnd;
-  logic [ EG_W-1:0] inc_word;
+  logic            inc_avg;
+  logic [EG_W-1:0] inc_in;
+  logic [EG_W-1:0] inc_word;
 
   assign inc_avg = p2_r.op inside {ALU_AADDU, ALU_AADD, ALU_ASUBU, ALU_ASUB};
   assign inc_in  = inc_avg ? avg_word : p2_sh_r;
-  assign inc_rnd = inc_avg ? avg_rnd : p2_rnd_r;
 
+  // Shift increments sit at the lowest byte of their element
   always_comb begin
     logic carry;
     carry = 1'b0;
     for (int unsigned p = 0; p < EG_BYTES; p++) begin
       logic cin;
-      cin                       = byte_start[p] ? inc_rnd[p>>p2_r.ow] : carry;
+      logic rnd;
+      rnd                       = inc_avg ? avg_rnd[p>>p2_r.ow] : p2_rnd_r[p];
+      cin                       = byte_start[p] ? rnd : carry;
       {carry, inc_word[p*8+:8]} = {1'b0, inc_in[p*8+:8]} + {8'd0, cin};
     end
   end
@@ -675,6 +779,17 @@ module chv_alu_exec
   chv_alu_half_upper_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && half_settled && $past(half_settled) |-> $stable(upper_inputs));
+
+  // Every input of the upper shifters
+  logic [EG_W+HALF_W+5+4-1:0] upper_shift_inputs;
+
+  assign upper_shift_inputs = {
+    sh_hi_value, sh_hi_amount, sh_hi_word_amount, sh_hi_left, sh_hi_arith, sh_hi_vxrm
+  };
+
+  chv_alu_half_upper_shift_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && half_settled && $past(half_settled) |-> $stable(upper_shift_inputs));
 `endif
   // verilog_format: on
   // verilator coverage_on
