@@ -239,7 +239,7 @@ module chv_alu
 
   // A step split at half width holds stage 1 for a second beat, so the next
   // step is loaded a cycle later and is never granted during that beat.
-  assign split_next = issue && req_step_r.read && i_half;
+  assign split_next = issue && req_step_r.two_beats && i_half;
 
   assign load = cur_valid_r && req_free && credit_ok && !split_next && !halting &&
                 (!read_step || limits_ok) && !i_flush_mask[cur_r.entry];
@@ -281,7 +281,10 @@ module chv_alu
     step.ext      = cur_r.ext;
     step.addr     = dst_addr;
     step.bitpos   = elem_base[4:0];
-    step.read     = read_step;
+
+    // A step that reads takes two beats at half width, and so does the last
+    // fold of a reduction into a 32-bit lane
+    step.two_beats = read_step || (cur_r.kind == KIND_RED && phase_r == 2'd3 && cur_r.ow == 2'd2);
 
     // Active elements and carries
     if (cur_r.kind == KIND_MLOGIC) begin

@@ -66,7 +66,7 @@ module chv_alu_exec
   // Each step takes the width from i_half when it is issued, so a switch
   // applies from the next step on. The read sequencer loads the following
   // step only after seeing the same value.
-  assign split      = p1_r.read && p1_half_r;
+  assign split      = p1_r.two_beats && p1_half_r;
   assign beat_block = p1_valid_r && split && !p1_beat_r;
   assign beat_hi    = p1_beat_r;
   assign last_beat  = !split || p1_beat_r;
@@ -393,6 +393,11 @@ module chv_alu_exec
   alu_step_t                p2_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     p2_valid_r;
+  logic                     p2_half_r;
+  logic                     p2_beat_r;
+  logic                     p2_last_r;
+  logic                     p2_load;
+  logic                     red_first_beat;
   logic      [    EG_W-1:0] p2_res_r;
   logic      [EG_BYTES-1:0] p2_cout_r;
   logic      [EG_BYTES-1:0] p2_eq_r;
@@ -401,9 +406,18 @@ module chv_alu_exec
   logic      [    EG_W-1:0] p2_sh_r;
   logic      [EG_BYTES-1:0] p2_rnd_r;
 
+  // The reduction accumulator takes a split step in both beats, so stage 2
+  // holds the step from the first beat on. Only the last beat leaves the
+  // stage, and only it counts as held there.
+  assign red_first_beat = split && !p1_beat_r && (p1_r.kind == KIND_RED);
+  assign p2_load        = p1_valid_r && (last_beat || red_first_beat);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p2_valid_r <= 1'b0;
+      p2_half_r  <= 1'b0;
+      p2_beat_r  <= 1'b0;
+      p2_last_r  <= 1'b1;
       p2_r       <= '0;
       p2_res_r   <= '0;
       p2_cout_r  <= '0;
@@ -413,15 +427,18 @@ module chv_alu_exec
       p2_sh_r    <= '0;
       p2_rnd_r   <= '0;
     end else begin
-      p2_valid_r <= p1_valid_r && last_beat && !i_flush_mask[p1_r.entry];
+      p2_valid_r <= p2_load && !i_flush_mask[p1_r.entry];
       if (p1_valid_r && !p1_beat_r) begin
         p2_sh_r[HALF_W-1:0] <= sh_lo_res;
         p2_rnd_r[1:0]       <= sh_lo_rnd;
       end
-      if (p1_valid_r && last_beat) begin
-        p2_r   <= p1_r;
-        p2_x_r <= opnd_x;
-        p2_y_r <= opnd_y;
+      if (p2_load) begin
+        p2_half_r <= p1_half_r;
+        p2_beat_r <= p1_beat_r;
+        p2_last_r <= last_beat;
+        p2_r      <= p1_r;
+        p2_x_r    <= opnd_x;
+        p2_y_r    <= opnd_y;
         if (p1_beat_r) begin
           p2_sh_r[EG_W-1:HALF_W] <= sh_lo_res;
           p2_rnd_r[3:2]          <= sh_lo_rnd;
@@ -649,17 +666,20 @@ module chv_alu_exec
   logic [EG_W-1:0] red_word;
 
   chv_alu_red u_red (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (p2_valid_r && p2_r.kind == KIND_RED),
-    .i_first (p2_r.grp_first),
-    .i_phase (p2_r.red_phase),
-    .i_op    (p2_r.op),
-    .i_ow    (p2_r.ow),
-    .i_active(p2_r.active[LANES-1:0]),
-    .i_elem  (p2_x_r),
-    .i_scalar(p2_y_r),
-    .o_result(red_word)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_half     (i_half),
+    .i_valid    (p2_valid_r && p2_r.kind == KIND_RED),
+    .i_step_half(p2_half_r),
+    .i_beat     (p2_beat_r),
+    .i_first    (p2_r.grp_first),
+    .i_phase    (p2_r.red_phase),
+    .i_op       (p2_r.op),
+    .i_ow       (p2_r.ow),
+    .i_active   (p2_r.active[LANES-1:0]),
+    .i_elem     (p2_x_r),
+    .i_scalar   (p2_y_r),
+    .o_result   (red_word)
   );
 
   // ===========================================================================
@@ -725,7 +745,7 @@ module chv_alu_exec
 
   always_comb begin
     o_result        = '0;
-    o_result.valid  = p2_valid_r && (p2_r.kind == KIND_NONE || p2_r.grp_last);
+    o_result.valid  = p2_valid_r && p2_last_r && (p2_r.kind == KIND_NONE || p2_r.grp_last);
     o_result.wr     = p2_r.kind != KIND_NONE;
     o_result.done   = p2_r.done;
     o_result.entry  = p2_r.entry;
@@ -737,7 +757,7 @@ module chv_alu_exec
 
   assign o_p1_valid = p1_valid_r;
   assign o_p1_entry = p1_r.entry;
-  assign o_p2_valid = p2_valid_r;
+  assign o_p2_valid = p2_valid_r && p2_last_r;
   assign o_p2_entry = p2_r.entry;
 
   // ===========================================================================

@@ -54,7 +54,7 @@ package chv_alu_pkg;
     logic                 grp_last;
     logic                 done;
     logic [1:0]           red_phase;
-    logic                 read;
+    logic                 two_beats;
   } alu_step_t;
 
   // Instruction held by the read sequencer

@@ -9,7 +9,10 @@ module chv_alu_red
 (
   input  logic                i_clk,
   input  logic                i_rst_n,
+  input  logic                i_half,
   input  logic                i_valid,
+  input  logic                i_step_half,
+  input  logic                i_beat,
   input  logic                i_first,
   input  logic    [      1:0] i_phase,
   input  alu_op_e             i_op,
@@ -89,25 +92,82 @@ module chv_alu_red
   // Slices
   // ===========================================================================
 
-  logic [EG_BYTES-1:0]              start;
-  logic [EG_BYTES-1:0]              cout;
-  logic [EG_BYTES-1:0]              eq;
-  logic [EG_BYTES-1:0][SLICE_W-1:0] res;
+  // A step taken at half width runs slices 0 and 1 on bytes 1:0 and, when
+  // split, on bytes 3:2 in the next beat, with every input of slices 2 and 3
+  // held. A 32-bit lane is updated only in its second beat.
+  localparam int unsigned UPPER_SLICE = EG_BYTES / 2;
+
+  logic                                upper_off;
+  logic                                beat_hi;
+  logic                                carry_hold_r;
+  logic                                eq_hold_r;
+  logic [UPPER_SLICE-1:0][SLICE_W-1:0] lo_res_r;
+  logic [   EG_BYTES-1:0]              sl_start;
+  logic [   EG_BYTES-1:0]              sl_cin_start;
+  logic [   EG_BYTES-1:0]              sl_cin;
+  logic [   EG_BYTES-1:0]              sl_eq_in;
+  logic [   EG_BYTES-1:0]              sl_inv_y;
+  logic [   EG_BYTES-1:0]              sl_fn_and;
+  logic [   EG_BYTES-1:0]              sl_fn_or;
+  logic [   EG_BYTES-1:0]              sl_fn_xor;
+  logic [   EG_BYTES-1:0][SLICE_W-1:0] sl_x;
+  logic [   EG_BYTES-1:0][SLICE_W-1:0] sl_y;
+  logic [   EG_BYTES-1:0]              cout;
+  logic [   EG_BYTES-1:0]              eq;
+  logic [   EG_BYTES-1:0][SLICE_W-1:0] res;
+
+  assign upper_off = i_valid ? i_step_half : i_half;
+  assign beat_hi   = i_step_half && i_beat;
+
+  always_comb begin
+    for (int unsigned s = 0; s < EG_BYTES; s++) begin
+      logic [1:0] pos;
+      pos = 2'(s) + (beat_hi ? 2'd2 : 2'd0);
+      if (upper_off && s >= UPPER_SLICE) begin
+        sl_x[s]         = '0;
+        sl_y[s]         = '0;
+        sl_start[s]     = 1'b1;
+        sl_cin_start[s] = 1'b0;
+        sl_inv_y[s]     = 1'b0;
+        sl_fn_and[s]    = 1'b0;
+        sl_fn_or[s]     = 1'b0;
+        sl_fn_xor[s]    = 1'b0;
+      end else begin
+        sl_x[s]         = opnd_x[{pos, 3'd0}+:SLICE_W];
+        sl_y[s]         = opnd_y[{pos, 3'd0}+:SLICE_W];
+        sl_start[s]     = (pos & elem_low_mask(i_ow)) == 2'd0;
+        sl_cin_start[s] = is_cmp;
+        sl_inv_y[s]     = is_cmp;
+        sl_fn_and[s]    = is_and;
+        sl_fn_or[s]     = is_or;
+        sl_fn_xor[s]    = is_xor;
+      end
+    end
+  end
 
   for (genvar s = 0; s < EG_BYTES; s++) begin : g_slice
-    assign start[s] = (s & ((1 << i_ow) - 1)) == 0;
+    if (s == 0) begin : g_first
+      assign sl_cin[s]   = carry_hold_r;
+      assign sl_eq_in[s] = eq_hold_r;
+    end else if (s >= UPPER_SLICE) begin : g_upper
+      assign sl_cin[s]   = cout[s-1] && !upper_off;
+      assign sl_eq_in[s] = eq[s-1] && !upper_off;
+    end else begin : g_next
+      assign sl_cin[s]   = cout[s-1];
+      assign sl_eq_in[s] = eq[s-1];
+    end
 
     chv_alu_slice u_slice (
-      .i_start    (start[s]),
-      .i_cin_start(is_cmp),
-      .i_cin      (s == 0 ? 1'b0 : cout[(s+EG_BYTES-1)%EG_BYTES]),
-      .i_eq       (s == 0 ? 1'b1 : eq[(s+EG_BYTES-1)%EG_BYTES]),
-      .i_x        (opnd_x[s*SLICE_W+:SLICE_W]),
-      .i_y        (opnd_y[s*SLICE_W+:SLICE_W]),
-      .i_inv_y    (is_cmp),
-      .i_fn_and   (is_and),
-      .i_fn_or    (is_or),
-      .i_fn_xor   (is_xor),
+      .i_start    (sl_start[s]),
+      .i_cin_start(sl_cin_start[s]),
+      .i_cin      (sl_cin[s]),
+      .i_eq       (sl_eq_in[s]),
+      .i_x        (sl_x[s]),
+      .i_y        (sl_y[s]),
+      .i_inv_y    (sl_inv_y[s]),
+      .i_fn_and   (sl_fn_and[s]),
+      .i_fn_or    (sl_fn_or[s]),
+      .i_fn_xor   (sl_fn_xor[s]),
       .i_inv_out  (1'b0),
       .o_res      (res[s]),
       .o_cout     (cout[s]),
@@ -115,14 +175,42 @@ module chv_alu_red
     );
   end
 
+  // First-beat results and the carry into the second beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carry_hold_r <= 1'b0;
+      eq_hold_r    <= 1'b1;
+      lo_res_r     <= '0;
+    end else if (i_valid && i_step_half && !i_beat) begin
+      carry_hold_r <= cout[UPPER_SLICE-1];
+      eq_hold_r    <= eq[UPPER_SLICE-1];
+      lo_res_r     <= res[UPPER_SLICE-1:0];
+    end
+  end
+
+  // Results by byte position
+  logic [EG_BYTES-1:0][SLICE_W-1:0] pos_res;
+  logic [EG_BYTES-1:0]              pos_cout;
+
+  always_comb begin
+    if (beat_hi) begin
+      pos_res  = {res[UPPER_SLICE-1:0], lo_res_r};
+      pos_cout = {cout[UPPER_SLICE-1:0], cout[UPPER_SLICE-1:0]};
+    end else begin
+      pos_res  = res;
+      pos_cout = cout;
+    end
+  end
+
   // ===========================================================================
   // Lane select
   // ===========================================================================
 
-  logic [LANES-1:0] less;
-  logic [LANES-1:0] take_y;
-  logic [ EG_W-1:0] folded;
-  logic [LANES-1:0] update;
+  logic [   LANES-1:0] less;
+  logic [   LANES-1:0] take_y;
+  logic [    EG_W-1:0] folded;
+  logic [   LANES-1:0] update;
+  logic [EG_BYTES-1:0] beat_bytes;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -133,8 +221,8 @@ module chv_alu_red
       top          = lane_top_byte(2'(lane), i_ow);
       x_msb        = opnd_x[{top, 3'd7}];
       y_msb        = opnd_y[{top, 3'd7}];
-      s_msb        = res[top][SLICE_W-1];
-      less[lane]   = is_signed ? (s_msb ^ ((x_msb ^ y_msb) & (x_msb ^ s_msb))) : !cout[top];
+      s_msb        = pos_res[top][SLICE_W-1];
+      less[lane]   = is_signed ? (s_msb ^ ((x_msb ^ y_msb) & (x_msb ^ s_msb))) : !pos_cout[top];
       take_y[lane] = is_cmp & (take_max ? less[lane] : !less[lane]);
     end
   end
@@ -142,7 +230,7 @@ module chv_alu_red
   always_comb begin
     for (int unsigned p = 0; p < EG_BYTES; p++) begin
       if (!is_cmp) begin
-        folded[p*SLICE_W+:SLICE_W] = res[p];
+        folded[p*SLICE_W+:SLICE_W] = pos_res[p];
       end else if (take_y[p>>i_ow]) begin
         folded[p*SLICE_W+:SLICE_W] = opnd_y[p*SLICE_W+:SLICE_W];
       end else begin
@@ -160,6 +248,17 @@ module chv_alu_red
     endcase
   end
 
+  // Bytes whose lanes are complete in this beat
+  always_comb begin
+    if (!i_step_half) begin
+      beat_bytes = '1;
+    end else if (i_ow == 2'd2) begin
+      beat_bytes = i_beat ? '1 : '0;
+    end else begin
+      beat_bytes = i_beat ? 4'b1100 : 4'b0011;
+    end
+  end
+
   assign o_result = folded;
 
   // ===========================================================================
@@ -169,8 +268,8 @@ module chv_alu_red
   logic [EG_W-1:0] base;
   logic [EG_W-1:0] keep;
 
-  assign base = (i_phase == 2'd0 && i_first) ? identity : acc_r;
-  assign keep = expand_lanes(update, i_ow);
+  assign base = (i_phase == 2'd0 && i_first && !beat_hi) ? identity : acc_r;
+  assign keep = expand_lanes(update, i_ow) & expand_lanes(beat_bytes, 2'd0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -183,5 +282,46 @@ module chv_alu_red
       end
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Assertions only, which synthesis drops
+  // verilator coverage_off
+  // verilog_format: off
+`ifndef SYNTHESIS
+  localparam int unsigned UPPER_N = EG_BYTES - UPPER_SLICE;
+
+  logic                                half_settled;
+  logic [UPPER_N-1:0][2*SLICE_W+8-1:0] upper_inputs;
+
+  assign half_settled = i_half && !(i_valid && !i_step_half);
+
+  // Every input of slices 2 and 3
+  always_comb begin
+    for (int unsigned u = 0; u < UPPER_N; u++) begin
+      upper_inputs[u] = {
+        sl_x[UPPER_SLICE+u],
+        sl_y[UPPER_SLICE+u],
+        sl_start[UPPER_SLICE+u],
+        sl_cin_start[UPPER_SLICE+u],
+        sl_cin[UPPER_SLICE+u],
+        sl_eq_in[UPPER_SLICE+u],
+        sl_inv_y[UPPER_SLICE+u],
+        sl_fn_and[UPPER_SLICE+u],
+        sl_fn_or[UPPER_SLICE+u],
+        sl_fn_xor[UPPER_SLICE+u]
+      };
+    end
+  end
+
+  // As for the slices of stage 1, from the first cycle after reset
+  chv_alu_red_half_upper_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && half_settled && $past(half_settled) |-> $stable(upper_inputs));
+`endif
+  // verilog_format: on
+  // verilator coverage_on
 
 endmodule

@@ -47,7 +47,8 @@ module chv_seq_work
   localparam int unsigned DEPTH_LSU = 2;
   localparam int unsigned DEPTH_PERM = 5;
 
-  localparam int unsigned RED_FOLD_ALU = 4;
+  // The last fold into a 32-bit lane takes two beats at half width
+  localparam int unsigned RED_FOLD_ALU = 5;
   localparam int unsigned RED_TREE_FPU = 16;
 
   logic [WIN_DEPTH-1:0][BOUND_W-1:0] own_work_r, own_work_nxt;

@@ -248,7 +248,7 @@ module chv_sequencer_tb;
       UNIT_FPU:  return (u.op inside {OP_W'(FPU_REDUSUM), OP_W'(FPU_REDMIN), OP_W'(FPU_REDMAX)}) ? 21 : 5;
       UNIT_LSU:  return (u.op inside {OP_W'(LSU_INDEXED_UNORD), OP_W'(LSU_INDEXED_ORD)}) ? 8 : 4;
       UNIT_PERM: return 5;
-      default:   return (u.op inside {[OP_W'(ALU_REDSUM) : OP_W'(ALU_WREDSUM)]}) ? 9 : 5;
+      default:   return (u.op inside {[OP_W'(ALU_REDSUM) : OP_W'(ALU_WREDSUM)]}) ? 10 : 5;
     endcase
   endfunction
 
