@@ -205,7 +205,7 @@ below.
 =======================  ====================================  ==========================================
 Unit                     Beats per EG                          Fixed cycles
 =======================  ====================================  ==========================================
-Integer and fixed point  2                                     5, and 9 for reductions (three fold steps)
+Integer and fixed point  2                                     5, and 10 for reductions (three folds)
 Multiplier               2, 4 and 8 at SEW 8, 16 and 32        7
 FP16                     2, or 6 for the ordered reduction     5, and 21 for the other reductions (tree)
 Load-store               1, 4 for strided, and for indexed     4 (memory latency and write path), and 8
@@ -295,8 +295,9 @@ muxing.
 The integer unit (``chv_alu``) executes one instruction at a time in element-group steps. A step reads at most one
 vs1 EG and one vs2 EG and is issued only when the whole read bundle is granted. Stage 1 forms the operands (scalar
 replication, widening and extension, the operand swap of ``vrsub``) and passes them through four 8-bit slices
-(``chv_alu_slice``) with carry and equality chained from slice to slice, and through the shifters. Stage 2 forms the
-element results (compare bits, min and max, saturation, averaging, rounding increments under the instruction's vxrm,
+(``chv_alu_slice``) with carry and equality chained from slice to slice, and through the shifters
+(``chv_alu_shift``), one set for the lower and one for the upper 16 bits of the result. Stage 2 forms the element
+results (compare bits, min and max, saturation, averaging, rounding increments under the instruction's vxrm,
 narrowing clips) and places them in a 32-bit word with bit enables. Results wait in a four-entry write-back queue
 (``chv_write_queue``, also used by the permutation unit) for their register-file write. The write request of the
 next head is registered. Each place that can become the head is checked against the write limits before the grant
@@ -324,8 +325,17 @@ only), then lane 0 with lane 1 (8-bit and 16-bit lanes), and finally vs1[0] with
 
 At half width a step takes two beats in stage 1. Slices 0 and 1 take bits 15:0 on the first beat and bits 31:16 on
 the second, with the carry and equality out of slice 1 registered between the beats, and the inputs of slices 2 and
-3 are held constant. The width is sampled when a step is issued. The latencies are listed in the table below,
-counted from the read grant of a step with every write granted at once.
+3 are held constant. The lower shifters work the same way. The result of a 32-bit shift is formed by a shifter with
+a 16-bit output that gives bits 15:0 on the first beat and bits 31:16 on the second, from the whole word, and the
+rounding increment is taken on the first beat. The inputs of the upper shifters are held. The width is sampled when
+a step is issued.
+
+The reduction accumulator has four slices of its own in stage 2 and is halved in the same way. A step issued at half
+width reaches it on both beats, on bytes 1:0 and then on bytes 3:2 through slices 0 and 1, and a lane of 8 or 16 bits
+is updated in the beat that holds it. A 32-bit lane carries between the beats and is updated on the second, which
+also selects the minimum or maximum. The fold steps need only bytes 1:0, except the last fold into a 32-bit lane,
+which therefore also takes two beats. The latencies are listed in the table below, counted from the read grant of a
+step with every write granted at once.
 
 ==========================================  ===========  ===========
 Event                                       Full width   Half width
@@ -333,6 +343,7 @@ Event                                       Full width   Half width
 Write request of the step's EG              3            4
 Done after the last write grant             1            1
 Reduction write after the last vs2 grant    6            7
+The same into a 32-bit lane                 6            8
 ==========================================  ===========  ===========
 
 At a halt the unit loads no further step and drops the halted instruction's steps from the request register and
@@ -516,7 +527,9 @@ The half-width request is synchronized in two cycles (``chv_sync``) and register
 the request reaching the input and without a drain. At half width the integer unit and the multiplier use their
 lower two slices and the FP16 unit one pipe, and the inputs of the idle slices are held. In the integer unit every
 input of slices 2 and 3 is held, the carry and equality chained from slice 1 and the function controls included,
-from the first step issued at half width and whenever stage 1 is empty at half width. The multiplier enables no
+from the first step issued at half width and whenever stage 1 is empty at half width. The upper shifters are held
+with them, and the upper slices of the reduction accumulator from the first step that reaches it at half width and
+whenever it holds no step at half width. The multiplier enables no
 upper slice from the first beat after the switch. A multi-pass SEW 32 multiply
 keeps its partial sum across a change. When the FP16 unit switches to half width with full-width work still inside
 its pipes, the second pipe advances alone until it is empty while the first pipe and the operand stage wait, so that
