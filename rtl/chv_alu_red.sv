@@ -100,7 +100,6 @@ module chv_alu_red
   logic                                upper_off;
   logic                                beat_hi;
   logic                                carry_hold_r;
-  logic                                eq_hold_r;
   logic [UPPER_SLICE-1:0][SLICE_W-1:0] lo_res_r;
   logic [   EG_BYTES-1:0]              sl_start;
   logic [   EG_BYTES-1:0]              sl_cin_start;
@@ -113,7 +112,10 @@ module chv_alu_red
   logic [   EG_BYTES-1:0][SLICE_W-1:0] sl_x;
   logic [   EG_BYTES-1:0][SLICE_W-1:0] sl_y;
   logic [   EG_BYTES-1:0]              cout;
+  // Reductions compare by the carry alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [   EG_BYTES-1:0]              eq;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [   EG_BYTES-1:0][SLICE_W-1:0] res;
 
   assign upper_off = i_valid ? i_step_half : i_half;
@@ -148,7 +150,7 @@ module chv_alu_red
   for (genvar s = 0; s < EG_BYTES; s++) begin : g_slice
     if (s == 0) begin : g_first
       assign sl_cin[s]   = carry_hold_r;
-      assign sl_eq_in[s] = eq_hold_r;
+      assign sl_eq_in[s] = 1'b1;
     end else if (s >= UPPER_SLICE) begin : g_upper
       assign sl_cin[s]   = cout[s-1] && !upper_off;
       assign sl_eq_in[s] = eq[s-1] && !upper_off;
@@ -179,16 +181,15 @@ module chv_alu_red
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       carry_hold_r <= 1'b0;
-      eq_hold_r    <= 1'b1;
       lo_res_r     <= '0;
     end else if (i_valid && i_step_half && !i_beat) begin
       carry_hold_r <= cout[UPPER_SLICE-1];
-      eq_hold_r    <= eq[UPPER_SLICE-1];
       lo_res_r     <= res[UPPER_SLICE-1:0];
     end
   end
 
-  // Results by byte position
+  // Results by byte position. Bytes 1:0 of a second beat are used only by a
+  // 32-bit lane, whose carry out is at byte 3.
   logic [EG_BYTES-1:0][SLICE_W-1:0] pos_res;
   logic [EG_BYTES-1:0]              pos_cout;
 
