@@ -471,6 +471,60 @@ module chv_alu_tb;
     end
   end
 
+  // Half-width work of shifts and reductions. The run fails if a kind of it
+  // never occurs, so the results above cover it.
+  int unsigned half_shift_words;
+  int unsigned half_shift_parts;
+  int unsigned half_red_beats;
+  int unsigned half_red_word_folds;
+  int unsigned red_both_widths;
+  bit          red_saw_half;
+  bit          red_saw_full;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      red_saw_half <= 1'b0;
+      red_saw_full <= 1'b0;
+    end else begin
+      if (u_dut.u_exec.p1_valid_r && u_dut.u_exec.split && u_dut.u_exec.p1_beat_r &&
+          u_dut.u_exec.p1_r.op inside {ALU_SLL, ALU_SRL, ALU_SRA, ALU_SSRL, ALU_SSRA, ALU_NSRL,
+                                       ALU_NSRA, ALU_NCLIPU, ALU_NCLIP}) begin
+        half_shift_parts++;
+        if (u_dut.u_exec.p1_r.ow == 2'd2) half_shift_words++;
+      end
+      if (u_dut.u_exec.u_red.i_valid) begin
+        if (u_dut.u_exec.u_red.beat_hi) begin
+          half_red_beats++;
+          if (u_dut.u_exec.p2_r.red_phase == 2'd3) half_red_word_folds++;
+        end
+        if (u_dut.u_exec.p2_r.red_phase == 2'd0 && u_dut.u_exec.p2_r.grp_first &&
+            !u_dut.u_exec.u_red.beat_hi) begin
+          red_saw_half <= u_dut.u_exec.p2_half_r;
+          red_saw_full <= !u_dut.u_exec.p2_half_r;
+        end else begin
+          if (u_dut.u_exec.p2_half_r) red_saw_half <= 1'b1;
+          else red_saw_full <= 1'b1;
+          if (u_dut.u_exec.p2_r.red_phase == 2'd3 && u_dut.u_exec.p2_last_r &&
+              (red_saw_half || u_dut.u_exec.p2_half_r) &&
+              (red_saw_full || !u_dut.u_exec.p2_half_r)) begin
+            red_both_widths++;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic check_half_work();
+    $display("FIGURE half width: %0d split shifts (%0d words), %0d second reduction beats (%0d final folds), %0d reductions across a switch",
+             half_shift_parts, half_shift_words, half_red_beats, half_red_word_folds,
+             red_both_widths);
+    if (half_shift_words == 0 || half_shift_parts == half_shift_words || half_red_beats == 0 ||
+        half_red_word_folds == 0 || red_both_widths == 0) begin
+      $error("half-width shifts or reductions not exercised");
+      errors++;
+    end
+  endtask
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -481,6 +535,7 @@ module chv_alu_tb;
 
   initial begin
     run_program();
+    check_half_work();
     report();
   end
 
