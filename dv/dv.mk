@@ -227,6 +227,38 @@ TEST_PROG_gemm_bwd_half           := gemm_bwd
 TEST_ARGS_gemm_bwd_half           := $(ONE_CYCLE_MEMORY) +HALF=2
 TEST_IMAGE_CHECK_gemm_bwd_half     = $(call GEMM_REF,bwd,$(1))
 
+# Forward progress: strided, indexed and unit-stride accesses of 128 elements
+# with every element masked off and with one active element in 16 and in 64,
+# under a stop every 40 and every 30 cycles after the core resumes
+PROGRESS_TESTS                    := progress_strided_40 progress_strided_30 progress_strided_half \
+                                     progress_indexed_40 progress_indexed_30 \
+                                     progress_unit_40 progress_unit_30
+TOP_TESTS                         += $(PROGRESS_TESTS)
+TEST_PROG_progress_strided_40     := progress_strided
+TEST_ARGS_progress_strided_40     := $(ONE_CYCLE_MEMORY) +STOP_EVERY=40
+TEST_PROG_progress_strided_30     := progress_strided
+TEST_ARGS_progress_strided_30     := $(ONE_CYCLE_MEMORY) +STOP_EVERY=30
+TEST_PROG_progress_strided_half   := progress_strided
+TEST_ARGS_progress_strided_half   := $(ONE_CYCLE_MEMORY) +STOP_EVERY=40 +HALF=1
+TEST_PROG_progress_indexed_40     := progress_indexed
+TEST_ARGS_progress_indexed_40     := $(ONE_CYCLE_MEMORY) +STOP_EVERY=40
+TEST_PROG_progress_indexed_30     := progress_indexed
+TEST_ARGS_progress_indexed_30     := $(ONE_CYCLE_MEMORY) +STOP_EVERY=30
+TEST_PROG_progress_unit_40        := progress_unit
+TEST_ARGS_progress_unit_40        := $(ONE_CYCLE_MEMORY) +STOP_EVERY=40
+TEST_PROG_progress_unit_30        := progress_unit
+TEST_ARGS_progress_unit_30        := $(ONE_CYCLE_MEMORY) +STOP_EVERY=30
+
+.PHONY: test-progress
+test-progress:
+	@mkdir -p $(DV_BUILD)
+	@$(MAKE) --no-print-directory -k $(addprefix test-top-,$(PROGRESS_TESTS)) 2>&1 | \
+	  grep -v '^make' | tee $(DV_BUILD)/test-progress.log; \
+	passed=$$(grep -c '^PASS ' $(DV_BUILD)/test-progress.log); \
+	known=$$(grep -c '^KNOWN ' $(DV_BUILD)/test-progress.log); \
+	failed=$$(( $(words $(PROGRESS_TESTS)) - passed - known )); \
+	$(summary)
+
 top_prog = $(if $(TEST_PROG_$(1)),$(TEST_PROG_$(1)),$(1))
 top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1)).hex \
            $(if $(TEST_STATE_$(1)),$(call TOP_SIM_RANDOM_STATE,$$seed))

@@ -246,7 +246,7 @@ class chv_ref_model;
   // ===========================================================================
 
   // Instructions that the block restarts from element zero
-  protected function bit restarts_whole(ref_decoded_t d);
+  function bit restarts_whole(ref_decoded_t d);
     if (d.shape == SHAPE_REDUCE || d.shape == SHAPE_REDUCE_WIDE) return 1'b1;
     return d.op inside {OP_COMPRESS, OP_CPOP, OP_FIRST, OP_MSBF, OP_MSIF, OP_MSOF, OP_IOTA};
   endfunction

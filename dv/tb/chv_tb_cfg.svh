@@ -43,6 +43,7 @@ class chv_tb_cfg;
   bit          stop_check     = 1;
   int          stop_half      = -1;
   int unsigned stop_count     = 0;
+  int unsigned stop_every     = 0;
 
   // Resolve of a removed instruction in a trap-report cycle (1 plain, 2 kill)
   int unsigned resolve_removed = 0;
@@ -105,6 +106,7 @@ class chv_tb_cfg;
     void'($value$plusargs("STOP_CHECK=%d", stop_check));
     void'($value$plusargs("STOP_HALF=%d", stop_half));
     void'($value$plusargs("STOP_COUNT=%d", stop_count));
+    void'($value$plusargs("STOP_EVERY=%d", stop_every));
     void'($value$plusargs("RESOLVE_REMOVED=%d", resolve_removed));
     check_chain = $test$plusargs("CHECK_CHAIN");
     void'($value$plusargs("CHECK_STREAM=%d", check_stream));
@@ -143,6 +145,7 @@ class chv_tb_cfg;
     if (error_enable) $display("tb: error region %h..%h", error_lo, error_hi);
     if (stop_percent > 0) $display("tb: stops after %0d%% of accepts, delay 0..%0d", stop_percent,
                                    stop_delay_max);
+    if (stop_every > 0) $display("tb: stop %0d cycles after every resume", stop_every);
     if (stop_half >= 0) $display("tb: width switch %0d cycles into every stop", stop_half);
     if (reset_count > 0) $display("tb: %0d resets of 1..%0d cycles, 20..%0d cycles apart", reset_count,
                                   reset_length, reset_gap);

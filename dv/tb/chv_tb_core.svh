@@ -491,6 +491,12 @@ class chv_tb_core;
   // ===========================================================================
 
   function void drive_stop(int cycle);
+    // Periodic stops count from the cycle in which the core model runs the
+    // program again, after the stop done or after its state check
+    if (cfg.stop_every > 0 && stop_state == STOP_IDLE && phase == PHASE_RUN && stop_due < 0) begin
+      stop_due    = cycle + int'(cfg.stop_every);
+      stop_due_pc = NO_PC;
+    end
     if (stop_state == STOP_IDLE && phase == PHASE_RUN && stop_due >= 0 && cycle >= stop_due) begin
       stop_state = STOP_WAIT;
       stop_begin = cycle;
@@ -512,7 +518,8 @@ class chv_tb_core;
       stop_due        = cycle + stop_hint_delay;
       stop_due_pc     = stop_hint_pc;
       stop_hint_delay = -1;
-    end else if (cfg.stop_percent > 0 && stop_due < 0 && $urandom_range(99) < cfg.stop_percent) begin
+    end else if (cfg.stop_every == 0 && cfg.stop_percent > 0 && stop_due < 0 &&
+                 $urandom_range(99) < cfg.stop_percent) begin
       stop_due    = cycle + $urandom_range(cfg.stop_delay_max);
       stop_due_pc = NO_PC;
     end
@@ -528,8 +535,9 @@ class chv_tb_core;
       fail($sformatf("stop done at cycle %0d without a stop request", cycle));
       return;
     end
-    $display("tb: cycle %0d stop done after %0d cycles, restart %0d tag %0d vstart %0d, %0d unacknowledged",
-             cycle, latency, restart, vif.stop_tag, vif.stop_vstart, window.size());
+    $display("tb: cycle %0d stop done after %0d cycles, restart %0d tag %0d vstart %0d, %0d unacknowledged, oldest pc %h",
+             cycle, latency, restart, vif.stop_tag, vif.stop_vstart, window.size(),
+             (window.size() != 0) ? window[0].pc : NO_PC);
     pmp_checker.removal(cycle);
 
     // Only the restart candidate may be acknowledged once the stop is taken
@@ -546,6 +554,7 @@ class chv_tb_core;
           fail($sformatf("stop restart names tag %0d, oldest unacknowledged is tag %0d (pc %h)",
                          vif.stop_tag, entry.tag, entry.pc));
         end
+        meter.on_restart(entry.pc, 32'(vif.stop_vstart) != scoreboard.model.vstart);
         partial = scoreboard.stop(entry.pc, entry.instr, entry.rs1, entry.rs2, entry.frs1,
                                   vif.half_active === 1'b1, vif.stop_vstart);
         removed_loads(1, cycle);
@@ -760,6 +769,12 @@ class chv_tb_core;
 
   function void hint(int code, int cycle);
     if (code >= HINT_STOP && code < HINT_STOP + 'h100) begin
+      // Periodic stops leave the hints out, because a stop is always due
+      if (cfg.stop_every > 0) begin
+        pc += 4;
+        return;
+      end
+
       // A stop hint waits for the previous stop to be taken, and is taken once,
       // so that a restart in front of it cannot stop again
       if (stop_due >= 0 || stop_hint_delay >= 0) return;

@@ -370,6 +370,10 @@ class chv_tb_env;
       if (cycle >= cfg.max_cycles) begin
         $error("watchdog: %0d cycles reached at pc %h, %0d instructions in flight, phase %s",
                cycle, core.pc, core.window.size(), core.phase.name());
+        if (meter.stall_run > 0) begin
+          $display("tb: the last %0d restarts of pc %h did not advance its vstart", meter.stall_run,
+                   meter.stall_pc);
+        end
         finish();
         return;
       end
@@ -453,6 +457,7 @@ class chv_tb_env;
     if (cfg.check_work > 0) failures += meter.check_work(cfg.check_work);
     if (cfg.check_fma > 0) failures += meter.check_fma(cfg.check_fma);
     failures += meter.check_stops(cfg.one_cycle_grant());
+    if (cfg.stop_every > 0) meter.report_progress();
     if (cfg.stop_count > 0) failures += meter.check_stop_count(cfg.stop_count, cfg.stop_half >= 0);
     failures += meter.check_width();
     if (cfg.check_elements > 0) failures += meter.check_elements(cfg.check_elements);

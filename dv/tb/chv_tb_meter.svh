@@ -71,6 +71,13 @@ class chv_tb_meter;
   int unsigned count_stop_over      = 0;
   int          worst_stop_latency   = -1;
 
+  // Restarts from the vstart that the instruction was issued with
+  int unsigned count_stop_stalled   = 0;
+  int unsigned stall_run            = 0;
+  int unsigned worst_stall_run      = 0;
+  bit [31:0]   stall_pc             = 0;
+  bit [31:0]   worst_stall_pc       = 0;
+
   // Measured kernel span
   int          span_begin           = -1;
   int          span_end             = -1;
@@ -147,6 +154,26 @@ class chv_tb_meter;
     if (restart && vstart != 0) count_stop_vstart++;
     if (latency > worst_stop_latency) worst_stop_latency = latency;
     if (latency > STOP_LATENCY_MAX) count_stop_over++;
+  endfunction
+
+  // Runs of restarts of one instruction that did not advance its vstart
+  function void on_restart(bit [31:0] pc, bit advanced);
+    if (advanced) begin
+      stall_run = 0;
+      return;
+    end
+    count_stop_stalled++;
+    stall_run = (stall_run > 0 && pc == stall_pc) ? stall_run + 1 : 1;
+    stall_pc  = pc;
+    if (stall_run > worst_stall_run) begin
+      worst_stall_run = stall_run;
+      worst_stall_pc  = pc;
+    end
+  endfunction
+
+  function void report_progress();
+    $display("FIGURE progress: %0d stops, %0d partial, %0d restarts without progress, longest run %0d at pc %h",
+             count_stops, count_stop_partial, count_stop_stalled, worst_stall_run, worst_stall_pc);
   endfunction
 
   // A reset that finds nothing in flight is idle, any other is in traffic

@@ -79,7 +79,8 @@ class chv_tb_scoreboard;
 
   // The restart instruction either took effect below the restart vstart, which
   // the model repeats with execute_partial, or is discarded. Returns 1 for the
-  // first.
+  // first. What the block wrote at and above the restart element shows up in
+  // the state check that follows, against the model's registers and memory.
   function bit stop(bit [31:0] pc, bit [31:0] instr, bit [31:0] rs1, bit [31:0] rs2,
                     bit [31:0] frs1, bit half_active, bit [6:0] vstart);
     chv_ref_outcome_t outcome;
@@ -92,14 +93,19 @@ class chv_tb_scoreboard;
       return 0;
     end
 
-    // An instruction with no element to run may report its vl
+    // The restart element is never below the issue vstart, also for an
+    // instruction that has no element to run. The model follows the block, so
+    // that the state check compares the rest.
     if (vstart < model.vstart) begin
-      if (model.vstart < model.vl) begin
-        fail($sformatf("%s: stop restart vstart %0d below the issue vstart %0d", where, vstart,
-                       model.vstart));
-      end
+      fail($sformatf("%s: stop restart vstart %0d below the issue vstart %0d (vl %0d)", where, vstart,
+                     model.vstart, model.vl));
       model.vstart = 32'(vstart);
       return 0;
+    end
+
+    // Reductions and mask scans restart from element zero or finish
+    if (model.restarts_whole(model.decode(instr)) && vstart < model.vl) begin
+      fail($sformatf("%s: restart-from-zero instruction halted at vstart %0d", where, vstart));
     end
 
     outcome = model.execute_partial(instr, rs1, rs2, frs1, half_active, 32'(vstart));
