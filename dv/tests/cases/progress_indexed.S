@@ -20,6 +20,9 @@ main:
         la_data t1, offsets
         vle8.v  v16, (t1)
 
+        # Loaded bytes are odd, so a load destination starts even
+        vmv.v.i v24, 0
+
         # Every element masked off
         vmclr.m v0
         vluxei8.v v24, (a4), v16, v0.t
@@ -48,6 +51,8 @@ main:
 
         .data
         .align  4
+
+        # No source byte equals the 0xa5 fill of the store buffers
 source:
         .set    index, 0
         .rept   128
@@ -70,7 +75,7 @@ masks:
 loads:
         .set    index, 0
         .rept   768
-        .byte   (index * 13 + 0x40) & 0xff
+        .byte   ((index * 13 + 0x40) & 0xff) | 0x01
         .set    index, index + 1
         .endr
 buffer:

@@ -17,6 +17,12 @@ main:
         li      a0, 128
         vsetvli t0, a0, e8, m8, ta, ma
         vle8.v  v8, (a1)
+
+        # Loaded bytes are odd, so the load destinations start even
+        vmv.v.i v16, 0
+        vmv.v.i v24, 0
+
+        # Stores step 5 bytes up, loads 7 bytes down
         li      t1, 5
         li      t2, -7
 
@@ -49,6 +55,8 @@ main:
 
         .data
         .align  4
+
+        # No source byte equals the 0xa5 fill of the store buffers
 source:
         .set    index, 0
         .rept   128
@@ -63,7 +71,7 @@ masks:
 loads:
         .set    index, 0
         .rept   1024
-        .byte   (index * 13 + 0x40) & 0xff
+        .byte   ((index * 13 + 0x40) & 0xff) | 0x01
         .set    index, index + 1
         .endr
 buffer:

@@ -18,6 +18,10 @@ main:
         vsetvli t0, a0, e8, m8, ta, ma
         vle8.v  v8, (a1)
 
+        # Loaded bytes are odd, so the load destinations start even
+        vmv.v.i v16, 0
+        vmv.v.i v24, 0
+
         # Every element masked off
         vmclr.m v0
         vle8.v  v16, (a4), v0.t
@@ -46,6 +50,8 @@ main:
 
         .data
         .align  4
+
+        # No source byte equals the 0xa5 fill of the store buffers
 source:
         .set    index, 0
         .rept   128
@@ -60,7 +66,7 @@ masks:
 loads:
         .set    index, 0
         .rept   512
-        .byte   (index * 13 + 0x40) & 0xff
+        .byte   ((index * 13 + 0x40) & 0xff) | 0x01
         .set    index, index + 1
         .endr
 buffer:
