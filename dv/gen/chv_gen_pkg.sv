@@ -16,6 +16,7 @@ package chv_gen_pkg;
   localparam int unsigned GEN_INIT_BASE  = 32'h0000_E000;
   localparam int unsigned GEN_INIT_LIMIT = 32'h0000_E200;
   localparam int unsigned GEN_DATA_LIMIT = 32'h0000_F000;
+  localparam int unsigned GEN_MASK_LINE  = 32'h0000_DFF0;
 
   // ===========================================================================
   // Scalar registers with a fixed use

@@ -82,6 +82,7 @@ class chv_rand_prog;
   int unsigned fp_percent;
   int unsigned perm_percent;
   int unsigned modes_percent;
+  int unsigned sparse_percent;
   int unsigned fault_percent;
   int unsigned trim_percent;
   int unsigned bus_err_percent;
@@ -144,6 +145,10 @@ class chv_rand_prog;
     void'($value$plusargs("GEN_FP=%d", fp_percent));
     void'($value$plusargs("GEN_PERM=%d", perm_percent));
     void'($value$plusargs("GEN_MODES=%d", modes_percent));
+
+    // Sparse masks draw nothing when off, so other runs keep their programs
+    sparse_percent  = 0;
+    void'($value$plusargs("GEN_SPARSE=%d", sparse_percent));
 
     // Faults and stops get long programs, counted in vector instructions
     fault_percent   = 0;
@@ -283,8 +288,10 @@ class chv_rand_prog;
 
   static function bit stops_on();
     int unsigned percent = 0;
+    int unsigned every   = 0;
     void'($value$plusargs("STOP_PCT=%d", percent));
-    return percent > 0;
+    void'($value$plusargs("STOP_EVERY=%d", every));
+    return percent > 0 || every > 0;
   endfunction
 
   protected function void add_op(bit [5:0] funct6, bit opm, int unsigned forms, kind_e kind,
@@ -863,8 +870,11 @@ class chv_rand_prog;
     int unsigned vd;
     bit          vm;
     bit [2:0]    width;
+    bit          sparse;
 
     if ($urandom_range(99) < modes_percent && emit_memory_mode(store)) return;
+    sparse = sparse_percent > 0 && $urandom_range(99) < sparse_percent;
+    if (sparse) emit_sparse_mask();
     maybe_vstart(1'b0);
 
     case ($urandom_range(9))
@@ -889,7 +899,7 @@ class chv_rand_prog;
           emul_log2 = int'(eew_log2) - $clog2(sew) + lmul_log2;
         end while (emul_log2 < -3 || emul_log2 > 3);
         regs  = regs_of(emul_log2);
-        vm    = ($urandom_range(99) < mask_percent) ? 1'b0 : 1'b1;
+        vm    = sparse ? 1'b0 : ($urandom_range(99) < mask_percent) ? 1'b0 : 1'b1;
         vd    = pick_group(regs, !vm && !store);
         width = (eew_log2 == 3) ? 3'b000 : (eew_log2 == 4) ? 3'b101 : 3'b110;
         emit_address(regs * 16, 1 << (eew_log2 - 3));
@@ -916,9 +926,12 @@ class chv_rand_prog;
     bit [2:0]    width;
     bit [31:0]   word;
     int unsigned mode = $urandom_range(2);
+    bit          sparse;
 
     // Fault-only-first exists for loads only
     if (mode == 2 && store) mode = 0;
+    sparse = sparse_percent > 0 && $urandom_range(99) < sparse_percent;
+    if (sparse) vm = 1'b0;
 
     if (mode == 1) begin
       // Data and index EEW are SEW, so that masked indices keep elements aligned
@@ -927,7 +940,7 @@ class chv_rand_prog;
       if (emul_log2 < -3) return 0;
       index_regs = regs_of(emul_log2);
       regs       = regs_of(lmul_log2);
-      index      = pick_group(index_regs, 1'b0);
+      index      = pick_group(index_regs, sparse);
       vd         = pick_apart(regs, index, index_regs, !vm && !store, 1'b0);
       width      = (eew_log2 == 3) ? 3'b000 : (eew_log2 == 4) ? 3'b101 : 3'b110;
       word       = store ? {3'd0, 1'b0, ($urandom_range(1) == 0) ? 2'b01 : 2'b11, vm, 5'(index), 5'(REG_ADDR),
@@ -939,6 +952,7 @@ class chv_rand_prog;
       // Indices are masked to word offsets below 1 KiB
       emit_li(REG_TEMP, 32'h3fc);
       emit(enc_opv(6'b001001, 1'b1, 5'(index), 5'(REG_TEMP), F3_OPIVX, 5'(index)));
+      if (sparse) emit_sparse_mask();
       maybe_vstart(1'b0);
       emit_li(REG_ADDR, GEN_DATA_BASE + ($urandom_range(16) * 256));
       emit_access(word);
@@ -957,6 +971,7 @@ class chv_rand_prog;
     if (mode == 2) begin
       word = enc_load(3'd0, vm, 5'b10000, REG_ADDR, width, vd);
       if (!release_model.supported(word)) return 0;
+      if (sparse) emit_sparse_mask();
       maybe_vstart(1'b0);
       emit_address(regs * 16, bytes);
       emit_access(word);
@@ -974,11 +989,38 @@ class chv_rand_prog;
     if (!release_model.supported(word)) return 0;
     span = ((stride < 0) ? -stride : stride) * 128 + bytes;
     base = GEN_DATA_BASE + ((stride < 0) ? span : 0) + ($urandom_range(1024) & ~(bytes - 1));
+    if (sparse) emit_sparse_mask();
     maybe_vstart(1'b0);
     emit_li(REG_TEMP, 32'(stride));
     emit_li(REG_ADDR, base);
     emit_access(word);
     return 1;
+  endfunction
+
+  // A mask with no active element, one in 16 or one in 64, stored to the mask
+  // line by scalar stores and loaded into v0 ahead of a masked access. The
+  // load goes without a fault hint, and it comes before any vstart write,
+  // which it would otherwise take.
+  protected function void emit_sparse_mask();
+    int unsigned density = $urandom_range(2);
+    int unsigned bit_num = $urandom_range(15);
+    bit [31:0]   value;
+
+    emit_li(REG_ADDR, GEN_MASK_LINE);
+    for (int unsigned word = 0; word < 4; word++) begin
+      case (density)
+        0:       value = 0;
+        1:       value = (32'h1 << bit_num) | (32'h1 << (bit_num + 16));
+        default: value = word[0] ? 32'h0 : 32'h1 << (bit_num + 16 * word[1]);
+      endcase
+      if (value == 0) begin
+        emit({7'd0, 5'd0, 5'(REG_ADDR), 3'b010, 5'(4 * word), 7'h23});
+      end else begin
+        emit_li(REG_TEMP, value);
+        emit({7'd0, 5'(REG_TEMP), 5'(REG_ADDR), 3'b010, 5'(4 * word), 7'h23});
+      end
+    end
+    emit(enc_load(3'd0, 1'b1, 5'b01011, REG_ADDR, 3'b000, 0));
   endfunction
 
   // ===========================================================================

@@ -47,6 +47,9 @@ GEN_FOUND_LATENCY    ?= 51 63 81 82
 # often find no active element and a NaN vs1[0]
 GEN_FP_NOFAULT_SEEDS ?= $(call gen_seeds,6001,2)
 
+# Sparse masks under a stop every 40 cycles
+GEN_PROGRESS_SEEDS ?= $(call gen_seeds,701,4)
+
 GEN_SEEDS         := $(sort $(GEN_SEEDS))
 GEN_ILLEGAL_SEEDS := $(sort $(GEN_ILLEGAL_SEEDS))
 GEN_TRAP_SEEDS    := $(sort $(GEN_TRAP_SEEDS))
@@ -55,6 +58,7 @@ GEN_LATENCY_SEEDS := $(sort $(GEN_LATENCY_SEEDS))
 GEN_FAULT_SEEDS   := $(sort $(GEN_FAULT_SEEDS))
 GEN_TRIM_SEEDS    := $(sort $(GEN_TRIM_SEEDS))
 GEN_RESET_SEEDS   := $(sort $(GEN_RESET_SEEDS))
+GEN_PROGRESS_SEEDS := $(sort $(GEN_PROGRESS_SEEDS))
 
 # Illegal arithmetic stepped over by the program's own handler
 GEN_ILLEGAL_ARGS := +GEN_ILLEGAL=10
@@ -87,6 +91,14 @@ GEN_FAULT_STOP_SHARE := +GEN_FAULTS=30
 GEN_FAULT_STOP_ARGS  := $(GEN_FAULT_STOP_SHARE) +STOP_PCT=4
 GEN_FP_FAULT_ARGS    := +GEN_FAULTS=20 +GEN_FP=50
 GEN_FP_NOFAULT_ARGS  := $(GEN_FAULT_ARGS) +FAULTS_OFF +GEN_FP=50
+
+# Masked accesses of which half load v0 with no active element, one in 16 or
+# one in 64 first, in programs of 300 vector instructions under a stop 40
+# cycles after every resume. Divides and FP16 are left out, because a divide
+# group and a reduction that a stop removes start again from the beginning, and
+# at LMUL 2 and above they run longer than 40 cycles.
+GEN_SPARSE_ARGS   := +GEN_SPARSE=50 +GEN_MODES=60 +GEN_MUL=0 +GEN_FP=0 +GEN_VECTORS=300
+GEN_PROGRESS_ARGS := $(GEN_SPARSE_ARGS) +STOP_EVERY=40
 
 # =============================================================================
 # Targets of the totals
@@ -145,6 +157,9 @@ $(foreach s,$(GEN_FAULT_STOP_SEEDS),$(eval $(call GEN_RUN_RULE,random-fault-stop
 $(foreach s,$(GEN_FP_FAULT_SEEDS),$(eval $(call GEN_RUN_RULE,random-fp-fault-$(s),+GEN_SEED=$(s) $(GEN_FP_FAULT_ARGS))))
 $(foreach s,$(sort $(GEN_FP_NOFAULT_SEEDS)),$(eval $(call GEN_RUN_RULE,random-fp-nofault-$(s),\
   +GEN_SEED=$(s) $(GEN_FP_NOFAULT_ARGS))))
+$(foreach s,$(GEN_PROGRESS_SEEDS),$(eval $(call GEN_RUN_RULE,random-sparse-$(s),+GEN_SEED=$(s) $(GEN_SPARSE_ARGS))))
+$(foreach s,$(GEN_PROGRESS_SEEDS),$(eval $(call GEN_RUN_RULE,random-progress-$(s),\
+  +GEN_SEED=$(s) $(GEN_PROGRESS_ARGS),random-sparse-$(s))))
 $(foreach s,$(filter-out $(GEN_LATENCY_SEEDS),$(GEN_FOUND_LATENCY)),$(eval $(call GEN_RUN_RULE,random-latency-$(s),+GEN_SEED=$(s) $(GEN_LATENCY_ARGS))))
 
 # Totals over every log of the run, each a figure with its own verdict line
