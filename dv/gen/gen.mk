@@ -94,10 +94,11 @@ GEN_FP_NOFAULT_ARGS  := $(GEN_FAULT_ARGS) +FAULTS_OFF +GEN_FP=50
 
 # Masked accesses of which half load v0 with no active element, one in 16 or
 # one in 64 first, in programs of 300 vector instructions under a stop 40
-# cycles after every resume. Divides and FP16 are left out, because a divide
-# group and a reduction that a stop removes start again from the beginning, and
-# at LMUL 2 and above they run longer than 40 cycles.
-GEN_SPARSE_ARGS   := +GEN_SPARSE=50 +GEN_MODES=60 +GEN_MUL=0 +GEN_FP=0 +GEN_VECTORS=300
+# cycles after every resume. Divides, FP16 and permutations are left out,
+# because a divide group, an FP16 reduction and vcompress start again from the
+# beginning after a stop, and at the larger LMULs they run longer than 40
+# cycles.
+GEN_SPARSE_ARGS   := +GEN_SPARSE=50 +GEN_MODES=60 +GEN_MUL=0 +GEN_FP=0 +GEN_PERM=0 +GEN_VECTORS=300
 GEN_PROGRESS_ARGS := $(GEN_SPARSE_ARGS) +STOP_EVERY=40
 
 # =============================================================================

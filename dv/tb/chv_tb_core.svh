@@ -529,6 +529,7 @@ class chv_tb_core;
     int     latency = cycle - stop_begin;
     bit     restart = vif.stop_restart === 1'b1;
     bit     partial = 0;
+    int     kind;
     entry_t entry;
 
     if (stop_state != STOP_WAIT) begin
@@ -554,7 +555,9 @@ class chv_tb_core;
           fail($sformatf("stop restart names tag %0d, oldest unacknowledged is tag %0d (pc %h)",
                          vif.stop_tag, entry.tag, entry.pc));
         end
-        meter.on_restart(entry.pc, 32'(vif.stop_vstart) != scoreboard.model.vstart);
+        meter.on_restart(entry.pc, entry.instr, 32'(vif.stop_vstart) != scoreboard.model.vstart);
+        kind = masked_progress(entry.instr, scoreboard.model.vstart, 32'(vif.stop_vstart));
+        if (kind >= 0) meter.count_masked_progress[kind]++;
         partial = scoreboard.stop(entry.pc, entry.instr, entry.rs1, entry.rs2, entry.frs1,
                                   vif.half_active === 1'b1, vif.stop_vstart);
         removed_loads(1, cycle);
@@ -593,6 +596,25 @@ class chv_tb_core;
                         7'(scoreboard.model.vstart));
       stop_state = STOP_CHECK;
     end
+  endfunction
+
+  // Kind of a restart that advanced a masked unit-stride, strided or indexed
+  // access over masked-off elements alone, as the meter counts them, or -1
+  function int masked_progress(bit [31:0] instr, bit [31:0] from, bit [31:0] to);
+    int mode;
+
+    if (!is_vector(instr) || instr[25] || to <= from) return -1;
+    if (instr[6:0] != OPC_LOAD_FP && instr[6:0] != OPC_STORE_FP) return -1;
+    case (instr[27:26])
+      2'b00:   mode = (instr[24:20] == 5'b00000) ? 0 : -1;
+      2'b10:   mode = 1;
+      default: mode = 2;
+    endcase
+    if (mode < 0) return -1;
+    for (bit [31:0] element = from; element < to && element < 128; element++) begin
+      if (scoreboard.model.vreg[0][element]) return -1;
+    end
+    return ((instr[6:0] == OPC_STORE_FP) ? 3 : 0) + mode;
   endfunction
 
   // ===========================================================================

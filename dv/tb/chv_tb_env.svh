@@ -371,8 +371,8 @@ class chv_tb_env;
         $error("watchdog: %0d cycles reached at pc %h, %0d instructions in flight, phase %s",
                cycle, core.pc, core.window.size(), core.phase.name());
         if (meter.stall_run > 0) begin
-          $display("tb: the last %0d restarts of pc %h did not advance its vstart", meter.stall_run,
-                   meter.stall_pc);
+          $display("tb: the last %0d restarts of pc %h (instr %h) did not advance its vstart", meter.stall_run,
+                   meter.stall_pc, meter.stall_instr);
         end
         finish();
         return;

@@ -76,7 +76,13 @@ class chv_tb_meter;
   int unsigned stall_run            = 0;
   int unsigned worst_stall_run      = 0;
   bit [31:0]   stall_pc             = 0;
+  bit [31:0]   stall_instr          = 0;
   bit [31:0]   worst_stall_pc       = 0;
+
+  // Restarts of a masked access that advanced over masked-off elements alone,
+  // by load or store times unit-stride, strided and indexed
+  localparam int PROGRESS_KINDS     = 6;
+  int unsigned count_masked_progress[PROGRESS_KINDS];
 
   // Measured kernel span
   int          span_begin           = -1;
@@ -157,14 +163,15 @@ class chv_tb_meter;
   endfunction
 
   // Runs of restarts of one instruction that did not advance its vstart
-  function void on_restart(bit [31:0] pc, bit advanced);
+  function void on_restart(bit [31:0] pc, bit [31:0] instr, bit advanced);
     if (advanced) begin
       stall_run = 0;
       return;
     end
     count_stop_stalled++;
     stall_run = (stall_run > 0 && pc == stall_pc) ? stall_run + 1 : 1;
-    stall_pc  = pc;
+    stall_pc    = pc;
+    stall_instr = instr;
     if (stall_run > worst_stall_run) begin
       worst_stall_run = stall_run;
       worst_stall_pc  = pc;
@@ -360,6 +367,9 @@ class chv_tb_meter;
              count_stop_vstart, count_stop_checks);
     $display("cover: resolves-of-removed %0d flag strobes %0d strobe-on-write %0d kills-with-request %0d",
              count_removed, count_strobes, count_strobe_write, count_kills_request);
+    $display("cover: masked-progress load-unit %0d load-strided %0d load-indexed %0d store-unit %0d store-strided %0d store-indexed %0d",
+             count_masked_progress[0], count_masked_progress[1], count_masked_progress[2],
+             count_masked_progress[3], count_masked_progress[4], count_masked_progress[5]);
   endfunction
 
 endclass
