@@ -105,8 +105,9 @@ stop done the core model checks the outcome in the order below.
    must name the oldest unacknowledged instruction. Every older one has been executed by the reference model at
    its acknowledge.
 4. A restart vstart above the instruction's issue vstart makes the reference model run ``execute_partial`` up to
-   it, and an equal one discards the instruction. A restart vstart below the issue vstart is accepted only for an
-   instruction that has no element to run (issue vstart not below vl).
+   it, and an equal one discards the instruction. A restart vstart below the issue vstart fails, also for an
+   instruction that has no element to run, and so does a reduction or mask scan halted at an element between 0 and
+   vl.
 5. The latency from the request to the stop done must be at most 24 cycles with one-cycle grants
    (``GNT_MAX=0``). The worst latency of a run is printed as a figure.
 
@@ -115,6 +116,20 @@ vtype, vstart, vxrm, vxsat and fcsr, clears vstart, stores v0 to v31 to the dump
 back with the restart value, waits for ``o_idle`` and compares the whole memory with the reference model's. Fetch
 then resumes at the restart instruction, which is presented again with the vstart that the block left. A run with
 stops must end with the same memory as a run of the same program without them.
+
+The state check also enforces the restart element. Every element below it must be written (for a store, sent) or
+masked off, and nothing at or above it may be written, so the registers and memory must equal the model's after
+``execute_partial``. A wrongly written element shows only where its new value differs from the old one, and the
+tests of section 3.5 therefore store data that differs from the memory it overwrites and load data that differs
+from the destination.
+
+``STOP_EVERY=n`` requests a stop n cycles after the core model runs the program again, which is at the stop done
+or at the end of the state check that follows it, and n cycles after the start. Random stops and ``TB_STOP``
+hints are off in such a run. An instruction that is halted before it is done restarts again at every stop, and if
+the block never moves its restart element past the elements that it has stepped, the run ends on the watchdog.
+The meter prints a ``FIGURE progress`` line with the stops, the partial restarts, the restarts that did not
+advance the instruction's vstart and the longest run of them for one instruction. The watchdog message names that
+instruction.
 
 Two settings serve the stop sweeps of section 1.4.1. ``STOP_HALF=n`` toggles ``i_half_req`` n cycles after every
 stop request rises, so every stop sees a width switch. ``STOP_COUNT=n`` fails the run unless exactly n stops were
@@ -375,7 +390,13 @@ Access modes           ``GEN_MODES``  Strided (stride 0, one element, negative o
 
 The shares are percentages of the arithmetic instructions (of the memory instructions for ``GEN_MODES``), by
 default 15, 15, 10 and 30. With FP16 in the release the prologue sets f0 to f31 with ``fmv.h.x``, and CSR
-accesses include frm writes of 0 to 4 and fflags and fcsr accesses. ``+GEN_SPIKE`` leaves FP16 out, because the
+accesses include frm writes of 0 to 4 and fflags and fcsr accesses.
+
+``+GEN_SPARSE=n`` masks n % of the unit-stride, strided, indexed and fault-only-first accesses and loads v0 ahead
+of each of them with no active element, one in 16 or one in 64, in equal shares. Four scalar stores write the
+mask to 0xDFF0 and a ``vlm.v`` without a fault hint loads it, before any vstart write for the access. An index
+group of such an access never includes v0. With the option off the generator draws nothing for it, so every
+other run keeps its program. ``+GEN_SPIKE`` leaves FP16 out, because the
 reference simulator runs without F.
 
 3. Tests
@@ -504,11 +525,26 @@ Run                      Seeds                            Program and settings
 ``random-reset-trim-N``  ``GEN_RESET_SEEDS``              The trim programs with six random resets and stops
 ``random-fp-nofault-N``  6001 and 6002                    The ``random-nofault-N`` settings with FP16 on 50 %
                          (``GEN_FP_NOFAULT_SEEDS``)       of the arithmetic (``GEN_FP=50``)
+``random-sparse-N``      701 to 704                       Sparse masks on half of the accesses
+                         (``GEN_PROGRESS_SEEDS``)         (``GEN_SPARSE=50``, ``GEN_MODES=60``) in programs of
+                                                          300 vector instructions without multiplies, divides,
+                                                          FP16 and permutations
+``random-progress-N``    ``GEN_PROGRESS_SEEDS``           The same programs with a stop 40 cycles after every
+                                                          resume (``STOP_EVERY=40``), whose final memory must
+                                                          equal that of ``random-sparse-N``
 =======================  ===============================  =====================================================
 
 Every run uses the default settings of section 3, so kills, resolve delays, issue bubbles, grant delays, response
 latencies and width toggling are on together with the stops, faults and resets of its group, except in the
 latency runs.
+
+The progress group leaves out divides, FP16 and permutations because a divide group, an FP16 reduction and
+``vcompress`` start again from the beginning after a stop (interface specification, section 4), and at the
+larger LMULs they take longer than 40 cycles, so they can never finish under ``STOP_EVERY=40``. With permutations in, 3
+of 40 seeds ended on a ``vcompress.vm`` that restarted at every stop. On the current design ``random-progress-701`` is a known failure, where
+a masked ``vsoxei32.v`` restarts from its own vstart at every stop until the watchdog. Over seeds 701 to 740 (the
+group in ``make regress``) 18 of 40 progress runs end this way, every one on a masked strided or indexed store,
+and every sparse run passes.
 
 Memory faults are placed by the generator as hints (``slti x0, x0, 0x300 + 32 k + s``, no-ops on any core) in
 front of a share of the loads and stores. A hint waits until nothing is in flight and ``o_idle`` is high, so the
@@ -748,6 +784,51 @@ With read-ahead           Every read-ahead test passes. Before the fix of the re
                           the cycle after the trap report.
 ========================  ===========================================================================================
 
+3.5 Forward progress under frequent stops
+-----------------------------------------
+
+A halted access that has its write permission counts the masked-off elements that it has stepped as done
+(interface specification, section 4), so an access whose mask is mostly clear still finishes when stops come
+faster than it can complete. The tests of this section run 128-element accesses at e8 with LMUL 8 under
+``STOP_EVERY``, with one-cycle memory and the progress check of the work bound. Each program loads v0 with no
+active element, then with one in 16 (elements 12, 28 and so on) and then with one in 64 (elements 42 and 106),
+and under each mask runs a load and then a store and dumps the loaded register. Every test must finish within the
+watchdog of 200,000 cycles and match the reference model at every state check and at the end.
+
+The programs are listed in the table below.
+
+====================  =====================================================================================
+Program               Accesses
+====================  =====================================================================================
+``progress_strided``  ``vlse8.v`` with a stride of -7 bytes and ``vsse8.v`` with a stride of 5 bytes
+``progress_indexed``  ``vluxei8.v`` and ``vsuxei8.v``, ``vloxei8.v`` and ``vsoxei8.v``, ``vloxei8.v`` and
+                      ``vsuxei8.v``, with distinct even byte offsets below 256 in scattered order
+``progress_unit``     ``vle8.v`` and ``vse8.v``, from aligned bases, then from odd bases
+====================  =====================================================================================
+
+Each program runs with a stop every 40 cycles (``_40``) and every 30 cycles (``_30``), and ``progress_strided``
+also at half width with a stop every 40 cycles (``progress_strided_half``). ``make test-progress`` runs these seven
+tests, which are also part of ``make test-top``. The results on the current design are listed in the table below.
+Both seeds give the same outcome.
+
+=========================  ========================================================================================
+Test                       Outcome
+=========================  ========================================================================================
+``progress_strided_40``    Known failure. The load with v0 zero advances by 24 elements at every stop. The store
+                           with v0 zero then restarts from element 0 at every stop, 931 times, until the watchdog.
+``progress_strided_30``    Known failure, the same store (the load advances by 12 elements at every stop)
+``progress_strided_half``  Known failure, the same store
+``progress_indexed_40``    Known failure. The unordered indexed store with v0 zero restarts from element 0 at every
+                           stop until the watchdog.
+``progress_indexed_30``    Known failure, the same store
+``progress_unit_40``       Pass. The store with v0 zero finishes in about 32 cycles, before the stop.
+``progress_unit_30``       Known failure. The store with v0 zero is halted at every stop after about 25 cycles
+                           of stepping and restarts from element 0.
+=========================  ========================================================================================
+
+The loads and stores behind the stuck store have not run on the current design. Random programs with sparse masks
+under frequent stops are the ``random-progress-N`` group of section 3.1.
+
 4. Figures
 ==========
 
@@ -914,7 +995,13 @@ resolves-of-removed                Resolves in a trap-report or stop-done cycle 
 flag strobes, strobe-on-write      Scalar flag strobes, and strobes in the acknowledge cycle of an
                                    fflags or fcsr write
 kills-with-request                 Kills while a vector store has a memory request outstanding
+masked-progress                    Restarts of a masked unit-stride, strided or indexed load or store
+                                   whose restart element lies above its issue vstart with every
+                                   element in between masked off, by load or store and mode
 =================================  ================================================================
+
+The masked-progress counts are printed for every run but are no bins yet, because the current design never
+advances a store over masked-off elements alone (section 3.5).
 
 6. Known failures
 =================
@@ -923,9 +1010,10 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. At present it holds one entry, ``unit-lsu-1``, a run of the load-store unit testbench under Verilator. Its
-random program 187 halts the streaming access about every 40 cycles, and a strided store whose stepped elements
-are all masked off reports nothing written at each halt, so it restarts from its own vstart and never completes.
+run. At present every entry comes from one weakness of the block, where an access whose stepped elements are all
+masked off reports nothing done at a halt, so it restarts from its own vstart and never completes under frequent
+stops. The entries are ``unit-lsu-1``, a run of the load-store unit testbench under Verilator whose random program
+187 halts the streaming access about every 40 cycles, six tests of section 3.5 and ``random-progress-701``.
 
 7. Running
 ==========
@@ -961,12 +1049,14 @@ Plusarg                                Meaning
 ``+MAX_CYCLES=n``                      Watchdog limit, 200000 by default
 ``+STOP_PCT=n``, ``+STOP_DELAY=n``     Stop after n % of the accepted instructions, delay limit (8)
 ``+STOP_CHECK=0``                      No architectural-state check after a stop
+``+STOP_EVERY=n``                      Stop n cycles after every resume (section 1.4)
 ``+RESOLVE_REMOVED=n``                 Resolve (1) or kill (2) of a removed instruction in trap cycles
 ``+CHECK_WORK=n``, ``+CHECK_FMA=n``    Work figure limit in cycles, FMA figure minimum in hundredths
 ``+IMAGE_OUT=file``                    Final memory, one word per line
 ``+GEN_MUL=n``, ``+GEN_FP=n``          Shares of multiply and FP16 instructions in random programs
 ``+GEN_PERM=n``, ``+GEN_MODES=n``      Shares of permutation instructions and of strided, indexed and
                                        fault-only-first accesses
+``+GEN_SPARSE=n``                      Share of accesses masked by a sparse v0 (section 2)
 ``+RESOLVE_MAX=n``, ``+KILL_PCT=n``    Resolve delay limit and kill probability
 ``+BUBBLE_PCT=n``, ``+WINDOW=n``       Issue bubble probability and window of unacknowledged instructions
 ``+HALF=n``                            0 full width, 1 half width, 2 random toggling of ``i_half_req``
