@@ -71,6 +71,19 @@ class chv_tb_meter;
   int unsigned count_stop_over      = 0;
   int          worst_stop_latency   = -1;
 
+  // Restarts from the vstart that the instruction was issued with
+  int unsigned count_stop_stalled   = 0;
+  int unsigned stall_run            = 0;
+  int unsigned worst_stall_run      = 0;
+  bit [31:0]   stall_pc             = 0;
+  bit [31:0]   stall_instr          = 0;
+  bit [31:0]   worst_stall_pc       = 0;
+
+  // Restarts of a masked access that advanced over masked-off elements alone,
+  // by load or store times unit-stride, strided and indexed
+  localparam int PROGRESS_KINDS     = 6;
+  int unsigned count_masked_progress[PROGRESS_KINDS];
+
   // Measured kernel span
   int          span_begin           = -1;
   int          span_end             = -1;
@@ -147,6 +160,27 @@ class chv_tb_meter;
     if (restart && vstart != 0) count_stop_vstart++;
     if (latency > worst_stop_latency) worst_stop_latency = latency;
     if (latency > STOP_LATENCY_MAX) count_stop_over++;
+  endfunction
+
+  // Runs of restarts of one instruction that did not advance its vstart
+  function void on_restart(bit [31:0] pc, bit [31:0] instr, bit advanced);
+    if (advanced) begin
+      stall_run = 0;
+      return;
+    end
+    count_stop_stalled++;
+    stall_run = (stall_run > 0 && pc == stall_pc) ? stall_run + 1 : 1;
+    stall_pc    = pc;
+    stall_instr = instr;
+    if (stall_run > worst_stall_run) begin
+      worst_stall_run = stall_run;
+      worst_stall_pc  = pc;
+    end
+  endfunction
+
+  function void report_progress();
+    $display("FIGURE progress: %0d stops, %0d partial, %0d restarts without progress, longest run %0d at pc %h",
+             count_stops, count_stop_partial, count_stop_stalled, worst_stall_run, worst_stall_pc);
   endfunction
 
   // A reset that finds nothing in flight is idle, any other is in traffic
@@ -333,6 +367,9 @@ class chv_tb_meter;
              count_stop_vstart, count_stop_checks);
     $display("cover: resolves-of-removed %0d flag strobes %0d strobe-on-write %0d kills-with-request %0d",
              count_removed, count_strobes, count_strobe_write, count_kills_request);
+    $display("cover: masked-progress load-unit %0d load-strided %0d load-indexed %0d store-unit %0d store-strided %0d store-indexed %0d",
+             count_masked_progress[0], count_masked_progress[1], count_masked_progress[2],
+             count_masked_progress[3], count_masked_progress[4], count_masked_progress[5]);
   endfunction
 
 endclass
