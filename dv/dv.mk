@@ -259,6 +259,85 @@ test-progress:
 	failed=$$(( $(words $(PROGRESS_TESTS)) - passed - known )); \
 	$(summary)
 
+# =============================================================================
+# Restarts from element zero under periodic stops
+# =============================================================================
+
+# Reductions, vcompress, viota, the mask scans and divide groups start again
+# from the beginning after a stop, so each needs a stop-free interval of its
+# own. Every class runs at LMUL 8 with the most elements, masked and unmasked,
+# at full and at half width with one-cycle memory, under a stop every
+# PROGRESS_RESTART_EVERY cycles after the core resumes. That interval is the
+# worst that restart-sweep measured (198 cycles, vfredosum.vs) plus 22 cycles.
+PROGRESS_RESTART_CLASSES          := redint fusum fosum fminmax compress iota scan div8 div16 div32
+PROGRESS_RESTART_TESTS            := $(foreach c,$(PROGRESS_RESTART_CLASSES),progress_restart_$(c) \
+                                       progress_restart_$(c)_half)
+PROGRESS_RESTART_EVERY            := 220
+PROGRESS_RESTART_ARGS             := $(ONE_CYCLE_MEMORY)
+TOP_TESTS                         += $(PROGRESS_RESTART_TESTS)
+
+$(foreach c,$(PROGRESS_RESTART_CLASSES), \
+  $(eval TEST_ARGS_progress_restart_$(c) := $(PROGRESS_RESTART_ARGS) +STOP_EVERY=$(PROGRESS_RESTART_EVERY)) \
+  $(eval TEST_PROG_progress_restart_$(c)_half := progress_restart_$(c)) \
+  $(eval TEST_ARGS_progress_restart_$(c)_half := $(PROGRESS_RESTART_ARGS) +HALF=1 \
+                                                 +STOP_EVERY=$(PROGRESS_RESTART_EVERY)))
+
+.PHONY: test-progress-restart
+test-progress-restart:
+	@mkdir -p $(DV_BUILD)
+	@$(MAKE) --no-print-directory -k $(addprefix test-top-,$(PROGRESS_RESTART_TESTS)) 2>&1 | \
+	  grep -v '^make' | tee $(DV_BUILD)/test-progress-restart.log; \
+	passed=$$(grep -c '^PASS ' $(DV_BUILD)/test-progress-restart.log); \
+	known=$$(grep -c '^KNOWN ' $(DV_BUILD)/test-progress-restart.log); \
+	failed=$$(( $(words $(PROGRESS_RESTART_TESTS)) - passed - known )); \
+	$(summary)
+
+# Smallest interval at which a test still finishes, by bisection between
+# RESTART_SWEEP_MAX, which must finish, and zero, on every seed of TOP_SEEDS.
+# A run that ends on anything but the watchdog is a wrong result and fails the
+# sweep. The bisection assumes that a longer interval never hurts.
+RESTART_SWEEP_MAX                 ?= 2000
+RESTART_SWEEP_BUILD               := $(DV_BUILD)/restart-sweep
+
+define restart_finishes
+  log=$(RESTART_SWEEP_BUILD)/$*.seed$$seed.every$$1.log; \
+  $(call TOP_SIM_CMD,$(DV_BUILD)/files.f,$$seed,+STOP_EVERY=$$1 $(subst +STOP_EVERY=$(PROGRESS_RESTART_EVERY),,\
+    $(call top_opts,$*))) > $$log 2>&1; \
+  if grep -q '^TEST PASSED' $$log; then return 0; fi; \
+  if ! grep -q 'watchdog' $$log || [ $$(grep -c '^ERROR' $$log) -ne 1 ]; then \
+    echo "$* seed $$seed: wrong result at an interval of $$1 cycles, see $$log"; wrong=1; \
+  fi; \
+  return 1
+endef
+
+restart-sweep-%: $(DV_BUILD)/files.f
+	@mkdir -p $(RESTART_SWEEP_BUILD)
+	@$(MAKE) --no-print-directory $(DV_BUILD)/$(call top_prog,$*).hex > $(RESTART_SWEEP_BUILD)/$*.build.log 2>&1
+	@finishes() { $(restart_finishes); }; \
+	wrong=0; \
+	for seed in $(TOP_SEEDS); do \
+	  if ! finishes $(RESTART_SWEEP_MAX); then \
+	    echo "FIGURE restart-interval: $* seed $$seed: none up to $(RESTART_SWEEP_MAX) cycles"; wrong=1; continue; \
+	  fi; \
+	  low=0; high=$(RESTART_SWEEP_MAX); \
+	  while [ $$(( high - low )) -gt 1 ]; do \
+	    middle=$$(( (low + high) / 2 )); \
+	    if finishes $$middle; then high=$$middle; else low=$$middle; fi; \
+	  done; \
+	  echo "FIGURE restart-interval: $* seed $$seed: $$high cycles"; \
+	done; \
+	[ $$wrong = 0 ]
+
+.PHONY: restart-sweep
+restart-sweep:
+	@mkdir -p $(RESTART_SWEEP_BUILD)
+	@$(MAKE) --no-print-directory -k $(addprefix restart-sweep-,$(PROGRESS_RESTART_TESTS)) 2>&1 | \
+	  grep -v '^make' | tee $(RESTART_SWEEP_BUILD)/restart-sweep.log; \
+	worst=$$(sed -n 's/^FIGURE restart-interval: .*: \([0-9]*\) cycles$$/\1/p' $(RESTART_SWEEP_BUILD)/restart-sweep.log | \
+	  sort -n | tail -n 1); \
+	echo "FIGURE restart-interval: worst $${worst:-none} cycles"; \
+	! grep -q 'wrong result\|none up to' $(RESTART_SWEEP_BUILD)/restart-sweep.log
+
 top_prog = $(if $(TEST_PROG_$(1)),$(TEST_PROG_$(1)),$(1))
 top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1)).hex \
            $(if $(TEST_STATE_$(1)),$(call TOP_SIM_RANDOM_STATE,$$seed))

@@ -1,0 +1,22 @@
+# =============================================================================
+# progress_restart_div32.S : divides at SEW 32 and LMUL 8 under periodic stops
+# =============================================================================
+
+#include "chv_test.h"
+
+        .text
+        .globl  main
+main:
+        # 32 elements, v0 as loaded
+        li      a0, 32
+        vsetvli t0, a0, e32, m8, ta, ma
+        vdivu.vv v24, v8, v16
+        vrem.vv  v8, v16, v24, v0.t
+        vdiv.vv  v16, v24, v8
+        vremu.vv v24, v8, v16, v0.t
+
+        # Every element active under the mask
+        vmset.m v0
+        vdiv.vv  v8, v16, v24, v0.t
+        vremu.vv v16, v24, v8, v0.t
+        ecall
