@@ -50,6 +50,9 @@ GEN_FP_NOFAULT_SEEDS ?= $(call gen_seeds,6001,2)
 # Sparse masks under a stop every 40 cycles
 GEN_PROGRESS_SEEDS ?= $(call gen_seeds,701,4)
 
+# Every class, restarts from element zero included, under periodic stops
+GEN_RESTART_SEEDS ?= $(call gen_seeds,801,4)
+
 GEN_SEEDS         := $(sort $(GEN_SEEDS))
 GEN_ILLEGAL_SEEDS := $(sort $(GEN_ILLEGAL_SEEDS))
 GEN_TRAP_SEEDS    := $(sort $(GEN_TRAP_SEEDS))
@@ -59,6 +62,7 @@ GEN_FAULT_SEEDS   := $(sort $(GEN_FAULT_SEEDS))
 GEN_TRIM_SEEDS    := $(sort $(GEN_TRIM_SEEDS))
 GEN_RESET_SEEDS   := $(sort $(GEN_RESET_SEEDS))
 GEN_PROGRESS_SEEDS := $(sort $(GEN_PROGRESS_SEEDS))
+GEN_RESTART_SEEDS := $(sort $(GEN_RESTART_SEEDS))
 
 # Illegal arithmetic stepped over by the program's own handler
 GEN_ILLEGAL_ARGS := +GEN_ILLEGAL=10
@@ -100,6 +104,13 @@ GEN_FP_NOFAULT_ARGS  := $(GEN_FAULT_ARGS) +FAULTS_OFF +GEN_FP=50
 # cycles.
 GEN_SPARSE_ARGS   := +GEN_SPARSE=50 +GEN_MODES=60 +GEN_MUL=0 +GEN_FP=0 +GEN_PERM=0 +GEN_VECTORS=300
 GEN_PROGRESS_ARGS := $(GEN_SPARSE_ARGS) +STOP_EVERY=40
+
+# Divides, FP16 and permutations on a quarter of the arithmetic each, in
+# programs of 300 vector instructions, with a stop at the interval of the
+# directed restart tests after every resume
+GEN_RESTART_EVERY ?= $(PROGRESS_RESTART_EVERY)
+GEN_ALL_ARGS      := +GEN_MUL=25 +GEN_FP=25 +GEN_PERM=25 +GEN_VECTORS=300
+GEN_RESTART_ARGS  := $(GEN_ALL_ARGS) +STOP_EVERY=$(or $(GEN_RESTART_EVERY),$(error no stop interval for the restart group))
 
 # =============================================================================
 # Targets of the totals
@@ -161,6 +172,9 @@ $(foreach s,$(sort $(GEN_FP_NOFAULT_SEEDS)),$(eval $(call GEN_RUN_RULE,random-fp
 $(foreach s,$(GEN_PROGRESS_SEEDS),$(eval $(call GEN_RUN_RULE,random-sparse-$(s),+GEN_SEED=$(s) $(GEN_SPARSE_ARGS))))
 $(foreach s,$(GEN_PROGRESS_SEEDS),$(eval $(call GEN_RUN_RULE,random-progress-$(s),\
   +GEN_SEED=$(s) $(GEN_PROGRESS_ARGS),random-sparse-$(s))))
+$(foreach s,$(GEN_RESTART_SEEDS),$(eval $(call GEN_RUN_RULE,random-all-$(s),+GEN_SEED=$(s) $(GEN_ALL_ARGS))))
+$(foreach s,$(GEN_RESTART_SEEDS),$(eval $(call GEN_RUN_RULE,random-restart-$(s),\
+  +GEN_SEED=$(s) $(GEN_RESTART_ARGS),random-all-$(s))))
 $(foreach s,$(filter-out $(GEN_LATENCY_SEEDS),$(GEN_FOUND_LATENCY)),$(eval $(call GEN_RUN_RULE,random-latency-$(s),+GEN_SEED=$(s) $(GEN_LATENCY_ARGS))))
 
 # Totals over every log of the run, each a figure with its own verdict line
