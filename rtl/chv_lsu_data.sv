@@ -341,7 +341,9 @@ module chv_lsu_data
       if (halt_now) begin
         halt_r <= 1'b1;
       end
-      if (word_advance && !tail && (lane_en != 4'b0000)) begin
+      // A step that enables no byte counts once the write permission is held,
+      // as a masked-off element does
+      if (word_advance && !tail && ((lane_en != 4'b0000) || i_may_write[i_stream_entry])) begin
         word_wrote_r <= 1'b1;
       end
     end

@@ -354,7 +354,10 @@ module chv_lsu_elem
       if (store_read && i_rd_gnt) begin
         store_valid_r <= 1'b1;
       end
-      if (o_advance && o_requested) begin
+      // A masked-off element stepped under the write permission is done, so
+      // that a halt restarts past it. A load steps ahead of the permission,
+      // and only its requested elements count there.
+      if (pop && (head.active || i_may_write[i_stream_entry])) begin
         wrote_r <= 1'b1;
       end
     end
