@@ -119,6 +119,7 @@ module chv_lsu_data
   logic              halt_r;
   logic [BYTE_W-1:0] halt_byte_r;
   logic              word_wrote_r;
+  logic              word_stepped_r;
 
   logic        p_valid_r;
   step_token_t p_token_r;
@@ -327,13 +328,15 @@ module chv_lsu_data
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_count_r <= '0;
-      halt_r       <= 1'b0;
-      word_wrote_r <= 1'b0;
+      step_count_r   <= '0;
+      halt_r         <= 1'b0;
+      word_wrote_r   <= 1'b0;
+      word_stepped_r <= 1'b0;
     end else if (word_release || !word_run) begin
-      step_count_r <= '0;
-      halt_r       <= 1'b0;
-      word_wrote_r <= 1'b0;
+      step_count_r   <= '0;
+      halt_r         <= 1'b0;
+      word_wrote_r   <= 1'b0;
+      word_stepped_r <= 1'b0;
     end else begin
       if (word_advance) begin
         step_count_r <= step_count_r + STEP_W'(32'd1);
@@ -341,9 +344,13 @@ module chv_lsu_data
       if (halt_now) begin
         halt_r <= 1'b1;
       end
-      // A step that enables no byte counts once the write permission is held,
-      // as a masked-off element does
-      if (word_advance && !tail && ((lane_en != 4'b0000) || i_may_write[i_stream_entry])) begin
+      // Steps that enable no byte count as done once the access may write,
+      // also those a load stepped ahead of the permission
+      if (word_advance && !tail) begin
+        word_stepped_r <= 1'b1;
+      end
+      if ((word_advance && !tail && (lane_en != 4'b0000))
+          || (((word_advance && !tail) || word_stepped_r) && i_may_write[i_stream_entry])) begin
         word_wrote_r <= 1'b1;
       end
     end

@@ -93,6 +93,7 @@ module chv_lsu_elem
   logic                 store_valid_r;
   logic [EG_ADDR_W-1:0] store_eg_r;
   logic                 wrote_r;
+  logic                 stepped_r;
   logic                 store_req_r;
   logic [EG_ADDR_W-1:0] store_addr_r;
 
@@ -345,6 +346,7 @@ module chv_lsu_elem
       init_r           <= i_rst_n && keep;
       store_valid_r    <= 1'b0;
       wrote_r          <= 1'b0;
+      stepped_r        <= 1'b0;
       trap_free_sent_r <= 1'b0;
     end else begin
       init_r <= 1'b1;
@@ -354,10 +356,13 @@ module chv_lsu_elem
       if (store_read && i_rd_gnt) begin
         store_valid_r <= 1'b1;
       end
-      // A masked-off element stepped under the write permission is done, so
-      // that a halt restarts past it. A load steps ahead of the permission,
-      // and only its requested elements count there.
-      if (pop && (head.active || i_may_write[i_stream_entry])) begin
+      // Masked-off elements count as done once the access may write, also
+      // those a load stepped ahead of the permission, so that a halt
+      // restarts past them
+      if (pop) begin
+        stepped_r <= 1'b1;
+      end
+      if ((pop && head.active) || ((pop || stepped_r) && i_may_write[i_stream_entry])) begin
         wrote_r <= 1'b1;
       end
     end
