@@ -892,6 +892,8 @@ module chv_lsu_tb;
   logic                 permit_seen;
   logic                 write_seen;
   logic                 halt_on_ahead;
+  int unsigned          halt_period;
+  int unsigned          permit_wait;
   logic                 limit_hold;
   int unsigned          limit_hold_eg;
   logic                 flush_next_arm;
@@ -923,6 +925,20 @@ module chv_lsu_tb;
     if (wr_gnt && (wr_req.entry == probe_entry) && !write_seen) begin
       first_write = cycle;
       write_seen  = 1'b1;
+    end
+
+    // Periodic halts: the oldest entry is halted once it has held its write
+    // permission for halt_period cycles since its dispatch or last restart
+    if (halt_period != 0) begin
+      if (halt) begin
+        halt_pct    = 0;
+        permit_wait = 0;
+      end else if (head_age != tail_age && may_write[WIN_IDX_W'(head_age)]) begin
+        permit_wait++;
+        if (permit_wait >= halt_period) begin
+          halt_pct = 1000;
+        end
+      end
     end
 
     // One halt of the oldest entry once the probed load has read ahead
@@ -1420,6 +1436,63 @@ module chv_lsu_tb;
     compare_state($sformatf("halt on limit %0d", 8 << eew));
   endtask
 
+  // An access of 128 elements whose mask is clear but for two elements is
+  // halted each time it has held its write permission for the given number of
+  // cycles. Each halt must restart past the masked-off elements it has
+  // stepped, so the access finishes.
+  localparam int unsigned PROGRESS_CYCLES = 4000;
+
+  task automatic masked_halt_progress(lsu_op_e op, logic store, int unsigned period);
+    int unsigned start_cycle;
+    int unsigned halts_before;
+    int unsigned halts;
+    logic [31:0] v0_saved[4];
+    reset_state();
+    fast_ports();
+    commit_on_done = 1'b1;
+    pmp_lo         = 32'hFFFF_0000;
+    pmp_hi         = 32'hFFFF_0100;
+    for (int eg = 0; eg < 4; eg++) begin
+      v0_saved[eg] = vrf[eg];
+    end
+    for (int unsigned elem = 0; elem < 128; elem++) begin
+      ref_vrf[elem / 8][elem % 8] = (elem == 5) || (elem == 127);
+    end
+    for (int eg = 0; eg < 4; eg++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        vrf[eg][8*lane+:8] = ref_vrf[eg * 4 + lane];
+      end
+    end
+    prog[0] = '{op: op, store: store, eew: 2'd0, index_eew: 2'd0, regs: 4'd8,
+                index_regs: 4'd8, vd: 5'd8, vs2: 5'(INDEX_REG), vm: 1'b0, base: 32'h9000,
+                stride: (op == LSU_STRIDED) ? 32'd3 : 32'd0, vl: 8'd128, vstart: '0};
+    prog_len     = 1;
+    halts_before = count_halted;
+    start_cycle  = cycle;
+    permit_wait  = 0;
+    halt_period  = period;
+    run_program(PROGRESS_CYCLES);
+    halt_period = 0;
+    halt_pct    = 0;
+    halts       = count_halted - halts_before;
+    checks++;
+    $display("FIGURE masked halt progress, %s %s, halt after %0d cycles: %0d halts, %0d cycles",
+             op.name(), store ? "store" : "load", period, halts, cycle - start_cycle);
+    if (halts < 2) begin
+      $error("masked halt progress, %s: %0d halts, expected at least 2", op.name(), halts);
+      errors++;
+    end
+    compare_state($sformatf("masked halt progress %s", op.name()));
+
+    // The random programs see the mask they had before
+    for (int eg = 0; eg < 4; eg++) begin
+      vrf[eg] = v0_saved[eg];
+      for (int lane = 0; lane < 4; lane++) begin
+        ref_vrf[eg * 4 + lane] = vrf[eg][8*lane+:8];
+      end
+    end
+  endtask
+
   // Loads that read ahead behind a slow strided load are removed by a halt
   // of that load, with reads on error words outstanding or buffered. Nothing
   // of the removed loads may be written or strobed, and when they run again
@@ -1534,6 +1607,8 @@ module chv_lsu_tb;
     halt_entry = '0;
     halt_before = 1'b0;
     halt_on_ahead = 1'b0;
+    halt_period   = 0;
+    permit_wait   = 0;
     limit_hold    = 1'b0;
     limit_hold_eg = 0;
     flush_next_arm = 1'b0;
@@ -1574,6 +1649,12 @@ module chv_lsu_tb;
     ahead_flush(6);
     halt_on_limit(2'd2, 32'h9000);
     halt_on_limit(2'd0, 32'h9001);
+    masked_halt_progress(LSU_STRIDED, 1'b1, 24);
+    masked_halt_progress(LSU_STRIDED, 1'b0, 24);
+    masked_halt_progress(LSU_INDEXED_ORD, 1'b1, 24);
+    masked_halt_progress(LSU_INDEXED_UNORD, 1'b0, 24);
+    masked_halt_progress(LSU_UNIT, 1'b1, 16);
+    masked_halt_progress(LSU_UNIT, 1'b0, 16);
     next_flush_reuse();
 
     // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
