@@ -414,8 +414,17 @@ held closed by an older committed instruction. At the halt the writer drops the 
 yet out, the EG being assembled by an element load, and each queued step of the load as it reaches the head,
 taking its response if it has one. The load then closes at once and reports as restart point the first element of
 the first dropped EG, or the walker's halt element when nothing was dropped, and every element below it has been
-written. An error response on a dropped word is still strobed, and the restarted load reads that word again.
-Stores are not dropped, because they have no write limit.
+written or is masked off. An error response on a dropped word is still strobed, and the restarted load reads that
+word again. Stores are not dropped, because they have no write limit.
+
+Each walker keeps a progress flag for the halt answer. The flag is set by a step that requests memory, and by any
+other element or word step, such as a masked-off element or a word without an enabled byte, once the access has its
+write permission. Steps that a load took ahead of its permission are counted from the cycle the permission arrives.
+A halted access reports progress when its flag is set or a load step was dropped, and it then restarts from the
+walker's halt element or the first dropped EG. A load therefore restarts at the first element of a register write
+it dropped, even when that element was masked off. An access without progress restarts from its own vstart, and
+only such an access may close at the halt without its write permission. A strided or indexed access whose mask is
+mostly clear still advances under frequent stops, because the masked-off elements it has stepped are counted.
 
 Back-to-back element accesses are also limited by the commit rule, because a store sends no request before it may
 write, and an access may not close before it may write. The timing of the checks, the read-ahead and the element

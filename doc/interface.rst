@@ -241,7 +241,8 @@ words without writing them. An error response to a dropped word is still reporte
 completes the words it has requested. The restart element is the first element not done. Every element below it is
 written (for a store, sent) or masked off, and the vxsat and fflags of exactly the written elements are accrued.
 An access that has its write permission counts the masked-off elements it has stepped as done, so a strided or
-indexed access whose mask is mostly clear still advances under frequent stops.
+indexed access whose mask is mostly clear still advances under frequent stops. A load may restart at the first
+element of a register write it dropped, even when that element was masked off.
 A reduction, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` or ``vmsof`` that restarts from element zero may leave
 part of its destination written, because it writes as it goes. The reissued instruction writes the destination
 completely, and its sources cannot overlap its destination, so the result is unchanged. A divide group in progress
