@@ -88,7 +88,7 @@ test-unit: test-unit-bound
 test-unit-vrf:
 	$(call check,test-unit-vrf,$(call UNIT_SIM_CMD,chv_vrf_tb,$(UNIT_RTL) dv/unit/chv_vrf_tb.sv))
 
-LSU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_lsu_pkg.sv chv_lsu_queue.sv chv_lsu_check.sv chv_lsu_elem.sv chv_lsu_write.sv chv_lsu_addr.sv \
+LSU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_lsu_pkg.sv chv_lsu_queue.sv chv_lsu_check.sv chv_lsu_elem.sv chv_lsu_write.sv chv_lsu_word_check.sv chv_lsu_addr.sv \
              chv_lsu_data.sv chv_lsu.sv)
 
 test-unit-lsu:

@@ -363,7 +363,7 @@ because a sum of the base and both partial products does not fit in one cycle. T
 registered, so a passing access is trap-free two cycles after its request.
 
 If the check fails, or the range crosses the top of the address space, each active element is checked on its own, in
-order. One check is issued per cycle and its answer is registered two cycles later, so two more elements can be in
+order, by the element checker of the address stage (``chv_lsu_word_check``). One check is issued per cycle and its answer is registered two cycles later, so two more elements can be in
 flight behind the one being answered. Words are requested only for bytes that have passed, and the two elements in
 flight behind a failing one are discarded. A misaligned base traps at the first active element. A trap is raised
 only once every active element below the faulting one has been written (loads) or sent (stores). An error response

@@ -33,6 +33,7 @@ chv_lsu_queue.sv
 chv_lsu_check.sv
 chv_lsu_elem.sv
 chv_lsu_write.sv
+chv_lsu_word_check.sv
 chv_lsu_addr.sv
 chv_lsu_data.sv
 chv_lsu.sv

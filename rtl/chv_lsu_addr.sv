@@ -6,8 +6,7 @@ module chv_lsu_addr
   import chv_pkg::*;
   import chv_lsu_pkg::*;
 #(
-  localparam int unsigned BYTE_W = 10,
-  localparam int unsigned ELEM_W = VL_W
+  localparam int unsigned BYTE_W = 10
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -113,12 +112,6 @@ module chv_lsu_addr
     A_READY
   } addr_state_e;
 
-  typedef enum logic [1:0] {
-    CHECK_CLEAN,
-    CHECK_ELEMENT,
-    CHECK_MISALIGN
-  } check_mode_e;
-
   // ===========================================================================
   // Shared state
   // ===========================================================================
@@ -134,11 +127,9 @@ module chv_lsu_addr
   logic                 s_store_r;
   logic                 s_elem_r;
   logic [          1:0] s_eew_r;
-  logic [   ELEM_W-1:0] c_elem_r;
-  logic [   ADDR_W-1:0] c_addr_r;
-  logic [   ADDR_W-1:0] c_issue_addr_r;
 
-  logic c_pmp_issue;
+  logic              c_pmp_issue;
+  logic [ADDR_W-1:0] c_pmp_addr;
 
   // ===========================================================================
   // Next-access slot
@@ -442,7 +433,7 @@ module chv_lsu_addr
 
   always_ff @(posedge i_clk) begin
     if (c_pmp_issue) begin
-      pmp_addr_r  <= c_issue_addr_r;
+      pmp_addr_r  <= c_pmp_addr;
       pmp_len_r   <= 32'd1 << s_eew_r;
       pmp_write_r <= s_store_r;
     end else if (i_elem_pmp_req) begin
@@ -574,130 +565,40 @@ module chv_lsu_addr
   // Element checker
   // ===========================================================================
 
-  // Checks the active elements of a word access in order after a failed range
-  // check, or finds the first active element of a misaligned access. Masked-off
-  // elements pass without a check because they are never accessed. One element
-  // is issued a cycle and its answer is registered two cycles later, so the
-  // issue position runs up to two elements ahead of the checked bound.
-  check_mode_e              c_mode_r;
-  logic                     c_fault_r;
-  logic                     c_trim_r;
-  logic                     c_fault_misalign_r;
-  logic                     c_trap_free_sent_r;
-  logic                     c_ff_vl_sent_r;
-  logic        [BYTE_W-1:0] c_byte_r;
-  logic        [ELEM_W-1:0] c_issue_elem_r;
-  logic        [BYTE_W-1:0] c_issue_byte_r;
-  logic        [       1:0] c_flight_r;
-  logic        [       1:0] c_flight_active_r;
-
-  logic                  c_live;
-  logic                  c_walking;
-  logic                  c_finished;
-  logic                  c_issue_finished;
-  logic                  c_mask_known;
-  logic                  c_active;
-  logic                  c_issue;
-  logic                  c_advance;
-  logic                  c_fault;
-  logic                  c_trap_free;
-  logic                  c_ff_vl;
-  logic [EG_LIMIT_W-1:0] c_mask_word;
-
-  // Fault-only-first: a fault on element 0 traps, a fault on a later element
-  // trims vl to that element
-  always_comb begin
-    c_live = s_valid_r && !s_flush && !s_elem_r && (c_mode_r != CHECK_CLEAN) && !c_fault_r;
-    c_walking = c_live && !c_trim_r;
-    c_finished = (c_byte_r >= s_end_byte_r);
-    c_issue_finished = (c_issue_byte_r >= s_end_byte_r);
-    c_mask_word = c_issue_elem_r >> 5;
-    c_mask_known = !s_masked_r || (i_rd_limit[s_entry_r][OPND_VM] > c_mask_word);
-    c_active = !s_masked_r || i_v0[c_issue_elem_r[ELEM_IDX_W-1:0]];
-
-    // Issue
-    c_issue     = c_walking && !c_issue_finished && c_mask_known;
-    c_pmp_issue = c_issue && c_active && (c_mode_r == CHECK_ELEMENT);
-
-    // Answer
-    c_advance = 1'b0;
-    c_fault   = 1'b0;
-    if (c_walking && c_flight_r[1]) begin
-      if (!c_flight_active_r[1] || ((c_mode_r == CHECK_ELEMENT) && allow_r)) begin
-        c_advance = 1'b1;
-      end else begin
-        c_fault = 1'b1;
-      end
-    end
-
-    c_trap_free = c_live && !c_trap_free_sent_r
-                  && (c_finished || c_trim_r || (s_ff_r && (c_elem_r != '0)));
-    c_ff_vl = c_live && s_ff_r && !c_ff_vl_sent_r && (c_finished || c_trim_r);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || a_hand_over || s_flush) begin
-      c_mode_r           <= (i_rst_n && a_hand_over) ? a_mode_r : CHECK_CLEAN;
-      c_flight_r         <= '0;
-      c_fault_r          <= 1'b0;
-      c_trim_r           <= 1'b0;
-      c_trap_free_sent_r <= 1'b0;
-      c_ff_vl_sent_r     <= 1'b0;
-    end else begin
-      c_flight_r <= {c_flight_r[0], c_issue};
-      if (c_fault && s_ff_r && (c_elem_r != '0)) begin
-        c_trim_r <= 1'b1;
-      end else if (c_fault) begin
-        c_fault_r <= 1'b1;
-      end
-      if (c_trap_free) begin
-        c_trap_free_sent_r <= 1'b1;
-      end
-      if (c_ff_vl) begin
-        c_ff_vl_sent_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    c_flight_active_r <= {c_flight_active_r[0], c_active};
-    if (a_hand_over) begin
-      c_elem_r       <= ELEM_W'(a_vstart_r);
-      c_addr_r       <= a_range_addr_r;
-      c_byte_r       <= (a_mode_r == CHECK_CLEAN) ? a_end_byte_r : a_start_byte_r;
-      c_issue_elem_r <= ELEM_W'(a_vstart_r);
-      c_issue_addr_r <= a_range_addr_r;
-      c_issue_byte_r <= (a_mode_r == CHECK_CLEAN) ? a_end_byte_r : a_start_byte_r;
-    end else begin
-      if (c_advance) begin
-        c_elem_r <= c_elem_r + ELEM_W'(32'd1);
-        c_addr_r <= c_addr_r + (32'd1 << s_eew_r);
-        c_byte_r <= c_byte_r + (BYTE_W'(32'd1) << s_eew_r);
-      end
-      if (c_issue) begin
-        c_issue_elem_r <= c_issue_elem_r + ELEM_W'(32'd1);
-        c_issue_addr_r <= c_issue_addr_r + (32'd1 << s_eew_r);
-        c_issue_byte_r <= c_issue_byte_r + (BYTE_W'(32'd1) << s_eew_r);
-      end
-    end
-    if (c_fault) begin
-      c_fault_misalign_r <= (c_mode_r == CHECK_MISALIGN);
-    end
-  end
-
-  always_comb begin
-    if (c_fault_misalign_r) begin
-      o_fault_cause = s_store_r ? CAUSE_STORE_MISALIGN : CAUSE_LOAD_MISALIGN;
-    end else begin
-      o_fault_cause = s_store_r ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
-    end
-  end
-
-  assign o_check_byte   = c_byte_r;
-  assign o_check_fault  = c_fault_r;
-  assign o_check_final  = c_fault_r || c_trim_r || c_finished;
-  assign o_fault_tval   = c_addr_r;
-  assign o_fault_vstart = c_elem_r[VSTART_W-1:0];
+  chv_lsu_word_check u_word_check (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_hand_over      (a_hand_over),
+    .i_hand_mode      (a_mode_r),
+    .i_hand_vstart    (a_vstart_r),
+    .i_hand_addr      (a_range_addr_r),
+    .i_hand_start_byte(a_start_byte_r),
+    .i_hand_end_byte  (a_end_byte_r),
+    .i_stream_valid   (s_valid_r),
+    .i_stream_flush   (s_flush),
+    .i_stream_elem    (s_elem_r),
+    .i_stream_entry   (s_entry_r),
+    .i_stream_store   (s_store_r),
+    .i_stream_masked  (s_masked_r),
+    .i_stream_ff      (s_ff_r),
+    .i_stream_eew     (s_eew_r),
+    .i_stream_vl      (s_vl_r),
+    .i_stream_end_byte(s_end_byte_r),
+    .i_rd_limit       (i_rd_limit),
+    .i_v0             (i_v0),
+    .o_pmp_issue      (c_pmp_issue),
+    .o_pmp_addr       (c_pmp_addr),
+    .i_allow          (allow_r),
+    .o_check_byte     (o_check_byte),
+    .o_check_final    (o_check_final),
+    .o_check_fault    (o_check_fault),
+    .o_fault_cause    (o_fault_cause),
+    .o_fault_tval     (o_fault_tval),
+    .o_fault_vstart   (o_fault_vstart),
+    .o_trap_free      (o_check_trap_free),
+    .o_ff_vl          (o_check_ff_vl),
+    .o_ff_vl_value    (o_check_ff_vl_value)
+  );
 
   // ===========================================================================
   // Events
@@ -717,18 +618,15 @@ module chv_lsu_addr
     end
   end
 
-  assign o_trap_free         = a_trap_free;
-  assign o_trap_free_entry   = a_entry_r;
-  assign o_ff_vl             = a_ff_vl;
-  assign o_ff_vl_entry       = a_entry_r;
-  assign o_ff_vl_value       = a_vl_r;
-  assign o_check_trap_free   = c_trap_free;
-  assign o_check_ff_vl       = c_ff_vl;
-  assign o_check_ff_vl_value = c_trim_r ? c_elem_r : s_vl_r;
-  assign o_halted            = a_halt;
-  assign o_halted_entry      = a_entry_r;
-  assign o_halted_vstart     = a_vstart_r;
-  assign o_busy              = (a_state_r != A_EMPTY) || s_valid_r;
+  assign o_trap_free       = a_trap_free;
+  assign o_trap_free_entry = a_entry_r;
+  assign o_ff_vl           = a_ff_vl;
+  assign o_ff_vl_entry     = a_entry_r;
+  assign o_ff_vl_value     = a_vl_r;
+  assign o_halted          = a_halt;
+  assign o_halted_entry    = a_entry_r;
+  assign o_halted_vstart   = a_vstart_r;
+  assign o_busy            = (a_state_r != A_EMPTY) || s_valid_r;
 
   // ===========================================================================
   // Assertions
@@ -744,14 +642,6 @@ module chv_lsu_addr
 
   chv_lsu_pmp_len_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pmp_valid |-> (o_pmp_len != '0));
-
-  chv_lsu_check_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (s_valid_r && !s_elem_r) |-> (c_byte_r <= c_issue_byte_r) && (c_issue_byte_r <= s_end_byte_r));
-
-  chv_lsu_check_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    c_walking |-> (c_issue_elem_r == c_elem_r + ELEM_W'(c_flight_r[0]) + ELEM_W'(c_flight_r[1])));
 
   chv_lsu_element_walkers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c_pmp_issue && i_elem_pmp_req));

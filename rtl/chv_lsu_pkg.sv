@@ -9,6 +9,13 @@ package chv_lsu_pkg;
   localparam int unsigned CHECK_DEPTH = 4;
   localparam int unsigned CHECK_COUNT_W = $clog2(CHECK_DEPTH + 1);
 
+  // Element checks of a word access after its range check
+  typedef enum logic [1:0] {
+    CHECK_CLEAN,
+    CHECK_ELEMENT,
+    CHECK_MISALIGN
+  } check_mode_e;
+
   typedef enum logic [1:0] {
     TOKEN_WORD,
     TOKEN_END,
