@@ -378,7 +378,7 @@ module chv_lsu_check
 
   // The walker reads the head and the next element only
   /* verilator lint_off UNUSEDSIGNAL */
-  elem_check_t [CHECK_DEPTH-1:0] check_slots;
+  logic [CHECK_DEPTH-1:0][$bits(elem_check_t)-1:0] check_slots;
   /* verilator lint_on UNUSEDSIGNAL */
 
   chv_lsu_queue #(

@@ -32,8 +32,8 @@ module chv_lsu_queue #(
   always_comb begin
     kept = count_r;
     for (int slot = DEPTH - 1; slot >= 0; slot--) begin
-      if (i_cut[slot] && (COUNT_W'(slot) < kept)) begin
-        kept = COUNT_W'(slot);
+      if (i_cut[slot] && (COUNT_W'(unsigned'(slot)) < kept)) begin
+        kept = COUNT_W'(unsigned'(slot));
       end
     end
     shifted = i_pop ? (slot_r >> WIDTH) : slot_r;
@@ -77,10 +77,10 @@ module chv_lsu_queue #(
   chv_lsu_queue_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_pop |-> (count_r != '0));
 
-  for (genvar slot = 0; slot + 1 < DEPTH; slot++) begin : g_cut_tail
+  for (genvar slot = 0; slot + 1 < int'(DEPTH); slot++) begin : g_cut_tail
     chv_lsu_queue_cut_tail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (i_cut[slot] && (32'(count_r) > slot + 1)) |-> i_cut[slot+1]);
+      (i_cut[slot] && (int'(count_r) > slot + 1)) |-> i_cut[slot+1]);
   end
 `endif
   // verilator coverage_on

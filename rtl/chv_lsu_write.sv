@@ -87,6 +87,9 @@ module chv_lsu_write
     logic [31:0]          rdata;
   } resp_place_t;
 
+  typedef mem_req_t [REQ_DEPTH-1:0] req_slots_t;
+  typedef step_token_t [STEP_DEPTH-1:0] step_slots_t;
+
   // ===========================================================================
   // Request queue and memory port
   // ===========================================================================
@@ -109,6 +112,8 @@ module chv_lsu_write
   logic                         head_may_send;
   logic                         presented_r;
   logic                         head_dead_r;
+
+  logic [REQ_DEPTH-1:0][$bits(mem_req_t)-1:0] req_slot_bits;
 
   assign req_push = i_token_valid && i_token.requested && !i_flush_mask[i_token.entry];
   assign req_push_data.entry = i_token.entry;
@@ -140,9 +145,11 @@ module chv_lsu_write
     .i_pop      (req_pop),
     .o_head     (req_head),
     .o_next     (req_next),
-    .o_slots    (req_slots),
+    .o_slots    (req_slot_bits),
     .o_count    (req_count)
   );
+
+  assign req_slots = req_slots_t'(req_slot_bits);
 
   // Stores wait for the write permission. A load reads once it is resolved,
   // and its responses wait in their places until it may write. No request
@@ -253,6 +260,8 @@ module chv_lsu_write
   logic                         step_empty;
   logic                         close_pop;
 
+  logic [STEP_DEPTH-1:0][$bits(step_token_t)-1:0] step_slot_bits;
+
   assign step_push  = i_token_valid && !i_flush_mask[i_token.entry];
   assign req_unused = req_next;
 
@@ -275,9 +284,11 @@ module chv_lsu_write
     .i_pop      (step_pop),
     .o_head     (token),
     .o_next     (token_next),
-    .o_slots    (step_slots),
+    .o_slots    (step_slot_bits),
     .o_count    (o_step_count)
   );
+
+  assign step_slots = step_slots_t'(step_slot_bits);
 
   assign step_empty = (o_step_count == '0);
 
