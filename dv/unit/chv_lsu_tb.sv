@@ -413,6 +413,10 @@ module chv_lsu_tb;
       if (limit_hold && entry == probe_entry) begin
         limit_wr = min_of(limit_hold_eg, limit_wr);
       end
+      // An older writer of v0 outside the unit that holds the mask limit
+      if (mask_hold && entry == probe_entry) begin
+        limit_vm = min_of(mask_hold_eg, limit_vm);
+      end
       // Limits only grow for a live entry, as in the sequencer, so a stall holds them
       if (!live[entry]) begin
         rd_limit[entry] <= '0;
@@ -438,7 +442,7 @@ module chv_lsu_tb;
         end
       end
       may_write[entry] <= rst_n && live[entry] && older_ok && (cycle >= resolve_at[entry])
-                          && !flush_mask[entry];
+                          && !flush_mask[entry] && !(permit_hold && entry == probe_entry);
       may_read[entry]  <= rst_n && live[entry] && (cycle >= resolve_at[entry]) && !flush_mask[entry];
     end
   end
@@ -896,6 +900,9 @@ module chv_lsu_tb;
   int unsigned          permit_wait;
   logic                 limit_hold;
   int unsigned          limit_hold_eg;
+  logic                 mask_hold;
+  int unsigned          mask_hold_eg;
+  logic                 permit_hold;
   logic                 flush_next_arm;
   logic                 flush_next_hit;
 
@@ -1493,6 +1500,79 @@ module chv_lsu_tb;
     end
   endtask
 
+  // A masked unit-stride load with v0 zero whose mask is known for its first
+  // 32 elements only, as behind an older writer of v0, steps them ahead of its
+  // write permission while an older instruction keeps the permission low. It
+  // is halted once it may write and its empty EGs are written. Those elements
+  // are masked off and stepped, so it must restart at element 32.
+  localparam int unsigned AHEAD_HALT_VSTART = 32;
+
+  task automatic halt_after_read_ahead();
+    int unsigned limit_cycle;
+    logic [31:0] v0_saved[4];
+    logic [6:0]  answer_vstart;
+    logic        answer_wrote;
+    logic        answered;
+    reset_state();
+    fast_ports();
+    commit_on_done = 1'b1;
+    probe_entry    = '0;
+    pmp_lo         = 32'hFFFF_0000;
+    pmp_hi         = 32'hFFFF_0100;
+    for (int eg = 0; eg < 4; eg++) begin
+      v0_saved[eg] = vrf[eg];
+      vrf[eg]      = '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        ref_vrf[eg * 4 + lane] = '0;
+      end
+    end
+    prog[0] = '{op: LSU_UNIT, store: 1'b0, eew: 2'd0, index_eew: 2'd0, regs: 4'd8,
+                index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b0, base: 32'h9000,
+                stride: 32'd0, vl: 8'd128, vstart: '0};
+    prog_len      = 1;
+    prog_next     = 0;
+    mask_hold_eg  = 1;
+    mask_hold     = 1'b1;
+    permit_hold   = 1'b1;
+    answered      = 1'b0;
+    answer_vstart = '0;
+    answer_wrote  = 1'b0;
+    limit_cycle   = cycle + 1000;
+    fork
+      run_program(2000);
+      begin
+        while (!may_read[0] && cycle < limit_cycle) @(posedge clk);
+        repeat (30) @(posedge clk);
+        permit_hold = 1'b0;
+        repeat (30) @(posedge clk);
+        halt_pct = 1000;
+        while (!halt && cycle < limit_cycle) @(posedge clk);
+        halt_pct = 0;
+        while (!evt.halted && cycle < limit_cycle) @(posedge clk);
+        answered      = evt.halted;
+        answer_vstart = evt.halted_vstart;
+        answer_wrote  = evt.halted_wrote;
+        mask_hold     = 1'b0;
+        permit_hold   = 1'b0;
+      end
+    join
+    checks++;
+    $display("FIGURE halt after a read-ahead over masked-off elements: answered %0b, restart %0d (wrote %0b)",
+             answered, answer_vstart, answer_wrote);
+    if (!answered || !answer_wrote || answer_vstart != AHEAD_HALT_VSTART) begin
+      $error("halt after read-ahead: answered %0b, restart %0d (wrote %0b), expected %0d",
+             answered, answer_vstart, answer_wrote, AHEAD_HALT_VSTART);
+      errors++;
+    end
+    compare_state("halt after read-ahead");
+    for (int eg = 0; eg < 4; eg++) begin
+      vrf[eg] = v0_saved[eg];
+      for (int lane = 0; lane < 4; lane++) begin
+        ref_vrf[eg * 4 + lane] = vrf[eg][8*lane+:8];
+      end
+    end
+  endtask
+
   // Loads that read ahead behind a slow strided load are removed by a halt
   // of that load, with reads on error words outstanding or buffered. Nothing
   // of the removed loads may be written or strobed, and when they run again
@@ -1611,6 +1691,9 @@ module chv_lsu_tb;
     permit_wait   = 0;
     limit_hold    = 1'b0;
     limit_hold_eg = 0;
+    mask_hold     = 1'b0;
+    mask_hold_eg  = 0;
+    permit_hold   = 1'b0;
     flush_next_arm = 1'b0;
     flush_next_hit = 1'b0;
     rst_n      = 1'b0;
@@ -1655,6 +1738,7 @@ module chv_lsu_tb;
     masked_halt_progress(LSU_INDEXED_UNORD, 1'b0, 24);
     masked_halt_progress(LSU_UNIT, 1'b1, 16);
     masked_halt_progress(LSU_UNIT, 1'b0, 16);
+    halt_after_read_ahead();
     next_flush_reuse();
 
     // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
