@@ -923,9 +923,7 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. At present it holds one entry, ``unit-lsu-1``, a run of the load-store unit testbench under Verilator. Its
-random program 187 halts the streaming access about every 40 cycles, and a strided store whose stepped elements
-are all masked off reports nothing written at each halt, so it restarts from its own vstart and never completes.
+run.
 
 7. Running
 ==========
@@ -998,6 +996,7 @@ Testbench                    Target                    Checks
                                                        flush, halts and stops against a window model
 ``chv_alu_tb``               ``test-unit-alu``         Every integer and fixed-point operation, widths, halts
 ``chv_lsu_tb``               ``test-unit-lsu``         Every access mode, PMP faults, error responses, halts,
+                                                       progress of sparse masked accesses under periodic halts,
                                                        one word per cycle
 ``chv_mul_tb``               ``test-unit-mul``         Every multiply and divide, width changes between beats
 ``chv_fpu_tb``               ``test-unit-fpu``         Every FP16 operation and rounding mode bit-exact against
