@@ -1010,10 +1010,7 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. At present every entry comes from one weakness of the block, where an access whose stepped elements are all
-masked off reports nothing done at a halt, so it restarts from its own vstart and never completes under frequent
-stops. The entries are ``unit-lsu-1``, a run of the load-store unit testbench under Verilator whose random program
-187 halts the streaming access about every 40 cycles, six tests of section 3.5 and ``random-progress-701``.
+run.
 
 7. Running
 ==========
@@ -1088,6 +1085,7 @@ Testbench                    Target                    Checks
                                                        flush, halts and stops against a window model
 ``chv_alu_tb``               ``test-unit-alu``         Every integer and fixed-point operation, widths, halts
 ``chv_lsu_tb``               ``test-unit-lsu``         Every access mode, PMP faults, error responses, halts,
+                                                       progress of sparse masked accesses under periodic halts,
                                                        one word per cycle
 ``chv_mul_tb``               ``test-unit-mul``         Every multiply and divide, width changes between beats
 ``chv_fpu_tb``               ``test-unit-fpu``         Every FP16 operation and rounding mode bit-exact against

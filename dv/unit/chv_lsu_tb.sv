@@ -413,6 +413,10 @@ module chv_lsu_tb;
       if (limit_hold && entry == probe_entry) begin
         limit_wr = min_of(limit_hold_eg, limit_wr);
       end
+      // An older writer of v0 outside the unit that holds the mask limit
+      if (mask_hold && entry == probe_entry) begin
+        limit_vm = min_of(mask_hold_eg, limit_vm);
+      end
       // Limits only grow for a live entry, as in the sequencer, so a stall holds them
       if (!live[entry]) begin
         rd_limit[entry] <= '0;
@@ -438,7 +442,7 @@ module chv_lsu_tb;
         end
       end
       may_write[entry] <= rst_n && live[entry] && older_ok && (cycle >= resolve_at[entry])
-                          && !flush_mask[entry];
+                          && !flush_mask[entry] && !(permit_hold && entry == probe_entry);
       may_read[entry]  <= rst_n && live[entry] && (cycle >= resolve_at[entry]) && !flush_mask[entry];
     end
   end
@@ -892,8 +896,13 @@ module chv_lsu_tb;
   logic                 permit_seen;
   logic                 write_seen;
   logic                 halt_on_ahead;
+  int unsigned          halt_period;
+  int unsigned          permit_wait;
   logic                 limit_hold;
   int unsigned          limit_hold_eg;
+  logic                 mask_hold;
+  int unsigned          mask_hold_eg;
+  logic                 permit_hold;
   logic                 flush_next_arm;
   logic                 flush_next_hit;
 
@@ -923,6 +932,20 @@ module chv_lsu_tb;
     if (wr_gnt && (wr_req.entry == probe_entry) && !write_seen) begin
       first_write = cycle;
       write_seen  = 1'b1;
+    end
+
+    // Periodic halts: the oldest entry is halted once it has held its write
+    // permission for halt_period cycles since its dispatch or last restart
+    if (halt_period != 0) begin
+      if (halt) begin
+        halt_pct    = 0;
+        permit_wait = 0;
+      end else if (head_age != tail_age && may_write[WIN_IDX_W'(head_age)]) begin
+        permit_wait++;
+        if (permit_wait >= halt_period) begin
+          halt_pct = 1000;
+        end
+      end
     end
 
     // One halt of the oldest entry once the probed load has read ahead
@@ -1420,6 +1443,136 @@ module chv_lsu_tb;
     compare_state($sformatf("halt on limit %0d", 8 << eew));
   endtask
 
+  // An access of 128 elements whose mask is clear but for two elements is
+  // halted each time it has held its write permission for the given number of
+  // cycles. Each halt must restart past the masked-off elements it has
+  // stepped, so the access finishes.
+  localparam int unsigned PROGRESS_CYCLES = 4000;
+
+  task automatic masked_halt_progress(lsu_op_e op, logic store, int unsigned period);
+    int unsigned start_cycle;
+    int unsigned halts_before;
+    int unsigned halts;
+    logic [31:0] v0_saved[4];
+    reset_state();
+    fast_ports();
+    commit_on_done = 1'b1;
+    pmp_lo         = 32'hFFFF_0000;
+    pmp_hi         = 32'hFFFF_0100;
+    for (int eg = 0; eg < 4; eg++) begin
+      v0_saved[eg] = vrf[eg];
+    end
+    for (int unsigned elem = 0; elem < 128; elem++) begin
+      ref_vrf[elem / 8][elem % 8] = (elem == 5) || (elem == 127);
+    end
+    for (int eg = 0; eg < 4; eg++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        vrf[eg][8*lane+:8] = ref_vrf[eg * 4 + lane];
+      end
+    end
+    prog[0] = '{op: op, store: store, eew: 2'd0, index_eew: 2'd0, regs: 4'd8,
+                index_regs: 4'd8, vd: 5'd8, vs2: 5'(INDEX_REG), vm: 1'b0, base: 32'h9000,
+                stride: (op == LSU_STRIDED) ? 32'd3 : 32'd0, vl: 8'd128, vstart: '0};
+    prog_len     = 1;
+    halts_before = count_halted;
+    start_cycle  = cycle;
+    permit_wait  = 0;
+    halt_period  = period;
+    run_program(PROGRESS_CYCLES);
+    halt_period = 0;
+    halt_pct    = 0;
+    halts       = count_halted - halts_before;
+    checks++;
+    $display("FIGURE masked halt progress, %s %s, halt after %0d cycles: %0d halts, %0d cycles",
+             op.name(), store ? "store" : "load", period, halts, cycle - start_cycle);
+    if (halts < 2) begin
+      $error("masked halt progress, %s: %0d halts, expected at least 2", op.name(), halts);
+      errors++;
+    end
+    compare_state($sformatf("masked halt progress %s", op.name()));
+
+    // The random programs see the mask they had before
+    for (int eg = 0; eg < 4; eg++) begin
+      vrf[eg] = v0_saved[eg];
+      for (int lane = 0; lane < 4; lane++) begin
+        ref_vrf[eg * 4 + lane] = vrf[eg][8*lane+:8];
+      end
+    end
+  endtask
+
+  // A masked unit-stride load with v0 zero whose mask is known for its first
+  // 32 elements only, as behind an older writer of v0, steps them ahead of its
+  // write permission while an older instruction keeps the permission low. It
+  // is halted once it may write and its empty EGs are written. Those elements
+  // are masked off and stepped, so it must restart at element 32.
+  localparam int unsigned AHEAD_HALT_VSTART = 32;
+
+  task automatic halt_after_read_ahead();
+    int unsigned limit_cycle;
+    logic [31:0] v0_saved[4];
+    logic [6:0]  answer_vstart;
+    logic        answer_wrote;
+    logic        answered;
+    reset_state();
+    fast_ports();
+    commit_on_done = 1'b1;
+    probe_entry    = '0;
+    pmp_lo         = 32'hFFFF_0000;
+    pmp_hi         = 32'hFFFF_0100;
+    for (int eg = 0; eg < 4; eg++) begin
+      v0_saved[eg] = vrf[eg];
+      vrf[eg]      = '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        ref_vrf[eg * 4 + lane] = '0;
+      end
+    end
+    prog[0] = '{op: LSU_UNIT, store: 1'b0, eew: 2'd0, index_eew: 2'd0, regs: 4'd8,
+                index_regs: 4'd1, vd: 5'd8, vs2: 5'd0, vm: 1'b0, base: 32'h9000,
+                stride: 32'd0, vl: 8'd128, vstart: '0};
+    prog_len      = 1;
+    prog_next     = 0;
+    mask_hold_eg  = 1;
+    mask_hold     = 1'b1;
+    permit_hold   = 1'b1;
+    answered      = 1'b0;
+    answer_vstart = '0;
+    answer_wrote  = 1'b0;
+    limit_cycle   = cycle + 1000;
+    fork
+      run_program(2000);
+      begin
+        while (!may_read[0] && cycle < limit_cycle) @(posedge clk);
+        repeat (30) @(posedge clk);
+        permit_hold = 1'b0;
+        repeat (30) @(posedge clk);
+        halt_pct = 1000;
+        while (!halt && cycle < limit_cycle) @(posedge clk);
+        halt_pct = 0;
+        while (!evt.halted && cycle < limit_cycle) @(posedge clk);
+        answered      = evt.halted;
+        answer_vstart = evt.halted_vstart;
+        answer_wrote  = evt.halted_wrote;
+        mask_hold     = 1'b0;
+        permit_hold   = 1'b0;
+      end
+    join
+    checks++;
+    $display("FIGURE halt after a read-ahead over masked-off elements: answered %0b, restart %0d (wrote %0b)",
+             answered, answer_vstart, answer_wrote);
+    if (!answered || !answer_wrote || answer_vstart != AHEAD_HALT_VSTART) begin
+      $error("halt after read-ahead: answered %0b, restart %0d (wrote %0b), expected %0d",
+             answered, answer_vstart, answer_wrote, AHEAD_HALT_VSTART);
+      errors++;
+    end
+    compare_state("halt after read-ahead");
+    for (int eg = 0; eg < 4; eg++) begin
+      vrf[eg] = v0_saved[eg];
+      for (int lane = 0; lane < 4; lane++) begin
+        ref_vrf[eg * 4 + lane] = vrf[eg][8*lane+:8];
+      end
+    end
+  endtask
+
   // Loads that read ahead behind a slow strided load are removed by a halt
   // of that load, with reads on error words outstanding or buffered. Nothing
   // of the removed loads may be written or strobed, and when they run again
@@ -1534,8 +1687,13 @@ module chv_lsu_tb;
     halt_entry = '0;
     halt_before = 1'b0;
     halt_on_ahead = 1'b0;
+    halt_period   = 0;
+    permit_wait   = 0;
     limit_hold    = 1'b0;
     limit_hold_eg = 0;
+    mask_hold     = 1'b0;
+    mask_hold_eg  = 0;
+    permit_hold   = 1'b0;
     flush_next_arm = 1'b0;
     flush_next_hit = 1'b0;
     rst_n      = 1'b0;
@@ -1574,6 +1732,13 @@ module chv_lsu_tb;
     ahead_flush(6);
     halt_on_limit(2'd2, 32'h9000);
     halt_on_limit(2'd0, 32'h9001);
+    masked_halt_progress(LSU_STRIDED, 1'b1, 24);
+    masked_halt_progress(LSU_STRIDED, 1'b0, 24);
+    masked_halt_progress(LSU_INDEXED_ORD, 1'b1, 24);
+    masked_halt_progress(LSU_INDEXED_UNORD, 1'b0, 24);
+    masked_halt_progress(LSU_UNIT, 1'b1, 16);
+    masked_halt_progress(LSU_UNIT, 1'b0, 16);
+    halt_after_read_ahead();
     next_flush_reuse();
 
     // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
