@@ -532,6 +532,13 @@ Run                      Seeds                            Program and settings
 ``random-progress-N``    ``GEN_PROGRESS_SEEDS``           The same programs with a stop 40 cycles after every
                                                           resume (``STOP_EVERY=40``), whose final memory must
                                                           equal that of ``random-sparse-N``
+``random-all-N``         801 to 804                       Multiplies and divides, FP16 and permutations on
+                         (``GEN_RESTART_SEEDS``)          25 % of the arithmetic each (``GEN_MUL=25``,
+                                                          ``GEN_FP=25``, ``GEN_PERM=25``) in programs of 300
+                                                          vector instructions
+``random-restart-N``     ``GEN_RESTART_SEEDS``            The same programs with a stop 220 cycles after every
+                                                          resume (``STOP_EVERY=220``), whose final memory must
+                                                          equal that of ``random-all-N``
 =======================  ===============================  =====================================================
 
 Every run uses the default settings of section 3, so kills, resolve delays, issue bubbles, grant delays, response
@@ -545,6 +552,10 @@ of 40 seeds ended on a ``vcompress.vm`` that restarted at every stop. On the cur
 a masked ``vsoxei32.v`` restarts from its own vstart at every stop until the watchdog. Over seeds 701 to 740 (the
 group in ``make regress``) 18 of 40 progress runs end this way, every one on a masked strided or indexed store,
 and every sparse run passes.
+
+The restart group keeps every instruction class and stops at the interval of the directed tests of section 3.6,
+which is above the longest stop-free interval that any restart from element zero was measured to need. Over seeds
+801 to 840 (the group in ``make regress``) every run passes, with 20 to 67 stops per run.
 
 Memory faults are placed by the generator as hints (``slti x0, x0, 0x300 + 32 k + s``, no-ops on any core) in
 front of a share of the loads and stores. A hint waits until nothing is in flight and ``o_idle`` is high, so the
@@ -829,6 +840,81 @@ Test                       Outcome
 The loads and stores behind the stuck store have not run on the current design. Random programs with sparse masks
 under frequent stops are the ``random-progress-N`` group of section 3.1.
 
+3.6 Restarts from element zero under periodic stops
+---------------------------------------------------
+
+A reduction, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif``, ``vmsof``, ``vcpop`` or ``vfirst`` that is the restart
+candidate of a stop is removed and starts again from element zero, and a divide group in progress is abandoned
+whole (interface specification, section 4). Such an instruction completes only when the stops leave it a long enough
+stop-free interval. The tests of this section measure that interval for every class, and run every class under
+stops at a fixed interval above the worst of them.
+
+Each program runs its class at LMUL 8 with the most elements (128 at e8, 64 at e16 and 32 at e32). An instruction that
+takes a mask runs unmasked, masked by the v0 that the start-up code loads, and masked with every element active. The
+body is repeated, so that the stops land inside the class several times, and no program contains a vector store. The
+programs are listed in the table below.
+
+=============================  ======================================================================================
+Program                        Instructions
+=============================  ======================================================================================
+``progress_restart_redint``    ``vredsum``, ``vredmaxu``, ``vredmax``, ``vredminu``, ``vredmin``, ``vredand``,
+                               ``vredor`` and ``vredxor`` at e8, e16 and e32, ``vwredsumu`` and ``vwredsum`` at e8
+                               and e16, four passes
+``progress_restart_fusum``     ``vfredusum.vs`` at e16, three passes
+``progress_restart_fosum``     ``vfredosum.vs`` at e16, three passes
+``progress_restart_fminmax``   ``vfredmin.vs`` and ``vfredmax.vs`` at e16, three passes
+``progress_restart_compress``  ``vcompress.vm`` at e8, e16 and e32 with loaded selectors, every element selected
+                               and none selected, six passes
+``progress_restart_iota``      ``viota.m`` at e8, e16 and e32, also with every source bit set, six passes
+``progress_restart_scan``      ``vmsbf.m``, ``vmsif.m``, ``vmsof.m``, ``vcpop.m`` and ``vfirst.m`` over 128 mask
+                               bits, with loaded sources and with sources without a set bit, 16 passes
+``progress_restart_div8``      ``vdivu.vv``, ``vdiv.vv``, ``vremu.vv`` and ``vrem.vv`` at e8, one pass
+``progress_restart_div16``     The same at e16
+``progress_restart_div32``     The same at e32
+=============================  ======================================================================================
+
+``make restart-sweep`` finds the smallest ``STOP_EVERY`` at which a program still finishes within the watchdog of
+200,000 cycles. Every program runs at full width and at half width (``HALF=1``, tests named with ``_half``), with
+one-cycle memory, on seeds 1 and 2. The sweep bisects between 2000 cycles, which must finish, and zero, prints a
+``FIGURE restart-interval`` line for every test and seed and then the worst of them, and fails if a run ends on
+anything but the watchdog. The interval counts from the cycle in which the core model runs the program again
+(section 1.4), so it covers the reissue of the restart candidate. The bisection assumes that a longer interval
+never hurts. On seed 1, each interval from the figure up to 30 cycles above it was also run, and every one
+finished.
+
+The figures measured on the current design are listed in the table below. Both seeds give the same figure except
+for ``vcompress``, which needs one cycle more on seed 2. The instruction named is the one that restarts at every
+stop one cycle below the figure.
+
+==================  ===========  ===========  ==================================================================
+Class               Full width   Half width   Longest case
+==================  ===========  ===========  ==================================================================
+Integer reductions  71           136          ``vwredsumu.vs`` of 128 elements at e8 (full width), of 64
+                                              elements at e16 (half width)
+FP16 unordered sum  116          116          ``vfredusum.vs`` of 64 elements, unmasked
+FP16 ordered sum    198          198          ``vfredosum.vs`` of 64 elements, unmasked
+FP16 min and max    100          100          ``vfredmin.vs`` of 64 elements, unmasked
+``vcompress``       57           57           ``vcompress.vm`` of 128 elements at e8 with none selected
+``viota``           35           35           ``viota.m`` of 128 elements at e8, unmasked
+Mask scans          11 or less   11 or less   Below 11 cycles the start-up ``vl8re32.v`` makes no progress, so
+                                              the scans were never reached
+Divides at e8       46           46           ``vdivu.vv`` of 128 elements, unmasked
+Divides at e16      42           42           ``vdivu.vv`` of 64 elements, unmasked
+Divides at e32      40           40           ``vdivu.vv`` of 32 elements, unmasked
+==================  ===========  ===========  ==================================================================
+
+The worst figure is 198 cycles, for ``vfredosum.vs``. A divide keeps the elements of its finished groups at a halt,
+so it advances whenever the interval covers one group, which takes about 40 cycles at every SEW. Note that the
+integer reductions need about twice the interval at half width, while the FP16 reductions run in lane 0 at both
+widths and need the same.
+
+The tests ``progress_restart_CLASS`` and ``progress_restart_CLASS_half`` run every program under
+``STOP_EVERY=220``, which is the worst figure plus a margin of 22 cycles (about 10 %), with one-cycle memory. Every
+test must finish within the watchdog and match the reference model at every state check and at the end.
+``make test-progress-restart`` runs these 20 tests, which are also part of ``make test-top``. On the current design
+every one passes on both seeds, with 6 to 40 stops per run. Random programs with every class under the same
+interval are the ``random-restart-N`` group of section 3.1.
+
 4. Figures
 ==========
 
@@ -1000,8 +1086,9 @@ masked-progress                    Restarts of a masked unit-stride, strided or 
                                    element in between masked off, by load or store and mode
 =================================  ================================================================
 
-The masked-progress counts are printed for every run but are no bins yet, because the current design never
-advances a store over masked-off elements alone (section 3.5).
+The masked-progress counts are printed for every run and are not cover bins. On the current design every one of
+them is above zero in ``make test-progress`` (seed 1), stores included, but no coverage run has yet shown each of
+them hit, so they stay printed counts.
 
 6. Known failures
 =================
