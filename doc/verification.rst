@@ -548,10 +548,11 @@ latency runs.
 The progress group leaves out divides, FP16 and permutations because a divide group, an FP16 reduction and
 ``vcompress`` start again from the beginning after a stop (interface specification, section 4), and at the
 larger LMULs they take longer than 40 cycles, so they can never finish under ``STOP_EVERY=40``. With permutations in, 3
-of 40 seeds ended on a ``vcompress.vm`` that restarted at every stop. On the current design ``random-progress-701`` is a known failure, where
-a masked ``vsoxei32.v`` restarts from its own vstart at every stop until the watchdog. Over seeds 701 to 740 (the
-group in ``make regress``) 18 of 40 progress runs end this way, every one on a masked strided or indexed store,
-and every sparse run passes.
+of 40 seeds ended on a ``vcompress.vm`` that restarted at every stop. Before the load-store unit counted stepped
+masked-off elements, 18 of the 40 progress runs of seeds 701 to 740 (the group in ``make regress``) ended on a
+masked strided or indexed store that restarted from its own vstart at every stop. On the current design seed 701
+passes, and the 40 progress runs and 40 sparse runs of that range passed on the load-store unit's branch before
+the merge.
 
 The restart group keeps every instruction class and stops at the interval of the directed tests of section 3.6,
 which is above the longest stop-free interval that any restart from element zero was measured to need. Over seeds
@@ -819,26 +820,26 @@ Program               Accesses
 
 Each program runs with a stop every 40 cycles (``_40``) and every 30 cycles (``_30``), and ``progress_strided``
 also at half width with a stop every 40 cycles (``progress_strided_half``). ``make test-progress`` runs these seven
-tests, which are also part of ``make test-top``. The results on the current design are listed in the table below.
-Both seeds give the same outcome.
+tests, which are also part of ``make test-top``. Every test passes on the current design with both seeds. The
+figures of seed 1, measured by ``make test-progress``, are listed in the table below. A restart without progress
+is one whose restart element equals the instruction's own vstart, and no instruction restarted that way twice in a
+row.
 
-=========================  ========================================================================================
-Test                       Outcome
-=========================  ========================================================================================
-``progress_strided_40``    Known failure. The load with v0 zero advances by 24 elements at every stop. The store
-                           with v0 zero then restarts from element 0 at every stop, 931 times, until the watchdog.
-``progress_strided_30``    Known failure, the same store (the load advances by 12 elements at every stop)
-``progress_strided_half``  Known failure, the same store
-``progress_indexed_40``    Known failure. The unordered indexed store with v0 zero restarts from element 0 at every
-                           stop until the watchdog.
-``progress_indexed_30``    Known failure, the same store
-``progress_unit_40``       Pass. The store with v0 zero finishes in about 32 cycles, before the stop.
-``progress_unit_30``       Known failure. The store with v0 zero is halted at every stop after about 25 cycles
-                           of stepping and restarts from element 0.
-=========================  ========================================================================================
+=========================  ======  ===================  ============================
+Test                       Stops   Partial restarts     Restarts without progress
+=========================  ======  ===================  ============================
+``progress_strided_40``    45      37                   4
+``progress_strided_30``    74      65                   6
+``progress_strided_half``  45      37                   4
+``progress_indexed_40``    43      40                   2
+``progress_indexed_30``    67      58                   8
+``progress_unit_40``       17      10                   6
+``progress_unit_30``       25      18                   6
+=========================  ======  ===================  ============================
 
-The loads and stores behind the stuck store have not run on the current design. Random programs with sparse masks
-under frequent stops are the ``random-progress-N`` group of section 3.1.
+Before the load-store unit counted stepped masked-off elements, every store with v0 zero in these programs
+restarted from element 0 at every stop until the watchdog, except in ``progress_unit_40``. Random programs with
+sparse masks under frequent stops are the ``random-progress-N`` group of section 3.1.
 
 3.6 Restarts from element zero under periodic stops
 ---------------------------------------------------
