@@ -247,7 +247,7 @@ A reduction, ``vcompress``, ``viota``, ``vmsbf``, ``vmsif`` or ``vmsof`` that re
 part of its destination written, because it writes as it goes. The reissued instruction writes the destination
 completely, and its sources cannot overlap its destination, so the result is unchanged. A divide group in progress
 is abandoned whole. An instruction that restarts from element zero, and a divide group, complete under repeated
-stops only if the core leaves it a stop-free interval as long as its own run after the reissue. With one-cycle
+stops only if the core leaves each a stop-free interval as long as its own run after the reissue. With one-cycle
 memory the longest is 198 cycles, for ``vfredosum.vs`` over 64 elements (``make restart-sweep``).
 
 When the restart candidate has been halted or removed and every acknowledged instruction has finished, vl, vtype, vxrm
