@@ -244,24 +244,26 @@ module chv_fpu_cvt
   fpu_tag_t                  s1_tag_r;
   conv_pre_t                 s1_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-      s1_entry_r <= '0;
-    end else if (i_adv) begin
-      s1_valid_r <= i_valid && !i_flush_mask[i_entry];
-      s1_entry_r <= i_entry;
-    end else begin
-      s1_valid_r <= s1_valid_r && !i_flush_mask[s1_entry_r];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_adv && i_valid) begin
-      s1_tag_r <= i_tag;
-      s1_r     <= pre;
-    end
-  end
+  // Flags of stage 1 ride in the conversion fields
+  chv_fpu_out #(
+    .WIDTH($bits(conv_pre_t))
+  ) u_stage1 (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_adv       (i_adv),
+    .i_flush_mask(i_flush_mask),
+    .i_valid     (i_valid),
+    .i_entry     (i_entry),
+    .i_tag       (i_tag),
+    .i_result    (pre),
+    .i_fflags    ('0),
+    .o_valid     (),
+    .o_held      (s1_valid_r),
+    .o_entry     (s1_entry_r),
+    .o_tag       (s1_tag_r),
+    .o_result    (s1_r),
+    .o_fflags    ()
+  );
 
   // ===========================================================================
   // Stage 2: round, pack and saturate
