@@ -95,7 +95,8 @@ test-unit-lsu:
 	$(call check,test-unit-lsu,$(call UNIT_SIM_CMD,chv_lsu_tb,$(LSU_RTL) dv/unit/chv_lsu_tb.sv))
 
 ALU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_alu_pkg.sv chv_alu_slice.sv chv_alu_shift.sv \
-             chv_alu_red.sv chv_unit_events.sv chv_write_queue.sv chv_alu_exec.sv chv_alu.sv)
+             chv_alu_red.sv chv_unit_prefix.sv chv_unit_halt.sv chv_unit_events.sv chv_write_queue.sv chv_alu_exec.sv \
+             chv_alu.sv)
 
 test-unit-alu:
 	$(call check,test-unit-alu,$(call UNIT_SIM_CMD,chv_alu_tb,$(ALU_RTL) +incdir+dv/unit dv/unit/chv_alu_tb.sv))
@@ -138,13 +139,14 @@ mutants:
 	     END { exit failed }' $(BUILD)/mutants.log
 
 MUL_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_mul_pkg.sv chv_mul_slice.sv chv_mul_acc.sv \
-             chv_mul_round.sv chv_div.sv chv_mul_beat.sv chv_mul_queue.sv chv_unit_events.sv chv_mul.sv)
+             chv_mul_round.sv chv_div.sv chv_mul_beat.sv chv_mul_queue.sv chv_unit_prefix.sv chv_unit_halt.sv \
+             chv_unit_events.sv chv_mul.sv)
 
 test-unit-mul:
 	$(call check,test-unit-mul,$(call UNIT_SIM_CMD,chv_mul_tb,$(MUL_RTL) +incdir+dv/unit dv/unit/chv_mul_tb.sv))
 
 FPU_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_fpu_pkg.sv chv_fpu_out.sv chv_fma16.sv chv_fpu_cmp.sv chv_fpu_cvt.sv \
-             chv_fpu_red.sv chv_fpu_wb.sv chv_fpu_opnd.sv chv_fpu_halt.sv chv_fpu.sv)
+             chv_fpu_red.sv chv_unit_prefix.sv chv_fpu_wb.sv chv_fpu_opnd.sv chv_unit_halt.sv chv_fpu.sv)
 FPU_VECTORS := $(BUILD)/unit/fp16_vectors.txt
 
 $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py
@@ -154,6 +156,9 @@ $(FPU_VECTORS): dv/unit/fp16/gen_vectors.py
 test-unit-fpu: $(FPU_VECTORS)
 	$(call check,test-unit-fpu,$(call UNIT_SIM_CMD,chv_fpu_tb,$(FPU_RTL) dv/unit/chv_fpu_tb.sv +VECTORS=$(FPU_VECTORS)))
 
+# Files of the integer unit that the multiplier and the FP16 unit share
+UNIT_SHARED := chv_unit_pkg.sv chv_unit_prefix.sv chv_unit_halt.sv chv_unit_events.sv
+
 # The integer unit, the multiplier and the FP16 unit behind the sequencer,
 # with the progress check of the work bound
 BOUND_RTL := $(addprefix $(RTL_DIR)/,chv_decode_pkg.sv chv_decode_rows.sv chv_decode_table.sv chv_decode.sv \
@@ -161,11 +166,11 @@ BOUND_RTL := $(addprefix $(RTL_DIR)/,chv_decode_pkg.sv chv_decode_rows.sv chv_de
 
 test-unit-bound:
 	$(call check,test-unit-bound,$(call UNIT_SIM_CMD,chv_bound_tb,+define+CHV_SEQ_PROGRESS $(ALU_RTL) \
-	  $(filter-out $(RTL_DIR)/chv_pkg.sv $(RTL_DIR)/chv_unit_pkg.sv $(RTL_DIR)/chv_unit_events.sv,$(MUL_RTL)) \
-	  $(filter-out $(RTL_DIR)/chv_pkg.sv,$(FPU_RTL)) $(BOUND_RTL) dv/unit/chv_bound_tb.sv))
+	  $(filter-out $(addprefix $(RTL_DIR)/,chv_pkg.sv $(UNIT_SHARED)),$(MUL_RTL)) \
+	  $(filter-out $(addprefix $(RTL_DIR)/,chv_pkg.sv $(UNIT_SHARED)),$(FPU_RTL)) $(BOUND_RTL) dv/unit/chv_bound_tb.sv))
 
-PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_permute_pkg.sv chv_unit_events.sv \
-              chv_write_queue.sv chv_permute_decode.sv chv_permute_exec.sv chv_permute.sv)
+PERM_RTL := $(addprefix $(RTL_DIR)/,chv_pkg.sv chv_unit_pkg.sv chv_permute_pkg.sv chv_unit_prefix.sv chv_unit_halt.sv \
+              chv_unit_events.sv chv_write_queue.sv chv_permute_decode.sv chv_permute_exec.sv chv_permute.sv)
 
 test-unit-perm:
 	$(call check,test-unit-perm,$(call UNIT_SIM_CMD,chv_permute_tb,$(PERM_RTL) +incdir+dv/unit dv/unit/chv_permute_tb.sv))

@@ -21,6 +21,8 @@ chv_seq_work.sv
 chv_seq_halt.sv
 chv_seq_limits.sv
 chv_sequencer.sv
+chv_unit_prefix.sv
+chv_unit_halt.sv
 chv_unit_events.sv
 chv_write_queue.sv
 chv_alu_slice.sv
@@ -43,7 +45,6 @@ chv_fpu_cvt.sv
 chv_fpu_red.sv
 chv_fpu_wb.sv
 chv_fpu_opnd.sv
-chv_fpu_halt.sv
 chv_fpu.sv
 chv_permute_decode.sv
 chv_permute_exec.sv

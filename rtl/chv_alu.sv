@@ -452,19 +452,12 @@ module chv_alu
   end
 
   // ===========================================================================
-  // Halt
+  // Halt and events
   // ===========================================================================
 
-  logic                 halt_held_r;
-  logic                 halt_done_r;
-  logic                 halt_present;
-  logic                 halt_answer;
-  logic                 halt_wrote;
-  logic [ VSTART_W-1:0] halt_resume;
-  logic                 halted_r;
-  logic [WIN_IDX_W-1:0] halted_entry_r;
-  logic                 halted_wrote_r;
-  logic [ VSTART_W-1:0] halted_vstart_r;
+  logic                halt_present;
+  logic                halt_wrote;
+  logic [VSTART_W-1:0] halt_resume;
 
   always_comb begin
     abandon_mask = '0;
@@ -481,76 +474,49 @@ module chv_alu
                    (p2_valid && (p2_entry == i_halt_entry)) || queue_holds[i_halt_entry];
   end
 
-  // The answer comes once nothing of the entry is left, unless its last
-  // write was already requested and it completed.
-  assign halt_answer = i_halt && halt_held_r && !halt_present && !halt_done_r && !halted_r &&
-                       !(done_r && (done_entry_r == i_halt_entry)) && !i_flush_mask[i_halt_entry];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      halt_held_r     <= 1'b0;
-      halt_done_r     <= 1'b0;
-      halted_r        <= 1'b0;
-      halted_entry_r  <= '0;
-      halted_wrote_r  <= 1'b0;
-      halted_vstart_r <= '0;
-    end else begin
-      if (!i_halt) begin
-        halt_held_r <= 1'b0;
-        halt_done_r <= 1'b0;
-      end else begin
-        if (halt_present) begin
-          halt_held_r <= 1'b1;
-        end
-        if (done_r && (done_entry_r == i_halt_entry)) begin
-          halt_done_r <= 1'b1;
-        end
-      end
-
-      halted_r        <= halt_answer;
-      halted_entry_r  <= i_halt_entry;
-      halted_wrote_r  <= halt_wrote;
-      halted_vstart_r <= halt_resume;
-    end
-  end
-
-  // ===========================================================================
-  // Events
-  // ===========================================================================
+  chv_unit_halt u_halt (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_halt       (i_halt),
+    .i_halt_entry (i_halt_entry),
+    .i_flush_mask (i_flush_mask),
+    .i_present    (halt_present),
+    .i_done       (done_r),
+    .i_done_entry (done_entry_r),
+    .i_done_result('0),
+    .i_wrote      (halt_wrote),
+    .i_resume     (halt_resume),
+    .i_wr_valid   (o_wr_req.valid),
+    .i_wr_entry   (o_wr_req.entry),
+    .o_evt        (o_evt)
+  );
 
   chv_unit_events #(
     .CHECK_VSTART(1'b1),
     .FLUSH_EXEMPT(1'b1),
     .READS_SLOT2 (1'b0)
   ) u_events (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_done         (done_r),
-    .i_done_entry   (done_entry_r),
-    .i_done_result  ('0),
-    .i_halted       (halted_r),
-    .i_halted_entry (halted_entry_r),
-    .i_halted_wrote (halted_wrote_r),
-    .i_halted_vstart(halted_vstart_r),
-    .o_evt          (o_evt),
-    .i_disp_restart (disp_instr.kind == KIND_RED),
-    .i_halt         (i_halt),
-    .i_halt_entry   (i_halt_entry),
-    .o_halt_wrote   (halt_wrote),
-    .o_halt_resume  (halt_resume),
-    .i_disp_valid   (i_disp_valid),
-    .i_disp_ready   (o_disp_ready),
-    .i_disp_entry   (i_disp_entry),
-    .i_disp_uop     (i_disp_uop),
-    .i_rd_limit     (i_rd_limit),
-    .i_wr_limit     (i_wr_limit),
-    .i_may_write    (i_may_write),
-    .i_flush_mask   (i_flush_mask),
-    .i_drop_mask    (i_flush_mask),
-    .i_rd_req       (o_rd_req),
-    .i_rd_gnt       (i_rd_gnt),
-    .i_wr_req       (o_wr_req),
-    .i_wr_gnt       (i_wr_gnt)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_disp_restart(disp_instr.kind == KIND_RED),
+    .i_halt        (i_halt),
+    .i_halt_entry  (i_halt_entry),
+    .o_halt_wrote  (halt_wrote),
+    .o_halt_resume (halt_resume),
+    .i_evt         (o_evt),
+    .i_disp_valid  (i_disp_valid),
+    .i_disp_ready  (o_disp_ready),
+    .i_disp_entry  (i_disp_entry),
+    .i_disp_uop    (i_disp_uop),
+    .i_rd_limit    (i_rd_limit),
+    .i_wr_limit    (i_wr_limit),
+    .i_may_write   (i_may_write),
+    .i_flush_mask  (i_flush_mask),
+    .i_drop_mask   (i_flush_mask),
+    .i_rd_req      (o_rd_req),
+    .i_rd_gnt      (i_rd_gnt),
+    .i_wr_req      (o_wr_req),
+    .i_wr_gnt      (i_wr_gnt)
   );
 
   // ===========================================================================

@@ -40,14 +40,9 @@ module chv_fpu
   // Dispatch decode
   // ===========================================================================
 
-  fpu_instr_t       disp_instr;
-  logic       [2:0] disp_elem_shift;
+  fpu_instr_t disp_instr;
 
   assign disp_instr = fpu_decode(i_disp_uop, i_disp_entry);
-
-  // Elements per destination EG, as a shift
-  assign disp_elem_shift = i_disp_uop.mask_dst ? 3'd5 :
-                           3'(2'd2 - (i_disp_uop.vtype.vsew[1:0] + 2'(i_disp_uop.wide_dst)));
 
   // ===========================================================================
   // Read sequencer
@@ -554,24 +549,28 @@ module chv_fpu
   // ===========================================================================
 
   logic                wb_holds_halted;
+  logic                halt_present;
   logic                halt_wrote;
   logic [VSTART_W-1:0] halt_resume;
 
-  chv_fpu_halt u_halt (
+  // Work of the halted entry still in the unit. Its lane work is flushed
+  // at the edge after the halt, before the answer can be formed.
+  assign halt_present = (cur_valid_r && (cur_r.entry == i_halt_entry)) ||
+                        (req_r.valid && (req_r.entry == i_halt_entry)) ||
+                        (d_valid_r && (d_r.entry == i_halt_entry)) || wb_holds_halted;
+
+  chv_unit_halt #(
+    .CHECK_PROMPT(1'b1)
+  ) u_halt (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_halt       (i_halt),
     .i_halt_entry (i_halt_entry),
     .i_flush_mask (i_flush_mask),
-    .i_cur_valid  (cur_valid_r),
-    .i_cur_entry  (cur_r.entry),
-    .i_req_valid  (req_r.valid),
-    .i_req_entry  (req_r.entry),
-    .i_stage_valid(d_valid_r),
-    .i_stage_entry(d_r.entry),
-    .i_wb_holds   (wb_holds_halted),
+    .i_present    (halt_present),
     .i_done       (done),
     .i_done_entry (done_entry),
+    .i_done_result('0),
     .i_wrote      (halt_wrote),
     .i_resume     (halt_resume),
     .i_wr_valid   (o_wr_req.valid),
@@ -628,41 +627,39 @@ module chv_fpu
   chv_fpu_wb #(
     .PORTS(PORTS)
   ) u_wb (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_wr_limit       (i_wr_limit),
-    .i_may_write      (i_may_write),
-    .i_flush_mask     (i_flush_mask),
-    .i_abandon_mask   (abandon_mask),
-    .i_push           (fresh),
-    .i_push_valid     (fresh_valid),
-    .i_join_valid     (issue && !preload && (cur_r.kind != KIND_RED) && !grp_first),
-    .i_join_count     (active_count),
-    .i_join_closed    (grp_last),
-    .i_join_done      (last_step),
-    .o_tail           (wb_tail),
-    .o_slot_free      (slot_free),
-    .o_free_next      (slot_room),
-    .o_empty          (wb_empty),
-    .i_port_valid     (port_valid),
-    .i_port_tag       (port_tag),
-    .i_port_value     (port_value),
-    .i_port_fflags    (port_fflags),
-    .i_query_entry    (i_halt_entry),
-    .o_query_hit      (wb_holds_halted),
-    .o_wr_req         (o_wr_req),
-    .i_wr_gnt         (i_wr_gnt),
-    .o_done           (done),
-    .o_done_entry     (done_entry),
-    .i_disp_take      (disp_take),
-    .i_disp_entry     (i_disp_entry),
-    .i_disp_dst_lo    (i_disp_uop.dst.lo),
-    .i_disp_elem_shift(disp_elem_shift),
-    .i_disp_vstart    (i_disp_uop.vstart),
-    .i_disp_restart   (disp_instr.kind == KIND_RED),
-    .i_halt_entry     (i_halt_entry),
-    .o_halt_wrote     (halt_wrote),
-    .o_halt_resume    (halt_resume)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_wr_limit    (i_wr_limit),
+    .i_may_write   (i_may_write),
+    .i_flush_mask  (i_flush_mask),
+    .i_abandon_mask(abandon_mask),
+    .i_push        (fresh),
+    .i_push_valid  (fresh_valid),
+    .i_join_valid  (issue && !preload && (cur_r.kind != KIND_RED) && !grp_first),
+    .i_join_count  (active_count),
+    .i_join_closed (grp_last),
+    .i_join_done   (last_step),
+    .o_tail        (wb_tail),
+    .o_slot_free   (slot_free),
+    .o_free_next   (slot_room),
+    .o_empty       (wb_empty),
+    .i_port_valid  (port_valid),
+    .i_port_tag    (port_tag),
+    .i_port_value  (port_value),
+    .i_port_fflags (port_fflags),
+    .i_query_entry (i_halt_entry),
+    .o_query_hit   (wb_holds_halted),
+    .o_wr_req      (o_wr_req),
+    .i_wr_gnt      (i_wr_gnt),
+    .o_done        (done),
+    .o_done_entry  (done_entry),
+    .i_disp_take   (disp_take),
+    .i_disp_entry  (i_disp_entry),
+    .i_disp_uop    (i_disp_uop),
+    .i_disp_restart(disp_instr.kind == KIND_RED),
+    .i_halt_entry  (i_halt_entry),
+    .o_halt_wrote  (halt_wrote),
+    .o_halt_resume (halt_resume)
   );
 
   // ===========================================================================

@@ -50,9 +50,7 @@ module chv_fpu_wb
   // nothing written.
   input  logic                 i_disp_take,
   input  logic [WIN_IDX_W-1:0] i_disp_entry,
-  input  logic [EG_ADDR_W-1:0] i_disp_dst_lo,
-  input  logic [          2:0] i_disp_elem_shift,
-  input  logic [ VSTART_W-1:0] i_disp_vstart,
+  input  uop_t                 i_disp_uop,
   input  logic                 i_disp_restart,
   input  logic [WIN_IDX_W-1:0] i_halt_entry,
   output logic                 o_halt_wrote,
@@ -249,50 +247,20 @@ module chv_fpu_wb
   // Written prefix
   // ===========================================================================
 
-  // Slots are written in destination order, so the first element not
-  // written follows the last EG written.
-  logic [ WIN_DEPTH-1:0][EG_ADDR_W-1:0] dst_lo_r;
-  logic [ WIN_DEPTH-1:0][          2:0] elem_shift_r;
-  logic [ WIN_DEPTH-1:0][ VSTART_W-1:0] vstart_r;
-  logic [ WIN_DEPTH-1:0]                restart_r;
-  logic [ WIN_DEPTH-1:0]                wrote_r;
-  logic [ WIN_DEPTH-1:0][  EG_ADDR_W:0] next_eg_r;
-  logic [ EG_ADDR_W-1:0]                wr_offset;
-  logic [VSTART_W+5-1:0]                written_end;
-
-  assign wr_offset = o_wr_req.addr - dst_lo_r[o_wr_req.entry];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dst_lo_r     <= '0;
-      elem_shift_r <= '0;
-      vstart_r     <= '0;
-      restart_r    <= '0;
-      wrote_r      <= '0;
-      next_eg_r    <= '0;
-    end else begin
-      if (o_wr_req.valid && i_wr_gnt) begin
-        wrote_r[o_wr_req.entry]   <= 1'b1;
-        next_eg_r[o_wr_req.entry] <= {1'b0, wr_offset} + (EG_ADDR_W + 1)'(1'b1);
-      end
-      if (i_disp_take) begin
-        dst_lo_r[i_disp_entry]     <= i_disp_dst_lo;
-        elem_shift_r[i_disp_entry] <= i_disp_elem_shift;
-        vstart_r[i_disp_entry]     <= i_disp_vstart;
-        restart_r[i_disp_entry]    <= i_disp_restart;
-        wrote_r[i_disp_entry]      <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    written_end   = (VSTART_W + 5)'(next_eg_r[i_halt_entry]) << elem_shift_r[i_halt_entry];
-    o_halt_wrote  = wrote_r[i_halt_entry] && !restart_r[i_halt_entry];
-    o_halt_resume = vstart_r[i_halt_entry];
-    if (o_halt_wrote && (written_end > (VSTART_W + 5)'(vstart_r[i_halt_entry]))) begin
-      o_halt_resume = VSTART_W'(written_end);
-    end
-  end
+  chv_unit_prefix u_prefix (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_disp_take   (i_disp_take),
+    .i_disp_entry  (i_disp_entry),
+    .i_disp_uop    (i_disp_uop),
+    .i_disp_restart(i_disp_restart),
+    .i_wr_take     (o_wr_req.valid && i_wr_gnt),
+    .i_wr_entry    (o_wr_req.entry),
+    .i_wr_addr     (o_wr_req.addr),
+    .i_halt_entry  (i_halt_entry),
+    .o_halt_wrote  (o_halt_wrote),
+    .o_halt_resume (o_halt_resume)
+  );
 
   // ===========================================================================
   // Assertions

@@ -1,5 +1,5 @@
 // =============================================================================
-// chv_unit_events.sv : unit event bundle and register-file access checks
+// chv_unit_events.sv : unit written prefix and register-file access checks
 // =============================================================================
 
 module chv_unit_events
@@ -17,26 +17,18 @@ module chv_unit_events
   input logic i_clk,
   input logic i_rst_n,
 
-  // Completion and halt
-  input  logic                      i_done,
-  input  logic      [WIN_IDX_W-1:0] i_done_entry,
-  input  logic      [     XLEN-1:0] i_done_result,
-  input  logic                      i_halted,
-  input  logic      [WIN_IDX_W-1:0] i_halted_entry,
-  input  logic                      i_halted_wrote,
-  input  logic      [ VSTART_W-1:0] i_halted_vstart,
-  output unit_evt_t                 o_evt,
-
-  // Written prefix of the halted entry. An instruction that restarts from
-  // its own vstart reports nothing written.
+  // Halt request and the written prefix of the halted entry. An
+  // instruction that restarts from its own vstart reports nothing written.
   input  logic                 i_disp_restart,
   input  logic                 i_halt,
   input  logic [WIN_IDX_W-1:0] i_halt_entry,
   output logic                 o_halt_wrote,
   output logic [ VSTART_W-1:0] o_halt_resume,
 
-  // Observed traffic of the unit, for the checks only
+  // Events and traffic of the unit. The events and most of the traffic
+  // serve the checks alone.
   /* verilator lint_off UNUSEDSIGNAL */
+  input unit_evt_t                                                   i_evt,
   input logic                                                        i_disp_valid,
   input logic                                                        i_disp_ready,
   input logic        [WIN_IDX_W-1:0]                                 i_disp_entry,
@@ -53,70 +45,24 @@ module chv_unit_events
   /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  always_comb begin
-    o_evt               = '0;
-    o_evt.done          = i_done;
-    o_evt.done_entry    = i_done_entry;
-    o_evt.done_result   = i_done_result;
-    o_evt.halted        = i_halted;
-    o_evt.halted_entry  = i_halted_entry;
-    o_evt.halted_wrote  = i_halted_wrote;
-    o_evt.halted_vstart = i_halted_vstart;
-  end
-
   // ===========================================================================
   // Written prefix
   // ===========================================================================
 
-  // Units write destination EGs in increasing order, so the first element
-  // not written follows the last EG written.
-  logic [ WIN_DEPTH-1:0][EG_ADDR_W-1:0] dst_lo_r;
-  logic [ WIN_DEPTH-1:0][          2:0] elem_shift_r;
-  logic [ WIN_DEPTH-1:0][ VSTART_W-1:0] vstart_r;
-  logic [ WIN_DEPTH-1:0]                restart_r;
-  logic [ WIN_DEPTH-1:0]                wrote_r;
-  logic [ WIN_DEPTH-1:0][  EG_ADDR_W:0] next_eg_r;
-  logic [ EG_ADDR_W-1:0]                wr_offset;
-  logic [VSTART_W+5-1:0]                written_end;
-
-  assign wr_offset = i_wr_req.addr - dst_lo_r[i_wr_req.entry];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dst_lo_r     <= '0;
-      elem_shift_r <= '0;
-      vstart_r     <= '0;
-      restart_r    <= '0;
-      wrote_r      <= '0;
-      next_eg_r    <= '0;
-    end else begin
-      if (i_wr_req.valid && i_wr_gnt) begin
-        wrote_r[i_wr_req.entry]   <= 1'b1;
-        next_eg_r[i_wr_req.entry] <= {1'b0, wr_offset} + (EG_ADDR_W + 1)'(1'b1);
-      end
-      if (i_disp_valid && i_disp_ready) begin
-        dst_lo_r[i_disp_entry]  <= i_disp_uop.dst.lo;
-        vstart_r[i_disp_entry]  <= i_disp_uop.vstart;
-        restart_r[i_disp_entry] <= i_disp_restart;
-        wrote_r[i_disp_entry]   <= 1'b0;
-        if (i_disp_uop.mask_dst) begin
-          elem_shift_r[i_disp_entry] <= 3'd5;
-        end else begin
-          elem_shift_r[i_disp_entry] <= 3'(2'd2 - (i_disp_uop.vtype.vsew[1:0] +
-                                                   2'(i_disp_uop.wide_dst)));
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    written_end   = (VSTART_W + 5)'(next_eg_r[i_halt_entry]) << elem_shift_r[i_halt_entry];
-    o_halt_wrote  = wrote_r[i_halt_entry] && !restart_r[i_halt_entry];
-    o_halt_resume = vstart_r[i_halt_entry];
-    if (o_halt_wrote && (written_end > (VSTART_W + 5)'(vstart_r[i_halt_entry]))) begin
-      o_halt_resume = VSTART_W'(written_end);
-    end
-  end
+  chv_unit_prefix u_prefix (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_disp_take   (i_disp_valid && i_disp_ready),
+    .i_disp_entry  (i_disp_entry),
+    .i_disp_uop    (i_disp_uop),
+    .i_disp_restart(i_disp_restart),
+    .i_wr_take     (i_wr_req.valid && i_wr_gnt),
+    .i_wr_entry    (i_wr_req.entry),
+    .i_wr_addr     (i_wr_req.addr),
+    .i_halt_entry  (i_halt_entry),
+    .o_halt_wrote  (o_halt_wrote),
+    .o_halt_resume (o_halt_resume)
+  );
 
   // ===========================================================================
   // Assertions
@@ -216,7 +162,7 @@ module chv_unit_events
 
   chv_unit_halt_not_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_done && i_halted && (i_done_entry == i_halted_entry)));
+    !(i_evt.done && i_evt.halted && (i_evt.done_entry == i_evt.halted_entry)));
 
   // Entries dispatched here and not yet done, halted or flushed
   logic [WIN_DEPTH-1:0] chk_owned;
@@ -228,8 +174,8 @@ module chv_unit_events
       chk_owned <= '0;
     end else begin
       for (int unsigned e = 0; e < WIN_DEPTH; e++) begin
-        if (i_flush_mask[e] || (i_done && (i_done_entry == WIN_IDX_W'(e))) ||
-            (i_halted && (i_halted_entry == WIN_IDX_W'(e)))) begin
+        if (i_flush_mask[e] || (i_evt.done && (i_evt.done_entry == WIN_IDX_W'(e))) ||
+            (i_evt.halted && (i_evt.halted_entry == WIN_IDX_W'(e)))) begin
           chk_owned[e] <= 1'b0;
         end
       end
@@ -244,7 +190,7 @@ module chv_unit_events
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_halt || !chk_owned[i_halt_entry] ||
-        (i_done && (i_done_entry == i_halt_entry))) begin
+        (i_evt.done && (i_evt.done_entry == i_halt_entry))) begin
       chk_halt_age <= 0;
     end else if (!chk_halt_out) begin
       chk_halt_age <= chk_halt_age + 1;
@@ -257,7 +203,7 @@ module chv_unit_events
   chv_unit_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown(i_disp_ready) && !$isunknown(i_rd_req.valid) && !$isunknown(i_wr_req.valid) &&
-    !$isunknown(o_evt.done) && !$isunknown(o_evt.halted));
+    !$isunknown(i_evt.done) && !$isunknown(i_evt.halted));
 `endif
   // verilog_format: on
   // verilator coverage_on

@@ -17,21 +17,24 @@ select -assert-count 1 w:u_permute.done_result_r
 setattr -set init 1'b0 w:u_permute.done_r
 
 # Both done registers stay uncut and the flag starts clear, as after reset. The select
-# fails should the register leave the unit module. The event module passes the
-# register on, so its wires on that path are not matched either.
+# fails should the register leave the unit module. The halt module forms the event
+# bundle, so its wires on that path are not matched either, nor the event input
+# of the check module.
 [match *]
 gold-nomatch evt
 gold-nomatch u_permute.o_evt
 gold-nomatch u_permute.done_r
 gold-nomatch u_permute.done_result_r
-gold-nomatch u_permute.u_events.o_evt
-gold-nomatch u_permute.u_events.i_done*
+gold-nomatch u_permute.u_halt.o_evt
+gold-nomatch u_permute.u_halt.i_done*
+gold-nomatch u_permute.u_events.i_evt
 gate-nomatch evt
 gate-nomatch u_permute.o_evt
 gate-nomatch u_permute.done_r
 gate-nomatch u_permute.done_result_r
-gate-nomatch u_permute.u_events.o_evt
-gate-nomatch u_permute.u_events.i_done*
+gate-nomatch u_permute.u_halt.o_evt
+gate-nomatch u_permute.u_halt.i_done*
+gate-nomatch u_permute.u_events.i_evt
 
 # The flag is taken into the partition of the field that it qualifies
 [partition *]

@@ -1,10 +1,16 @@
 // =============================================================================
-// chv_fpu_halt.sv : FP16 unit halt answer and events
+// chv_unit_halt.sv : unit halt answer and events
 // =============================================================================
 
-module chv_fpu_halt
+module chv_unit_halt
   import chv_pkg::*;
-(
+#(
+  // Check the cycles from a halt to its answer here, for a unit whose
+  // event checks do not
+  parameter bit          CHECK_PROMPT = 1'b0,
+  // Cycles from a halt to its answer while no write of the entry is out
+  parameter int unsigned HALT_LIMIT   = 6
+) (
   input logic i_clk,
   input logic i_rst_n,
 
@@ -13,24 +19,23 @@ module chv_fpu_halt
   input logic [WIN_IDX_W-1:0] i_halt_entry,
   input logic [WIN_DEPTH-1:0] i_flush_mask,
 
-  // Work still in the unit
-  input logic                 i_cur_valid,
-  input logic [WIN_IDX_W-1:0] i_cur_entry,
-  input logic                 i_req_valid,
-  input logic [WIN_IDX_W-1:0] i_req_entry,
-  input logic                 i_stage_valid,
-  input logic [WIN_IDX_W-1:0] i_stage_entry,
-  input logic                 i_wb_holds,
+  // Work of the halted entry still in the unit
+  input logic i_present,
 
-  // Write-back state
+  // Completion
   input logic                 i_done,
   input logic [WIN_IDX_W-1:0] i_done_entry,
-  input logic                 i_wrote,
-  input logic [ VSTART_W-1:0] i_resume,
+  input logic [     XLEN-1:0] i_done_result,
+
+  // Written prefix of the halted entry
+  input logic                i_wrote,
+  input logic [VSTART_W-1:0] i_resume,
 
   // Write request, read only by the halt age check
+  /* verilator lint_off UNUSEDSIGNAL */
   input logic                 i_wr_valid,
   input logic [WIN_IDX_W-1:0] i_wr_entry,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Events
   output unit_evt_t o_evt
@@ -42,24 +47,15 @@ module chv_fpu_halt
 
   logic                 halt_held_r;
   logic                 halt_done_r;
-  logic                 halt_present;
   logic                 halt_answer;
   logic                 halted_r;
   logic [WIN_IDX_W-1:0] halted_entry_r;
   logic                 halted_wrote_r;
   logic [ VSTART_W-1:0] halted_vstart_r;
 
-  // Work of the halted entry still in the unit. Its lane work is flushed
-  // at the edge after the halt, before the answer can be formed.
-  always_comb begin
-    halt_present = (i_cur_valid && (i_cur_entry == i_halt_entry)) ||
-                   (i_req_valid && (i_req_entry == i_halt_entry)) ||
-                   (i_stage_valid && (i_stage_entry == i_halt_entry)) || i_wb_holds;
-  end
-
   // The answer comes once nothing of the entry is left, unless its last
   // write was already requested and it completed.
-  assign halt_answer = i_halt && halt_held_r && !halt_present && !halt_done_r && !halted_r &&
+  assign halt_answer = i_halt && halt_held_r && !i_present && !halt_done_r && !halted_r &&
                        !(i_done && (i_done_entry == i_halt_entry)) && !i_flush_mask[i_halt_entry];
 
   always_ff @(posedge i_clk) begin
@@ -75,7 +71,7 @@ module chv_fpu_halt
         halt_held_r <= 1'b0;
         halt_done_r <= 1'b0;
       end else begin
-        if (halt_present) begin
+        if (i_present) begin
           halt_held_r <= 1'b1;
         end
         if (i_done && (i_done_entry == i_halt_entry)) begin
@@ -98,6 +94,7 @@ module chv_fpu_halt
     o_evt               = '0;
     o_evt.done          = i_done;
     o_evt.done_entry    = i_done_entry;
+    o_evt.done_result   = i_done_result;
     o_evt.halted        = halted_r;
     o_evt.halted_entry  = halted_entry_r;
     o_evt.halted_wrote  = halted_wrote_r;
@@ -112,22 +109,20 @@ module chv_fpu_halt
   // verilator coverage_off
   // verilog_format: off
 `ifndef SYNTHESIS
-  // A halt is answered within a few cycles, not counting those in which a
-  // write of its entry is out
-  localparam int unsigned HALT_LIMIT = 6;
+  if (CHECK_PROMPT) begin : g_prompt
+    int unsigned chk_halt_age;
 
-  int unsigned chk_halt_age;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_halt || !(halt_held_r || halt_present) || halted_r || halt_done_r) begin
-      chk_halt_age <= 0;
-    end else if (!(i_wr_valid && (i_wr_entry == i_halt_entry))) begin
-      chk_halt_age <= chk_halt_age + 1;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_halt || !(halt_held_r || i_present) || halted_r || halt_done_r) begin
+        chk_halt_age <= 0;
+      end else if (!(i_wr_valid && (i_wr_entry == i_halt_entry))) begin
+        chk_halt_age <= chk_halt_age + 1;
+      end
     end
-  end
 
-  chv_fpu_halt_prompt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_halt_age <= HALT_LIMIT);
+    chv_unit_halt_age :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_halt_age <= HALT_LIMIT);
+  end
 `endif
   // verilog_format: on
   // verilator coverage_on
