@@ -300,9 +300,10 @@ element results (compare bits, min and max, saturation, averaging, rounding incr
 narrowing clips) and places them in a 32-bit word with bit enables. Results wait in a four-entry write-back queue
 (``chv_write_queue``, also used by the permutation unit) for their register-file write. The write request of the
 next head is registered. Each place that can become the head is checked against the write limits before the grant
-is known, and the grant only selects one of these answers. The event bundle to the sequencer and the checks of every
-register-file access (``chv_unit_events``) are shared by the integer, multiplier and permutation units. The steps of
-each kind of instruction are listed in the table below.
+is known, and the grant only selects one of these answers. The halt answer with the event bundle to the sequencer
+(``chv_unit_halt``) and the record of the written prefix (``chv_unit_prefix``) are shared by the integer,
+multiplier, permutation and FP16 units. The checks of every register-file access (``chv_unit_events``) are shared by
+the first three. The steps of each kind of instruction are listed in the table below.
 
 ===============================================  ======================================  =========================
 Kind                                             One step reads                          Write
@@ -338,7 +339,7 @@ Reduction write after the last vs2 grant    6            7
 At a halt the unit loads no further step and drops the halted instruction's steps from the request register and
 both stages, and its results from the write-back queue, except a head whose write request is already registered.
 A narrowing or mask destination EG that holds only part of its steps is therefore not written, and the restart
-point is its first element at or above vstart. ``chv_unit_events`` records, for every window entry, the last
+point is its first element at or above vstart. ``chv_unit_prefix`` records, for every window entry, the last
 destination EG written, and the restart point is the first element of the EG after it. The same queue rule and
 record serve the permutation unit and the multiplier.
 

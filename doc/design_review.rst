@@ -191,7 +191,7 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - At a halt the integer, permutation, multiplier and FP16 units drop every element of O whose write request
        is not yet out, and report the first element after the last EG written. Writes already requested complete.
        The answer no longer waits on an older instruction (architecture specification, section 2.5).
-     - Assertions ``chv_unit_halt_prompt`` and ``chv_fpu_halt_prompt`` (answer within six cycles of the halt, not
+     - Assertions ``chv_unit_halt_prompt`` and ``chv_unit_halt_age`` (answer within six cycles of the halt, not
        counting cycles in which a write of O is out) in ``test-unit-alu``, ``-perm``, ``-mul`` and ``-fpu``, the
        restart checks of those testbenches, ``random-latency-63`` in ``make test-random``, and ``stop_mask_war``
        and ``stop_load_raw`` (a gather whose first index needs the last EG of a committed load) with their
