@@ -421,8 +421,8 @@ module chv_mul
   mul_beat_t             abeat_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [ACC_W-1:0] acc_r;
-  mul_out_t              r_lo;
-  mul_out_t              r_hi;
+  unit_out_t             r_lo;
+  unit_out_t             r_hi;
 
   chv_mul_acc u_acc (
     .i_clk         (i_clk),
@@ -456,7 +456,7 @@ module chv_mul
   logic      [EG_W-1:0] div_result;
   logic                 div_abort;
   logic                 div_push;
-  mul_out_t             r_div;
+  unit_out_t            r_div;
 
   // A halted divide is aborted with its group, because a partial group
   // written after the halt would wait on the write limits.
@@ -514,19 +514,19 @@ module chv_mul
 
   // Completion takes the entry, end and done flag of the head
   /* verilator lint_off UNUSEDSIGNAL */
-  mul_out_t                 head;
+  unit_out_t                 head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     retire;
-  logic     [  OUT_CNT_W:0] queued;
-  logic     [WIN_DEPTH-1:0] queue_holds;
-  logic     [  OUT_CNT_W:0] in_flight;
+  logic                      retire;
+  logic      [  OUT_CNT_W:0] queued;
+  logic      [WIN_DEPTH-1:0] queue_holds;
+  logic      [  OUT_CNT_W:0] in_flight;
 
   chv_mul_queue u_queue (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_flush_mask  (i_flush_mask),
     .i_abandon_mask(abandon_mask),
-    .i_div         (div_push ? r_div : mul_out_t'('0)),
+    .i_div         (div_push ? r_div : unit_out_t'('0)),
     .i_lo          (r_lo),
     .i_hi          (r_hi),
     .i_wr_limit    (i_wr_limit),

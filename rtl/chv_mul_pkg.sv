@@ -101,17 +101,6 @@ package chv_mul_pkg;
     mul_step_t        step;
   } mul_beat_t;
 
-  typedef struct packed {
-    logic                 valid;
-    logic                 wr;
-    logic                 done;
-    logic [WIN_IDX_W-1:0] entry;
-    logic [EG_ADDR_W-1:0] addr;
-    logic [EG_W-1:0]      data;
-    logic [EG_W-1:0]      bit_en;
-    logic                 vxsat;
-  } mul_out_t;
-
   // ===========================================================================
   // Helpers
   // ===========================================================================

@@ -4,6 +4,7 @@
 
 module chv_mul_queue
   import chv_pkg::*;
+  import chv_unit_pkg::*;
   import chv_mul_pkg::*;
 (
   input logic                 i_clk,
@@ -12,9 +13,9 @@ module chv_mul_queue
   input logic [WIN_DEPTH-1:0] i_abandon_mask,
 
   // Results, oldest first
-  input mul_out_t i_div,
-  input mul_out_t i_lo,
-  input mul_out_t i_hi,
+  input unit_out_t i_div,
+  input unit_out_t i_lo,
+  input unit_out_t i_hi,
 
   // Register file write
   input  logic        [WIN_DEPTH-1:0][EG_LIMIT_W-1:0] i_wr_limit,
@@ -23,22 +24,22 @@ module chv_mul_queue
   input  logic                                        i_wr_gnt,
 
   // State
-  output mul_out_t                 o_head,
-  output logic                     o_retire,
-  output logic     [  OUT_CNT_W:0] o_used,
-  output logic     [WIN_DEPTH-1:0] o_holds
+  output unit_out_t                 o_head,
+  output logic                      o_retire,
+  output logic      [  OUT_CNT_W:0] o_used,
+  output logic      [WIN_DEPTH-1:0] o_holds
 );
 
-  mul_out_t [OUT_DEPTH-1:0] out_r;
-  logic     [OUT_PTR_W-1:0] rd_ptr_r;
-  logic     [OUT_PTR_W-1:0] wr_ptr_r;
-  logic     [  OUT_CNT_W:0] used_r;
-  mul_out_t                 head;
-  logic                     pop;
-  mul_out_t                 push_first;
-  logic                     push_second;
-  logic     [  OUT_CNT_W:0] push_count;
-  logic                     held_r;
+  unit_out_t [OUT_DEPTH-1:0] out_r;
+  logic      [OUT_PTR_W-1:0] rd_ptr_r;
+  logic      [OUT_PTR_W-1:0] wr_ptr_r;
+  logic      [  OUT_CNT_W:0] used_r;
+  unit_out_t                 head;
+  logic                      pop;
+  unit_out_t                 push_first;
+  logic                      push_second;
+  logic      [  OUT_CNT_W:0] push_count;
+  logic                      held_r;
 
   function automatic logic [OUT_PTR_W-1:0] advance(logic [OUT_PTR_W-1:0] ptr, logic [1:0] count);
     logic [OUT_PTR_W:0] sum;

@@ -13,8 +13,8 @@ module chv_mul_round
   input  mul_beat_t                 i_beat,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic      [    ACC_W-1:0] i_acc,
-  output mul_out_t                  o_lo,
-  output mul_out_t                  o_hi
+  output unit_out_t                 o_lo,
+  output unit_out_t                 o_hi
 );
 
   // Round and place
