@@ -617,23 +617,25 @@ A last ``FIGURE`` line gives the number of runs and the wall-clock time. The sha
 about 8 minutes.
 
 ``make regress`` runs the same groups with ten times the seeds (``GEN_SCALE=10``) into ``build/regress``. It is not
-part of CI. Its last run was made on the RTL with the halt that drops unrequested writes, before the work bound of
-indexed accesses and the early index reader. The figures are listed in the table below.
+part of CI. Its last run was made on the current RTL, with the progress groups and the restart groups of sections
+3.5 and 3.6. The figures are listed in the table below.
 
 ====================  ========================================================================================
-Total                 ``make regress``, 2,398 runs, RTL with the halt that drops unrequested writes
+Total                 ``make regress``, 2,558 runs, current RTL
 ====================  ========================================================================================
-Traps                 67,617: illegal 38,349, load-misaligned 5,947, load-fault 13,489, store-misaligned 2,441,
-                      store-fault 7,391
-Stops                 28,680 with one-cycle grants, worst latency 17 cycles
-Resets                2,880 in traffic: store outstanding 716, load outstanding 654, stop 677, width switch 741,
-                      fof trim 232
-Compared              1,586,181 program instructions
-Error responses       4,483
-Runs                  2,398, every one passing, in 3,621 s of wall-clock time on 3 jobs with other work running
+Traps                 67,619: illegal 38,352, load-misaligned 5,949, load-fault 13,488, store-misaligned 2,441,
+                      store-fault 7,389
+Stops                 29,226 with one-cycle grants, worst latency 17 cycles
+Resets                2,880 in traffic: store outstanding 705, load outstanding 653, stop 647, width switch 744,
+                      fof trim 237
+Compared              1,634,485 program instructions
+Error responses       4,519
+Width switches        484,484 under random traffic, worst 3 cycles to take effect
+Runs                  2,558, every one passing (2,563 verdicts with the totals), in 1,803 s of wall-clock time on
+                      3 jobs with other work running
 ====================  ========================================================================================
 
-The run before it, on the RTL with the fixes DR-18 and DR-19 and before the load read-ahead, is listed in the table
+An earlier run, on the RTL with the fixes DR-18 and DR-19 and before the load read-ahead, is listed in the table
 below. Its trim groups drew no error response because of a generator fault that has since been fixed.
 
 ====================  ========================================================================================
