@@ -144,8 +144,9 @@ programs in ``dv/tests/cases`` unless stated otherwise.
      - medium
      - Every input of slices 2 and 3 is held from the first step issued at half width, and whenever stage 1 is
        empty at half width.
-     - ``test-unit-alu`` with random width changes, assertion ``chv_alu_half_upper_held``; for the multiplier
-       ``chv_mul_half_upper_off`` and ``chv_mul_half_upper_held`` in ``test-unit-mul``
+     - ``test-unit-alu`` with random width changes, assertions ``chv_alu_half_upper_held``,
+       ``chv_alu_half_upper_shift_held`` (shifters) and ``chv_alu_red_half_upper_held`` (reduction accumulator);
+       for the multiplier ``chv_mul_half_upper_off`` and ``chv_mul_half_upper_held`` in ``test-unit-mul``
    * - DR-17
      - The GEMM kernels at LMUL 4 load each row with one ``vle16.v`` of 16 EGs behind a ``vfmacc.vf``. The multiply-add
        commits with two EGs left, the load writes its first EG five cycles later and commits only after seven

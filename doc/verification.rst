@@ -661,19 +661,19 @@ directed test ``reduce_empty_nan`` and the ``random-fp-nofault-N`` group cover s
 ``make random-report`` prints the verdicts and totals of the runs already in ``GEN_BUILD`` again, with
 the known-failure list as it is now, and counts a run without an outcome as failed.
 
-The totals measured on the current design are listed in the table below.
+The totals measured on the current design by ``make test-random`` in the last CI run are listed in the table below.
 
 ====================  ========================================================================================
 Total                 ``make test-random``
 ====================  ========================================================================================
-Traps                 6,991: illegal 3,753, load-misaligned 671, load-fault 1,508, store-misaligned 263,
-                      store-fault 796
-Stops                 4,713 with one-cycle grants, worst latency 24 cycles
-Resets in traffic     288: store outstanding 89, load outstanding 55, stop 70, width switch 69, fault-only-first
-                      trim 27
-Compared              186,314 program instructions
-Runs                  269, every one passing, in 176 s of wall-clock time on the 8-core machine with other work
-                      running
+Traps                 7,062: illegal 3,837, load-misaligned 672, load-fault 1,503, store-misaligned 262,
+                      store-fault 788
+Stops                 4,598 with one-cycle grants, worst latency 16 cycles
+Resets in traffic     288: store outstanding 67, load outstanding 67, stop 65, width switch 82, fault-only-first
+                      trim 26
+Compared              193,399 program instructions
+Error responses       504
+Runs                  287, every one passing, in 153 s of wall-clock time on 8 jobs
 ====================  ========================================================================================
 
 3.2 Reference-simulator comparison
@@ -1100,7 +1100,7 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run.
+run. The list holds no test on the current design.
 
 7. Running
 ==========
@@ -1243,18 +1243,20 @@ listed in the known failures, because their seeds differ from the simulator's (s
 DR-18). The missed bins are written to ``build/coverage/missed-bins.txt``. Verilator 5.052 places the counter of an
 arm that ends in ``return`` after the return, so such arms count as missed although they run.
 
-The figures measured on the current design by ``make coverage`` are listed in the table below. The count of
-branches grew from 10,827 to 15,395 with the unit testbench of the work bound, which instantiates the sequencer and
-three units a second time, and with the new load-store logic. Which of them holds the missed branches was not
-analysed.
+The figures measured on the current design by ``make coverage`` in the last CI run are listed in the table below.
+Of the 1,183 missed branches, 803 are in seven files (``chv_fpu_red``, ``chv_decode_rows``, ``chv_fpu_cvt``,
+``chv_decode_table``, ``chv_alu_exec``, ``chv_div`` and ``chv_seq_halt``). In ``chv_fpu_red`` and
+``chv_decode_rows``, which were read line by line against the report, they are arms of functions (the reduction's
+tree tables and the decoder's row builder) that Verilator counts at every call, where each call takes only some of
+them. The other files were not analysed.
 
 =================  ==========================================================================================
 Figure             Result
 =================  ==========================================================================================
-Lines              99.1 % (5109 of 5156)
-Branches           92.2 % (14197 of 15395)
+Lines              99.1 % (5079 of 5125)
+Branches           92.3 % (14227 of 15410)
 Cover bins         210 of 210 hit
-Runs               309 of 310 pass, and ``unit-lsu-1`` stops on its known failure (section 6)
+Runs               Every run passes, and no unit testbench run is listed in the known failures
 =================  ==========================================================================================
 
 10. Mutation testing
