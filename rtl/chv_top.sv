@@ -472,10 +472,11 @@ module chv_top
   // ===========================================================================
 
   // Requests are held off in reset, before the first clock edge has reset
-  // the state behind them.
+  // the state behind them. The PMP check is left ungated to keep its output
+  // budget, because a check has no effect outside the block.
   assign o_mem_req      = lsu_mem_req & i_rst_n;
   assign o_report_valid = report_valid & i_rst_n;
-  assign o_pmp_valid    = lsu_pmp_valid & i_rst_n;
+  assign o_pmp_valid    = lsu_pmp_valid;
 
   assign o_vstore_pending  = issue_store_pending | seq_store_pending;
   assign o_vaccess_pending = issue_access_pending | seq_access_pending | lsu_busy;
@@ -500,6 +501,9 @@ module chv_top
 
   chv_no_accept_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_issue_ready && !o_mem_req && !o_report_valid);
+
+  chv_no_pmp_check_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n |=> !o_pmp_valid);
 `endif
   // verilog_format: on
   // verilator coverage_on

@@ -38,8 +38,3 @@ set_false_path -from [get_ports i_half_req]
 if {[info exists ::before_placement]} {
   set_ideal_network [get_ports i_rst_n]
 }
-
-# The reset gates three request outputs low. When reset rises their flip-flops
-# are already low, so the ports change only as reset is asserted, and every
-# receiver is reset with the block in that cycle.
-set_false_path -from [get_ports i_rst_n] -to [get_ports {o_mem_req o_report_valid o_pmp_valid}]
