@@ -1,6 +1,6 @@
 #!/bin/sh
 # =============================================================================
-# layout_report.sh : routing, DRC and slack from the layout reports
+# layout_report.sh : routing, DRC, slack and electrical checks of the layout
 # =============================================================================
 set -eu
 
@@ -148,4 +148,6 @@ awk -v s="$setup_ws" 'BEGIN { exit !(s + 0 < 0) }' && { echo "negative setup sla
 awk -v s="$hold_ws" 'BEGIN { exit !(s + 0 < 0) }' && { echo "negative hold slack"; status=1; }
 [ "$setup_count" -eq 0 ] || { echo "setup violations: $setup_count"; status=1; }
 [ "$hold_count" -eq 0 ] || { echo "hold violations: $hold_count"; status=1; }
+[ "$slew_count" -eq 0 ] || { echo "max slew violations: $slew_count"; status=1; }
+[ "$cap_count" -eq 0 ] || { echo "max capacitance violations: $cap_count"; status=1; }
 exit $status
