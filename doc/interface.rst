@@ -91,7 +91,7 @@ Port                    Dir    Width  Description
 ``o_vstore_pending``    out    1      A vector store is accepted and not finished
 ``o_vaccess_pending``   out    1      A vector load or store is accepted and not finished
 ``o_bus_err``           out    1      Imprecise bus-error strobe
-``o_bus_err_addr``      out    32     Word address of the request that got the error response
+``o_bus_err_addr``      out    32     Word-aligned byte address of the erroring request
 ======================  =====  =====  ==========================================================
 
 2.5 Memory and PMP
@@ -117,6 +117,25 @@ Port                   Dir    Width  Description
 ``o_pmp_write``        out    1      The range is checked for a store
 ``i_pmp_allow``        in     1      The whole range is allowed, in the same cycle
 =====================  =====  =====  ==========================================================
+
+2.6 Timing
+----------
+
+The port timing that sign-off rests on is listed in the table below, with T = 1876 ps and every time measured from
+the rising edge of ``i_clk``.
+
+==============================================  ===========================  =============
+Ports                                           Maximum                      Minimum delay
+==============================================  ===========================  =============
+Every input except ``i_pmp_allow``              Arrives by 0.4T (750 ps)     50 ps
+``i_pmp_allow``                                 Needed by 0.7T (1313 ps)     50 ps
+Every output except the PMP request             Valid by 0.6T (1126 ps)      50 ps
+``o_pmp_valid``, ``o_pmp_addr``, ``o_pmp_len``  Valid by 0.3T (563 ps)       50 ps
+and ``o_pmp_write``
+==============================================  ===========================  =============
+
+The PMP request and answer leave the SoC 0.4T (750 ps) for wires and the range check. ``i_half_req`` is
+asynchronous and is not timed.
 
 3. Issue
 ========
@@ -286,10 +305,26 @@ before its last request, the core orders its own accesses with the status output
 * It holds a scalar store while ``o_vaccess_pending`` is high.
 * It drains its own stores before presenting a vector load or store.
 
-``o_vstore_pending`` is high from the cycle after a vector store is accepted until the cycle after its last
-response, and ``o_vaccess_pending`` the same for any vector load or store. Both also count an illegal vector load or
-store until its trap is reported. ``o_idle`` is high when no accepted
-instruction is unfinished and no memory access is outstanding.
+``o_vstore_pending`` is high from the cycle after a vector store is accepted, and it is still high in the cycle
+after the last response of the store. ``o_vaccess_pending`` does the same for any vector load or store. Both also
+count an illegal vector load or store until its trap is reported. ``o_idle`` is high when no accepted instruction is
+unfinished and no memory access is outstanding.
+
+When memory grants every request in the cycle in which it is made and answers it in the next cycle, a pending output
+falls at the latest in cycle L + n after the last response of the access. Here n is the number of masked-off words
+(unit-stride, whole-register and mask accesses) or elements (strided and indexed accesses) that the access steps
+after its last request, and L is listed in the table below.
+
+========================================  ===
+Access                                    L
+========================================  ===
+Store                                     4
+Unit-stride, whole-register or mask load  5
+Strided or indexed load                   6
+========================================  ===
+
+An access that sends no request falls no later than the same access with every element active. With slower memory
+the outputs can fall later, which is safe for the core's ordering.
 
 7. Memory port
 ==============
@@ -297,7 +332,9 @@ instruction is unfinished and no memory access is outstanding.
 A request is transferred in a cycle in which ``o_mem_req`` and ``i_mem_gnt`` are both high. The address, write
 enable, byte enables and write data are held stable from the first cycle of the request until it is granted. The
 grant may come in the request cycle. Every request moves one aligned 32-bit word. At most two requests are
-outstanding (granted and not yet answered).
+outstanding (granted and not yet answered). A read enables the bytes of the active elements of its access in that
+word, and never a byte outside the range that its PMP check covered. A load that is halted after a read may have
+enabled bytes of elements at or above its restart element.
 
 The block sends its requests in program order, one access at a time. A store sends its writes only when every
 older instruction is committed. A load sends its reads once it is resolved without kill and every older access has
@@ -308,10 +345,10 @@ until they are answered, also after the trap report or ``o_stop_done`` that remo
 Memory answers every request, read or write, with one ``i_mem_rvalid`` pulse, in request order, at the earliest in
 the cycle after the grant. The block never refuses a response. ``i_mem_rdata`` carries the read data of a read.
 ``i_mem_err`` with the response marks an error response. An error cannot be a precise trap, because the instruction
-may already be acknowledged. The block pulses ``o_bus_err`` with the word address in ``o_bus_err_addr``, leaves the
-register bytes that the erroring read would have written unchanged, and completes the instruction. A word that a
-halted load drops is read again by the reissued load, so it can get a strobe each time. A store that gets an error
-response is not retried.
+may already be acknowledged. The block pulses ``o_bus_err`` with the word-aligned byte address of the request in
+``o_bus_err_addr``, leaves the register bytes that the erroring read would have written unchanged, and completes the
+instruction. A word that a halted load drops is read again by the reissued load, so it can get a strobe each time. A
+store that gets an error response is not retried.
 
 The memory system must be reset with the block, and no response may arrive for a request granted before a reset.
 
