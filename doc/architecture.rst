@@ -249,10 +249,14 @@ the commit rule and the stop budget of section 2.5 hold unchanged.
 3.4 Row loads behind multiply-adds
 ----------------------------------
 
-The GEMM kernels load each LMUL-4 row with one ``vle16.v`` of 16 EGs between the multiply-adds of the previous row.
-The multiply-add after the load may write only once the load is committed. With the bound as first built, the
-multiply-add ahead of the load committed with about two EGs left, the load wrote its first EG five cycles after its
-write permission and committed only after seven writes, and the FP16 unit idled 14 cycles per row.
+The GEMM kernels stream LMUL-4 rows of binary16 values, alternately into v0 and v4, each with one ``vle16.v`` of 16
+EGs. Each streamed row feeds four ``vfmacc.vf``, one for each of the four batch rows whose results are held in v16,
+v20, v24 and v28, and the next row is loaded after the first of them. At the start of each block of results the
+forward kernel loads the bias into each result register ahead of its first ``vfmacc.vf``, and the backward kernel
+uses a ``vfmul.vf`` in place of that first ``vfmacc.vf``. The multiply-add after the load may write only once the
+load is committed. With the bound as first built, the multiply-add ahead of the load committed with about two EGs
+left, the load wrote its first EG five cycles after its write permission and committed only after seven writes, and
+the FP16 unit idled 14 cycles per row.
 
 The streaming rate of a unit-stride load and the credit for the bound's two cycles of lag let the multiply-add ahead
 commit earlier and the load commit sooner after its first write. The load now also reads ahead of its write

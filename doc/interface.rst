@@ -157,8 +157,9 @@ An instruction is accepted in a cycle in which ``i_issue_valid`` and ``o_issue_r
 tag, instruction and operands must stay stable while ``i_issue_valid`` is high and ``o_issue_ready`` is low.
 ``o_issue_ready`` depends only on the block's own state, never on the presented instruction, and is driven from
 flip-flops. It is low during reset, from the cycle after ``i_stop_req`` rises until the stop is over, in the cycle
-after a resolve with the kill bit, while a trap is waiting to be reported (including the cycle that reports it), and
-while the eight-entry report queue is full. After a slot is freed it rises in the next cycle.
+after a resolve with the kill bit, in the cycle that reports a trap, and while the eight-entry report queue is full.
+It may also be low from the cycle after the block finds a trap (an illegal instruction leaves decode, or an access
+faults) until the trap is reported. After a slot is freed it rises in the next cycle.
 
 Every accepted instruction is acknowledged exactly once on the report channel, in program order, unless it is
 removed by a kill, by a trap of an older instruction, or by an interrupt stop.
@@ -283,17 +284,19 @@ in the cycle in which ``i_stop_req`` rises, or later, is therefore seen no earli
 done configuration and CSR instructions are acknowledged ahead of the stop, a kill removes its instructions as at any
 other time, and a restart candidate killed at any point before ``o_stop_done`` gives ``o_stop_restart`` low.
 
-The latency from ``i_stop_req`` to ``o_stop_done`` is at most 24 cycles when memory grants every request within
-one cycle.
+The latency from ``i_stop_req`` to ``o_stop_done`` is at most 24 cycles when memory grants every request in the
+cycle in which it is made and answers it in the next cycle.
 
 5. Floating-point state
 =======================
 
-The block is the only owner of ``fcsr``. It drives the frm field on ``o_frm`` at all times. The core accrues the
-flags of each retired scalar floating-point instruction with ``i_fflags_valid`` and ``i_fflags``. The core presents
-an access to ``fcsr``, ``frm`` or ``fflags`` only after its own older scalar floating-point instructions have
-retired. A flag strobe in the same cycle as a write of ``fflags`` or ``fcsr`` takes effect after the write, so the
-result is the written value with the strobed flags set.
+The block is the only owner of ``fcsr``. It drives the frm field on ``o_frm`` at all times. After a write of ``frm``
+or ``fcsr``, ``o_frm`` shows the new value at the latest in the cycle after the acknowledge of the writing
+instruction, and it may show it earlier. The core accrues the flags of each retired scalar floating-point
+instruction with ``i_fflags_valid`` and ``i_fflags``. The core presents an access to ``fcsr``, ``frm`` or ``fflags``
+only after its own older scalar floating-point instructions have retired. A flag strobe in the same cycle as a write
+of ``fflags`` or ``fcsr`` takes effect after the write, so the result is the written value with the strobed flags
+set.
 
 6. Memory ordering
 ==================
@@ -407,14 +410,15 @@ Bits   Content
 24     Half width in effect
 =====  ===========================================================
 
-A read of ``vl``, ``vtype``, ``vlenb``, ``vimpl``, ``vxrm``, ``frm`` or ``vstart`` returns the value seen by
-instructions in program order. Writes of ``vxrm``, ``frm`` and ``vstart`` take effect for every younger instruction
-and are undone if the writing instruction is removed. Accesses to ``vxsat``, ``fflags``, ``vcsr`` and ``fcsr`` wait
-until every older instruction has finished, because in-flight instructions accrue into them, and no younger
-instruction is accepted into execution until they are acknowledged. An access writes ``vxsat``, ``fflags``, ``vcsr``
-or ``fcsr`` only when it is resolved without kill. A CSR instruction that writes ``vl``, ``vtype``, ``vlenb`` or
-``vimpl``, or names any other CSR, is an illegal instruction. ``csrrs`` and ``csrrc`` with rs1 = x0, and their
-immediate forms with a zero immediate, do not write.
+A read of ``vl``, ``vtype``, ``vlenb``, ``vxrm``, ``frm`` or ``vstart`` returns the value seen by instructions in
+program order. Bit 24 of ``vimpl`` gives the width in effect in some cycle between the acceptance of the read and
+its acknowledge. Writes of ``vxrm``, ``frm`` and ``vstart`` take effect for every younger instruction and are undone
+if the writing instruction is removed. Accesses to ``vxsat``, ``fflags``, ``vcsr`` and ``fcsr`` wait until every
+older instruction has finished, because in-flight instructions accrue into them, and no younger instruction is
+accepted into execution until they are acknowledged. An access writes ``vxsat``, ``fflags``, ``vcsr`` or ``fcsr``
+only when it is resolved without kill. A CSR instruction that writes ``vl``, ``vtype``, ``vlenb`` or ``vimpl``, or
+names any other CSR, is an illegal instruction. ``csrrs`` and ``csrrc`` with rs1 = x0, and their immediate forms
+with a zero immediate, do not write.
 
 11. Execution rules
 ===================
@@ -443,8 +447,8 @@ element (address not a multiple of its EEW) traps with the misaligned cause. A f
 element 0 faults or is misaligned. When a later element j faults or is misaligned, vl becomes j, the elements below j
 are written and the load completes without a trap, so a fault-only-first load with vstart above 0 never traps.
 
-Whole-register loads and stores ignore vl and vtype, and vstart applies to them. ``vlm.v`` and ``vsm.v`` use EEW 8
-and ceil(vl/8) elements.
+Whole-register loads and stores ignore vl and vtype, and vstart applies to them. A ``vmv<nr>r.v`` issued while vill
+is set counts vstart in bytes. ``vlm.v`` and ``vsm.v`` use EEW 8 and ceil(vl/8) elements.
 
 11.3 Implemented subset
 -----------------------
@@ -452,7 +456,9 @@ and ceil(vl/8) elements.
 This release executes the vsetvl family, the CSR instructions above, every integer, fixed-point, multiply and divide
 instruction of Zve32x, the binary16 instructions of the Zvfh subset, the permutation and mask-scan instructions, and
 unit-stride, strided, indexed (ordered and unordered), fault-only-first, whole-register and mask loads and stores.
-Segment accesses are outside the subset and trap by rule 1 of section 11.4.
+The binary16 instructions include the conversions between binary16 and binary32 (``vfwcvt.f.f.v``, ``vfncvt.f.f.w``
+and ``vfncvt.rod.f.f.w``), which execute at SEW 16. Segment accesses are outside the subset and trap by rule 1 of
+section 11.4.
 
 11.4 Legality
 -------------
