@@ -360,8 +360,8 @@ The memory system must be reset with the block, and no response may arrive for a
 
 The block presents a byte range on ``o_pmp_addr`` and ``o_pmp_len`` with ``o_pmp_valid`` and the access type on
 ``o_pmp_write``. The PMP answers in the same cycle with ``i_pmp_allow`` high when every byte of the range is
-allowed. The block drives these outputs from flip-flops and captures the answer in a flip-flop. A new range can be
-presented in every cycle.
+allowed. The block drives these outputs straight from flip-flops, ``o_pmp_valid`` included, and captures the answer
+in a flip-flop. A new range can be presented in every cycle.
 
 A unit-stride or strided access is checked once over the bytes from its first to its last body element (masked-off
 elements included), from the lower of the two addresses. When that check fails, or the range crosses the top of the
@@ -508,10 +508,18 @@ The legality of CSR instructions is given in section 10. The vsetvl family is ne
 12. Reset
 =========
 
-While ``i_rst_n`` is low the block accepts no instruction, sends no acknowledge, makes no memory request and no PMP
-check, and ignores resolves, stop requests, flag strobes and memory responses. Every CSR takes its reset value. The
-vector register contents are not reset and are unspecified after a reset. In the first cycle after ``i_rst_n`` rises
-the block can accept an instruction.
+While ``i_rst_n`` is low the block accepts no instruction, sends no acknowledge, makes no memory request, and
+ignores resolves, stop requests, flag strobes, memory responses and PMP answers. ``o_issue_ready``, ``o_mem_req``
+and ``o_report_valid`` are low in every cycle in which ``i_rst_n`` is low. ``o_pmp_valid`` is low from the first
+rising edge of ``i_clk`` at which ``i_rst_n`` is low until the block makes a new check after the reset. In the first
+cycle in which ``i_rst_n`` is low it can still show a check begun before the reset, and the block ignores the
+answer. The PMP check holds no state, so the core and the PMP need nothing for it.
+
+Every CSR takes its reset value. The vector register contents are not reset and are unspecified after a reset. In
+the first cycle after ``i_rst_n`` rises the block can accept an instruction.
+
+A reset removes every instruction that the block has accepted, acknowledged or not, without a report, and an
+acknowledged store sends none of its remaining requests. The core must therefore be reset together with the block.
 
 13. Requests that meet
 ======================
