@@ -91,7 +91,7 @@ Port                    Dir    Width  Description
 ``o_vstore_pending``    out    1      A vector store is accepted and not finished
 ``o_vaccess_pending``   out    1      A vector load or store is accepted and not finished
 ``o_bus_err``           out    1      Imprecise bus-error strobe
-``o_bus_err_addr``      out    32     Word address of the request that got the error response
+``o_bus_err_addr``      out    32     Word-aligned byte address of the erroring request
 ======================  =====  =====  ==========================================================
 
 2.5 Memory and PMP
@@ -118,6 +118,25 @@ Port                   Dir    Width  Description
 ``i_pmp_allow``        in     1      The whole range is allowed, in the same cycle
 =====================  =====  =====  ==========================================================
 
+2.6 Timing
+----------
+
+The port timing that sign-off rests on is listed in the table below, with T = 1876 ps and every time measured from
+the rising edge of ``i_clk``.
+
+==============================================  ===========================  =============
+Ports                                           Maximum                      Minimum delay
+==============================================  ===========================  =============
+Every input except ``i_pmp_allow``              Arrives by 0.4T (750 ps)     50 ps
+``i_pmp_allow``                                 Needed by 0.7T (1313 ps)     50 ps
+Every output except the PMP request             Valid by 0.6T (1126 ps)      50 ps
+``o_pmp_valid``, ``o_pmp_addr``, ``o_pmp_len``  Valid by 0.3T (563 ps)       50 ps
+and ``o_pmp_write``
+==============================================  ===========================  =============
+
+The PMP request and answer leave the SoC 0.4T (750 ps) for wires and the range check. ``i_half_req`` is
+asynchronous and is not timed.
+
 3. Issue
 ========
 
@@ -138,8 +157,9 @@ An instruction is accepted in a cycle in which ``i_issue_valid`` and ``o_issue_r
 tag, instruction and operands must stay stable while ``i_issue_valid`` is high and ``o_issue_ready`` is low.
 ``o_issue_ready`` depends only on the block's own state, never on the presented instruction, and is driven from
 flip-flops. It is low during reset, from the cycle after ``i_stop_req`` rises until the stop is over, in the cycle
-after a resolve with the kill bit, while a trap is waiting to be reported (including the cycle that reports it), and
-while the eight-entry report queue is full. After a slot is freed it rises in the next cycle.
+after a resolve with the kill bit, in the cycle that reports a trap, and while the eight-entry report queue is full.
+It may also be low from the cycle after the block finds a trap (an illegal instruction leaves decode, or an access
+faults) until the trap is reported. After a slot is freed it rises in the next cycle.
 
 Every accepted instruction is acknowledged exactly once on the report channel, in program order, unless it is
 removed by a kill, by a trap of an older instruction, or by an interrupt stop.
@@ -264,17 +284,19 @@ in the cycle in which ``i_stop_req`` rises, or later, is therefore seen no earli
 done configuration and CSR instructions are acknowledged ahead of the stop, a kill removes its instructions as at any
 other time, and a restart candidate killed at any point before ``o_stop_done`` gives ``o_stop_restart`` low.
 
-The latency from ``i_stop_req`` to ``o_stop_done`` is at most 24 cycles when memory grants every request within
-one cycle.
+The latency from ``i_stop_req`` to ``o_stop_done`` is at most 24 cycles when memory grants every request in the
+cycle in which it is made and answers it in the next cycle.
 
 5. Floating-point state
 =======================
 
-The block is the only owner of ``fcsr``. It drives the frm field on ``o_frm`` at all times. The core accrues the
-flags of each retired scalar floating-point instruction with ``i_fflags_valid`` and ``i_fflags``. The core presents
-an access to ``fcsr``, ``frm`` or ``fflags`` only after its own older scalar floating-point instructions have
-retired. A flag strobe in the same cycle as a write of ``fflags`` or ``fcsr`` takes effect after the write, so the
-result is the written value with the strobed flags set.
+The block is the only owner of ``fcsr``. It drives the frm field on ``o_frm`` at all times. After a write of ``frm``
+or ``fcsr``, ``o_frm`` shows the new value at the latest in the cycle after the acknowledge of the writing
+instruction, and it may show it earlier. The core accrues the flags of each retired scalar floating-point
+instruction with ``i_fflags_valid`` and ``i_fflags``. The core presents an access to ``fcsr``, ``frm`` or ``fflags``
+only after its own older scalar floating-point instructions have retired. A flag strobe in the same cycle as a write
+of ``fflags`` or ``fcsr`` takes effect after the write, so the result is the written value with the strobed flags
+set.
 
 6. Memory ordering
 ==================
@@ -286,10 +308,26 @@ before its last request, the core orders its own accesses with the status output
 * It holds a scalar store while ``o_vaccess_pending`` is high.
 * It drains its own stores before presenting a vector load or store.
 
-``o_vstore_pending`` is high from the cycle after a vector store is accepted until the cycle after its last
-response, and ``o_vaccess_pending`` the same for any vector load or store. Both also count an illegal vector load or
-store until its trap is reported. ``o_idle`` is high when no accepted
-instruction is unfinished and no memory access is outstanding.
+``o_vstore_pending`` is high from the cycle after a vector store is accepted, and it is still high in the cycle
+after the last response of the store. ``o_vaccess_pending`` does the same for any vector load or store. Both also
+count an illegal vector load or store until its trap is reported. ``o_idle`` is high when no accepted instruction is
+unfinished and no memory access is outstanding.
+
+When memory grants every request in the cycle in which it is made and answers it in the next cycle, a pending output
+falls at the latest in cycle L + n after the last response of the access. Here n is the number of masked-off words
+(unit-stride, whole-register and mask accesses) or elements (strided and indexed accesses) that the access steps
+after its last request, and L is listed in the table below.
+
+========================================  ===
+Access                                    L
+========================================  ===
+Store                                     4
+Unit-stride, whole-register or mask load  5
+Strided or indexed load                   6
+========================================  ===
+
+An access that sends no request falls no later than the same access with every element active. With slower memory
+the outputs can fall later, which is safe for the core's ordering.
 
 7. Memory port
 ==============
@@ -297,7 +335,9 @@ instruction is unfinished and no memory access is outstanding.
 A request is transferred in a cycle in which ``o_mem_req`` and ``i_mem_gnt`` are both high. The address, write
 enable, byte enables and write data are held stable from the first cycle of the request until it is granted. The
 grant may come in the request cycle. Every request moves one aligned 32-bit word. At most two requests are
-outstanding (granted and not yet answered).
+outstanding (granted and not yet answered). A read enables the bytes of the active elements of its access in that
+word, and never a byte outside the range that its PMP check covered. A load that is halted after a read may have
+enabled bytes of elements at or above its restart element.
 
 The block sends its requests in program order, one access at a time. A store sends its writes only when every
 older instruction is committed. A load sends its reads once it is resolved without kill and every older access has
@@ -308,10 +348,10 @@ until they are answered, also after the trap report or ``o_stop_done`` that remo
 Memory answers every request, read or write, with one ``i_mem_rvalid`` pulse, in request order, at the earliest in
 the cycle after the grant. The block never refuses a response. ``i_mem_rdata`` carries the read data of a read.
 ``i_mem_err`` with the response marks an error response. An error cannot be a precise trap, because the instruction
-may already be acknowledged. The block pulses ``o_bus_err`` with the word address in ``o_bus_err_addr``, leaves the
-register bytes that the erroring read would have written unchanged, and completes the instruction. A word that a
-halted load drops is read again by the reissued load, so it can get a strobe each time. A store that gets an error
-response is not retried.
+may already be acknowledged. The block pulses ``o_bus_err`` with the word-aligned byte address of the request in
+``o_bus_err_addr``, leaves the register bytes that the erroring read would have written unchanged, and completes the
+instruction. A word that a halted load drops is read again by the reissued load, so it can get a strobe each time. A
+store that gets an error response is not retried.
 
 The memory system must be reset with the block, and no response may arrive for a request granted before a reset.
 
@@ -320,8 +360,8 @@ The memory system must be reset with the block, and no response may arrive for a
 
 The block presents a byte range on ``o_pmp_addr`` and ``o_pmp_len`` with ``o_pmp_valid`` and the access type on
 ``o_pmp_write``. The PMP answers in the same cycle with ``i_pmp_allow`` high when every byte of the range is
-allowed. The block drives these outputs from flip-flops and captures the answer in a flip-flop. A new range can be
-presented in every cycle.
+allowed. The block drives these outputs straight from flip-flops, ``o_pmp_valid`` included, and captures the answer
+in a flip-flop. A new range can be presented in every cycle.
 
 A unit-stride or strided access is checked once over the bytes from its first to its last body element (masked-off
 elements included), from the lower of the two addresses. When that check fails, or the range crosses the top of the
@@ -370,14 +410,15 @@ Bits   Content
 24     Half width in effect
 =====  ===========================================================
 
-A read of ``vl``, ``vtype``, ``vlenb``, ``vimpl``, ``vxrm``, ``frm`` or ``vstart`` returns the value seen by
-instructions in program order. Writes of ``vxrm``, ``frm`` and ``vstart`` take effect for every younger instruction
-and are undone if the writing instruction is removed. Accesses to ``vxsat``, ``fflags``, ``vcsr`` and ``fcsr`` wait
-until every older instruction has finished, because in-flight instructions accrue into them, and no younger
-instruction is accepted into execution until they are acknowledged. An access writes ``vxsat``, ``fflags``, ``vcsr``
-or ``fcsr`` only when it is resolved without kill. A CSR instruction that writes ``vl``, ``vtype``, ``vlenb`` or
-``vimpl``, or names any other CSR, is an illegal instruction. ``csrrs`` and ``csrrc`` with rs1 = x0, and their
-immediate forms with a zero immediate, do not write.
+A read of ``vl``, ``vtype``, ``vlenb``, ``vxrm``, ``frm`` or ``vstart`` returns the value seen by instructions in
+program order. Bit 24 of ``vimpl`` gives the width in effect in some cycle between the acceptance of the read and
+its acknowledge. Writes of ``vxrm``, ``frm`` and ``vstart`` take effect for every younger instruction and are undone
+if the writing instruction is removed. Accesses to ``vxsat``, ``fflags``, ``vcsr`` and ``fcsr`` wait until every
+older instruction has finished, because in-flight instructions accrue into them, and no younger instruction is
+accepted into execution until they are acknowledged. An access writes ``vxsat``, ``fflags``, ``vcsr`` or ``fcsr``
+only when it is resolved without kill. A CSR instruction that writes ``vl``, ``vtype``, ``vlenb`` or ``vimpl``, or
+names any other CSR, is an illegal instruction. ``csrrs`` and ``csrrc`` with rs1 = x0, and their immediate forms
+with a zero immediate, do not write.
 
 11. Execution rules
 ===================
@@ -406,8 +447,8 @@ element (address not a multiple of its EEW) traps with the misaligned cause. A f
 element 0 faults or is misaligned. When a later element j faults or is misaligned, vl becomes j, the elements below j
 are written and the load completes without a trap, so a fault-only-first load with vstart above 0 never traps.
 
-Whole-register loads and stores ignore vl and vtype, and vstart applies to them. ``vlm.v`` and ``vsm.v`` use EEW 8
-and ceil(vl/8) elements.
+Whole-register loads and stores ignore vl and vtype, and vstart applies to them. A ``vmv<nr>r.v`` issued while vill
+is set counts vstart in bytes. ``vlm.v`` and ``vsm.v`` use EEW 8 and ceil(vl/8) elements.
 
 11.3 Implemented subset
 -----------------------
@@ -415,7 +456,9 @@ and ceil(vl/8) elements.
 This release executes the vsetvl family, the CSR instructions above, every integer, fixed-point, multiply and divide
 instruction of Zve32x, the binary16 instructions of the Zvfh subset, the permutation and mask-scan instructions, and
 unit-stride, strided, indexed (ordered and unordered), fault-only-first, whole-register and mask loads and stores.
-Segment accesses are outside the subset and trap by rule 1 of section 11.4.
+The binary16 instructions include the conversions between binary16 and binary32 (``vfwcvt.f.f.v``, ``vfncvt.f.f.w``
+and ``vfncvt.rod.f.f.w``), which execute at SEW 16. Segment accesses are outside the subset and trap by rule 1 of
+section 11.4.
 
 11.4 Legality
 -------------
@@ -465,10 +508,18 @@ The legality of CSR instructions is given in section 10. The vsetvl family is ne
 12. Reset
 =========
 
-While ``i_rst_n`` is low the block accepts no instruction, sends no acknowledge, makes no memory request and no PMP
-check, and ignores resolves, stop requests, flag strobes and memory responses. Every CSR takes its reset value. The
-vector register contents are not reset and are unspecified after a reset. In the first cycle after ``i_rst_n`` rises
-the block can accept an instruction.
+While ``i_rst_n`` is low the block accepts no instruction, sends no acknowledge, makes no memory request, and
+ignores resolves, stop requests, flag strobes, memory responses and PMP answers. ``o_issue_ready``, ``o_mem_req``
+and ``o_report_valid`` are low in every cycle in which ``i_rst_n`` is low. ``o_pmp_valid`` is low from the first
+rising edge of ``i_clk`` at which ``i_rst_n`` is low until the block makes a new check after the reset. In the first
+cycle in which ``i_rst_n`` is low it can still show a check begun before the reset, and the block ignores the
+answer. The PMP check holds no state, so the core and the PMP need nothing for it.
+
+Every CSR takes its reset value. The vector register contents are not reset and are unspecified after a reset. In
+the first cycle after ``i_rst_n`` rises the block can accept an instruction.
+
+A reset removes every instruction that the block has accepted, acknowledged or not, without a report, and an
+acknowledged store sends none of its remaining requests. The core must therefore be reset together with the block.
 
 13. Requests that meet
 ======================
