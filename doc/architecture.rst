@@ -556,4 +556,6 @@ operation's order of evaluation is fixed.
 ========
 
 Reset is synchronous and active low and applies to the whole block. Every control register is reset, and the
-register file and the v0 shadow are not. During reset no port accepts a transfer and no request is issued.
+register file and the v0 shadow are not. During reset no port accepts a transfer, and the memory request and the
+acknowledge are forced low. The PMP request leaves its flip-flop ungated, so it can still show a check in the first
+cycle of reset, whose answer is ignored.
