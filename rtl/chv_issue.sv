@@ -306,6 +306,7 @@ module chv_issue
   logic head_killed;
   logic stop_trim;
   logic stop_trim_flush;
+  logic stop_trim_restore;
   logic stop_remove_flush;
 
   // The resolve port is registered, so kill, flush and restore start from
@@ -351,9 +352,11 @@ module chv_issue
   assign d_resolved     = unresolved <= rq_ptr_t'(s_valid) || (resolve_pass && resolve_in_d);
 
   // Stop: younger slots go when the stop is taken, the oldest at stop done.
-  // Its sequencer entry, if any, is flushed once the halt is answered.
+  // Its sequencer entry, if any, is flushed once the halt is answered. The
+  // trim restores the CSRs when it removes an issued slot.
   assign stop_trim         = stop_take && !rq_empty && !kill_hit;
   assign stop_trim_flush   = stop_trim && head_issued;
+  assign stop_trim_restore = stop_trim && rq_count > unissued + rq_ptr_t'(1);
   assign stop_remove_flush = stop_remove && !rq_empty && !kill_hit;
 
   // No resolve reaches the sequencer during a stop, so the halt decision for
@@ -404,52 +407,53 @@ module chv_issue
   // ===========================================================================
 
   chv_issue_accept u_accept (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_issue_valid   (i_issue_valid),
-    .o_issue_ready   (o_issue_ready),
-    .i_issue_tag     (i_issue_tag),
-    .i_issue_instr   (i_issue_instr),
-    .i_issue_rs1     (i_issue_rs1),
-    .i_issue_rs2     (i_issue_rs2),
-    .i_issue_frs1    (i_issue_frs1),
-    .o_d_valid       (d_valid),
-    .o_s_valid       (s_valid),
-    .o_d_tag         (d_tag),
-    .o_d_instr       (d_instr),
-    .o_d_rs1         (d_rs1),
-    .o_d_rs2         (d_rs2),
-    .o_d_frs1        (d_frs1),
-    .i_vec           (d_vec),
-    .i_serial        (d_serial),
-    .i_illegal       (dec_illegal),
-    .i_fault_first   (dec_fault_first),
-    .i_mem           (dec_mem),
-    .i_store         (dec_store),
-    .i_room_next     (rq_room_next),
-    .i_head_issued   (head_issued),
-    .i_trap          (trap_report),
-    .i_kill          (kill_hit),
-    .i_kill_in_s     (resolve_in_s),
-    .i_kill_restore  (kill_restore),
-    .i_kill_pending  (resolve_valid_r && resolve_kill_r),
-    .i_serial_report (serial_report),
-    .i_stop_hold     (stop_hold),
-    .i_stop_trim     (stop_trim),
-    .i_stop_done     (stop_done),
-    .i_alloc_ready   (i_alloc_ready),
-    .i_alloc_entry   (i_alloc_ptr[WIN_IDX_W-1:0]),
-    .i_trapped_any   (|i_trapped),
-    .i_seq_empty     (i_seq_empty),
-    .i_ff_vl_valid   (i_ff_vl_valid),
-    .i_ff_vl_entry   (i_ff_vl_entry),
-    .o_alloc_valid   (o_alloc_valid),
-    .o_accept        (accept),
-    .o_leave         (d_leave),
-    .o_remove        (d_remove),
-    .o_ff_done       (ff_done),
-    .o_store_pending (o_store_pending),
-    .o_access_pending(o_access_pending)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_issue_valid      (i_issue_valid),
+    .o_issue_ready      (o_issue_ready),
+    .i_issue_tag        (i_issue_tag),
+    .i_issue_instr      (i_issue_instr),
+    .i_issue_rs1        (i_issue_rs1),
+    .i_issue_rs2        (i_issue_rs2),
+    .i_issue_frs1       (i_issue_frs1),
+    .o_d_valid          (d_valid),
+    .o_s_valid          (s_valid),
+    .o_d_tag            (d_tag),
+    .o_d_instr          (d_instr),
+    .o_d_rs1            (d_rs1),
+    .o_d_rs2            (d_rs2),
+    .o_d_frs1           (d_frs1),
+    .i_vec              (d_vec),
+    .i_serial           (d_serial),
+    .i_illegal          (dec_illegal),
+    .i_fault_first      (dec_fault_first),
+    .i_mem              (dec_mem),
+    .i_store            (dec_store),
+    .i_room_next        (rq_room_next),
+    .i_head_issued      (head_issued),
+    .i_trap             (trap_report),
+    .i_kill             (kill_hit),
+    .i_kill_in_s        (resolve_in_s),
+    .i_kill_restore     (kill_restore),
+    .i_kill_pending     (resolve_valid_r && resolve_kill_r),
+    .i_serial_report    (serial_report),
+    .i_stop_hold        (stop_hold),
+    .i_stop_trim        (stop_trim),
+    .i_stop_trim_restore(stop_trim_restore),
+    .i_stop_done        (stop_done),
+    .i_alloc_ready      (i_alloc_ready),
+    .i_alloc_entry      (i_alloc_ptr[WIN_IDX_W-1:0]),
+    .i_trapped_any      (|i_trapped),
+    .i_seq_empty        (i_seq_empty),
+    .i_ff_vl_valid      (i_ff_vl_valid),
+    .i_ff_vl_entry      (i_ff_vl_entry),
+    .o_alloc_valid      (o_alloc_valid),
+    .o_accept           (accept),
+    .o_leave            (d_leave),
+    .o_remove           (d_remove),
+    .o_ff_done          (ff_done),
+    .o_store_pending    (o_store_pending),
+    .o_access_pending   (o_access_pending)
   );
 
   always_comb begin
@@ -538,10 +542,8 @@ module chv_issue
   // effects are undone at once. The oldest is restored at stop done unless it
   // is acknowledged during the stop.
   rq_idx_t next_slot;
-  logic    stop_trim_restore;
 
-  assign next_slot         = head_slot + rq_idx_t'(1);
-  assign stop_trim_restore = stop_trim && rq_count > unissued + rq_ptr_t'(1);
+  assign next_slot = head_slot + rq_idx_t'(1);
 
   always_comb begin
     if (trap_report || stop_done) begin
@@ -651,6 +653,20 @@ module chv_issue
   // verilator coverage_off
   // verilog_format: off
 `ifndef SYNTHESIS
+  // Last fault-only-first load that left D, which can be acknowledged before
+  // its final vl arrives
+  rq_ptr_t ff_pos_r;
+  logic    ff_acked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (d_leave && d_vec && dec_fault_first) begin
+      ff_pos_r   <= tail_r - rq_ptr_t'(1) - rq_ptr_t'(s_valid);
+      ff_acked_r <= 1'b0;
+    end else if (commit_vec && head_r == ff_pos_r) begin
+      ff_acked_r <= 1'b1;
+    end
+  end
+
   chv_issue_ready_in_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_issue_ready && !o_report_valid && !o_alloc_valid && !o_flush);
 
@@ -692,6 +708,12 @@ module chv_issue
 
   chv_issue_skid_behind_d : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s_valid |-> d_valid && rq_count >= unissued);
+
+  chv_issue_ff_vl_of_live_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ff_done |-> (ff_acked_r || rq_ptr_t'(ff_pos_r - head_r) < rq_count) && !csr_restore);
+
+  chv_issue_no_resolve_on_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_resolve_ok |-> !o_flush);
 
   chv_issue_outputs_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({o_issue_ready, o_report_valid, o_alloc_valid, o_resolve_ok, o_commit,

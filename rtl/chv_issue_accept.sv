@@ -45,6 +45,7 @@ module chv_issue_accept
   input logic i_serial_report,
   input logic i_stop_hold,
   input logic i_stop_trim,
+  input logic i_stop_trim_restore,
   input logic i_stop_done,
 
   // Sequencer
@@ -221,13 +222,15 @@ module chv_issue_accept
   logic restore;
   logic ff_done;
 
-  assign restore = i_trap || i_kill_restore || i_stop_done;
+  assign restore = i_trap || i_kill_restore || i_stop_trim_restore || i_stop_done;
   assign ff_done = ff_wait_r && i_ff_vl_valid && i_ff_vl_entry == ff_entry_r && !restore;
 
   // Any restore removes the youngest slot that left D, which is the
   // fault-only-first load, the serial access or the illegal instruction while
-  // its hold is up. An illegal instruction has no sequencer entry, so nothing
-  // younger may reach the sequencer, where it could write before the trap.
+  // its hold is up. The wait ends with the removal because the final vl of a
+  // removed load can still arrive in the next cycle, ahead of the flush. An
+  // illegal instruction has no sequencer entry, so nothing younger may reach
+  // the sequencer, where it could write before the trap.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ff_wait_r      <= 1'b0;
