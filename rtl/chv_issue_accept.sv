@@ -94,6 +94,8 @@ module chv_issue_accept
   logic [WIN_IDX_W-1:0] ff_entry_r;
   logic                 serial_wait_r;
   logic                 illegal_wait_r;
+  logic                 illegal_access_r;
+  logic                 illegal_store_r;
 
   // ===========================================================================
   // Issue handshake and leaving D
@@ -200,9 +202,11 @@ module chv_issue_accept
     end
   end
 
-  // An illegal access counts as pending until its trap is reported
-  assign o_store_pending  = (d_valid_r && d_store_r) || (s_valid_r && s_store_r);
-  assign o_access_pending = (d_valid_r && d_access_r) || (s_valid_r && s_access_r);
+  // Accesses in D and S, and an illegal access from leaving D until its trap
+  // is reported or it is removed
+  assign o_store_pending = (d_valid_r && d_store_r) || (s_valid_r && s_store_r) || illegal_store_r;
+  assign o_access_pending = (d_valid_r && d_access_r) || (s_valid_r && s_access_r)
+                         || illegal_access_r;
 
   assign o_d_valid = d_valid_r;
   assign o_s_valid = s_valid_r;
@@ -233,14 +237,20 @@ module chv_issue_accept
   // the sequencer, where it could write before the trap.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ff_wait_r      <= 1'b0;
-      serial_wait_r  <= 1'b0;
-      illegal_wait_r <= 1'b0;
+      ff_wait_r        <= 1'b0;
+      serial_wait_r    <= 1'b0;
+      illegal_wait_r   <= 1'b0;
+      illegal_access_r <= 1'b0;
+      illegal_store_r  <= 1'b0;
     end else begin
       if (restore) begin
-        illegal_wait_r <= 1'b0;
+        illegal_wait_r   <= 1'b0;
+        illegal_access_r <= 1'b0;
+        illegal_store_r  <= 1'b0;
       end else if (d_leave && i_illegal) begin
-        illegal_wait_r <= 1'b1;
+        illegal_wait_r   <= 1'b1;
+        illegal_access_r <= d_access_r;
+        illegal_store_r  <= d_store_r;
       end
       if (restore || ff_done) begin
         ff_wait_r <= 1'b0;
@@ -276,6 +286,12 @@ module chv_issue_accept
 
   chv_issue_ff_vl_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ff_done |-> !d_leave);
+
+  chv_issue_illegal_access_counted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_leave && i_illegal && d_access_r |=> o_access_pending until_with restore);
+
+  chv_issue_illegal_store_counted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_leave && i_illegal && d_store_r |=> o_store_pending until_with restore);
 
   chv_issue_access_predecode : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     d_valid_r |-> (!i_mem || d_access_r) && (!i_store || d_store_r));
