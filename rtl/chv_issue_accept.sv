@@ -45,6 +45,7 @@ module chv_issue_accept
   input logic i_serial_report,
   input logic i_stop_hold,
   input logic i_stop_trim,
+  input logic i_stop_trim_restore,
   input logic i_stop_done,
 
   // Sequencer
@@ -93,6 +94,8 @@ module chv_issue_accept
   logic [WIN_IDX_W-1:0] ff_entry_r;
   logic                 serial_wait_r;
   logic                 illegal_wait_r;
+  logic                 illegal_access_r;
+  logic                 illegal_store_r;
 
   // ===========================================================================
   // Issue handshake and leaving D
@@ -199,9 +202,11 @@ module chv_issue_accept
     end
   end
 
-  // An illegal access counts as pending until its trap is reported
-  assign o_store_pending  = (d_valid_r && d_store_r) || (s_valid_r && s_store_r);
-  assign o_access_pending = (d_valid_r && d_access_r) || (s_valid_r && s_access_r);
+  // Accesses in D and S, and an illegal access from leaving D until its trap
+  // is reported or it is removed
+  assign o_store_pending = (d_valid_r && d_store_r) || (s_valid_r && s_store_r) || illegal_store_r;
+  assign o_access_pending = (d_valid_r && d_access_r) || (s_valid_r && s_access_r)
+                         || illegal_access_r;
 
   assign o_d_valid = d_valid_r;
   assign o_s_valid = s_valid_r;
@@ -221,23 +226,31 @@ module chv_issue_accept
   logic restore;
   logic ff_done;
 
-  assign restore = i_trap || i_kill_restore || i_stop_done;
+  assign restore = i_trap || i_kill_restore || i_stop_trim_restore || i_stop_done;
   assign ff_done = ff_wait_r && i_ff_vl_valid && i_ff_vl_entry == ff_entry_r && !restore;
 
   // Any restore removes the youngest slot that left D, which is the
   // fault-only-first load, the serial access or the illegal instruction while
-  // its hold is up. An illegal instruction has no sequencer entry, so nothing
-  // younger may reach the sequencer, where it could write before the trap.
+  // its hold is up. The wait ends with the removal because the final vl of a
+  // removed load can still arrive in the next cycle, ahead of the flush. An
+  // illegal instruction has no sequencer entry, so nothing younger may reach
+  // the sequencer, where it could write before the trap.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ff_wait_r      <= 1'b0;
-      serial_wait_r  <= 1'b0;
-      illegal_wait_r <= 1'b0;
+      ff_wait_r        <= 1'b0;
+      serial_wait_r    <= 1'b0;
+      illegal_wait_r   <= 1'b0;
+      illegal_access_r <= 1'b0;
+      illegal_store_r  <= 1'b0;
     end else begin
       if (restore) begin
-        illegal_wait_r <= 1'b0;
+        illegal_wait_r   <= 1'b0;
+        illegal_access_r <= 1'b0;
+        illegal_store_r  <= 1'b0;
       end else if (d_leave && i_illegal) begin
-        illegal_wait_r <= 1'b1;
+        illegal_wait_r   <= 1'b1;
+        illegal_access_r <= d_access_r;
+        illegal_store_r  <= d_store_r;
       end
       if (restore || ff_done) begin
         ff_wait_r <= 1'b0;
@@ -273,6 +286,12 @@ module chv_issue_accept
 
   chv_issue_ff_vl_expected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ff_done |-> !d_leave);
+
+  chv_issue_illegal_access_counted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_leave && i_illegal && d_access_r |=> o_access_pending until_with restore);
+
+  chv_issue_illegal_store_counted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d_leave && i_illegal && d_store_r |=> o_store_pending until_with restore);
 
   chv_issue_access_predecode : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     d_valid_r |-> (!i_mem || d_access_r) && (!i_store || d_store_r));
