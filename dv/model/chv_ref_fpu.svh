@@ -138,7 +138,6 @@ function void chv_ref_model::run_float_reduce(inout bit [4:0] flags);
   bit [15:0] accumulator;
   bit [15:0] partial[8];
   bit        filled[8];
-  bit        any_active = 1'b0;
   int        width;
 
   if (vl == 0) return;
@@ -151,7 +150,6 @@ function void chv_ref_model::run_float_reduce(inout bit [4:0] flags);
   for (int i = 0; i < int'(vl); i++) begin
     bit [15:0] element;
     if (!source_active(i)) continue;
-    any_active = 1'b1;
     element = 16'(source_element(vs2, i, 16));
     case (dec.op)
       OP_FREDOSUM: accumulator = chv_ref_fp16::add(accumulator, element, rm, flags);
@@ -176,10 +174,7 @@ function void chv_ref_model::run_float_reduce(inout bit [4:0] flags);
     if (filled[0]) accumulator = chv_ref_fp16::add(accumulator, partial[0], rm, flags);
   end
 
-  // Without an active element a sum does no addition and writes vs1[0]
-  // unchanged, whereas min and max still apply to vs1[0], so that a NaN comes
-  // out canonical and a signaling one raises NV
-  if (!any_active && dec.op == OP_FREDMIN) accumulator = chv_ref_fp16::min(accumulator, accumulator, flags);
-  if (!any_active && dec.op == OP_FREDMAX) accumulator = chv_ref_fp16::max(accumulator, accumulator, flags);
+  // Without an active element every reduction copies vs1[0] as it is, a NaN
+  // included, and raises no flag (RVV 1.0, the floating-point reductions)
   set_element(vd, 0, 16, 32'(accumulator));
 endfunction
