@@ -471,7 +471,10 @@ Test                        Checks                                              
 ``reduce_empty_nan``        FP16 sum, min and max reductions with every element masked off and a NaN     width toggling
                             or signaling NaN in vs1[0] at LMUL 1, 2 and 8, sums with two active
                             elements, vl 0, then a mask compare into one result and a ``vs8r.v``
-                            from an odd base
+                            from an odd base. ``vfredmin`` and ``vfredmax`` at e16, m2 for vl 1 to
+                            16 with no active element, then with one, over signaling and quiet NaNs
+                            with payloads, infinities, zeros and ordinary values in vs1[0], each
+                            read back with ``vfmv.f.s`` and fflags
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
@@ -1100,7 +1103,7 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. The list holds no test on the current design.
+run. On the current design the list holds the tests of the faults that are not yet fixed.
 
 7. Running
 ==========

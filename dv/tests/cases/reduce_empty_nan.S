@@ -4,6 +4,8 @@
 
 #include "chv_test.h"
 
+#define MINMAX_COUNT 12
+
         .text
         .globl  main
 main:
@@ -37,7 +39,7 @@ main:
         csrr    a0, fflags
         sw      a0, 0(a5)
 
-        # Min and max still apply to vs1[0]
+        # Min and max copy vs1[0] as well, the signaling NaN without NV
         csrwi   fflags, 0
         vfredmin.vs v28, v8, v5, v0.t
         vfredmax.vs v29, v16, v4, v0.t
@@ -82,7 +84,57 @@ main:
         vmsgtu.vx v27, v11, t1
         addi    t2, a5, 19
         vs8r.v  v24, (t2)
+
+        # Min and max at e16, m2 for every vl from 1 to 16 and every scalar of
+        # the table, with no active element
+        la_data a2, minmax_scalars
+        la_data a4, minmax_results
+        vsetivli x0, 4, e32, m1, ta, ma
+        vmv.v.i v0, 0
+        li      a3, 1
+1:      vsetvli t0, a3, e16, m2, ta, ma
+        jal     minmax_pass
+        addi    a3, a3, 1
+        li      t1, 17
+        blt     a3, t1, 1b
+
+        # One active element, the first and then the last, takes part as usual
+        li      a3, 16
+        vsetvli t0, a3, e16, m2, ta, ma
+        li      t1, 0x0001
+        vmv.s.x v0, t1
+        jal     minmax_pass
+        li      t1, 0x8000
+        vmv.s.x v0, t1
+        jal     minmax_pass
         ecall
+
+# Each scalar of the table goes to vs1[0] through vfmv.s.f, and the results of
+# vfredmin and vfredmax come back through vfmv.f.s with the flags of each
+minmax_pass:
+        li      s0, 0
+2:      slli    t1, s0, 1
+        add     t1, t1, a2
+        lh      t1, 0(t1)
+        fmv.h.x ft0, t1
+        vfmv.s.f v2, ft0
+        csrwi   fflags, 0
+        vfredmin.vs v3, v8, v2, v0.t
+        vfmv.f.s ft1, v3
+        csrr    t3, fflags
+        fsh     ft1, 0(a4)
+        sh      t3, 2(a4)
+        csrwi   fflags, 0
+        vfredmax.vs v3, v8, v2, v0.t
+        vfmv.f.s ft1, v3
+        csrr    t3, fflags
+        fsh     ft1, 4(a4)
+        sh      t3, 6(a4)
+        addi    a4, a4, 8
+        addi    s0, s0, 1
+        li      t1, MINMAX_COUNT
+        blt     s0, t1, 2b
+        ret
 
         .data
         .align  4
@@ -91,3 +143,10 @@ scalars:
         .half   0x7c00, 0xfc00, 0x0001, 0x7bff, 0x3555, 0xc000, 0x4000, 0x3800
 result:
         .space  16 + 128 + 16
+
+minmax_scalars:
+        .half   0x7d00, 0xfd01, 0x7e55, 0xfe01, 0x7e00, 0x3c00, 0xc500, 0x7c00
+        .half   0xfc00, 0x8000, 0x0001, 0x7bff
+        .align  4
+minmax_results:
+        .space  (16 + 2) * MINMAX_COUNT * 8
