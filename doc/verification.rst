@@ -86,7 +86,19 @@ N            Name                         Effect
 0x200 + f    ``TB_FFLAGS(f)``             A scalar FP instruction retires with flags f
 0x240 + f    ``TB_FFLAGS_ON_ACK(f)``      Flags f are strobed in the acknowledge cycle of the next vector
                                           instruction
+0x400 + d    ``TB_HALF(d)``               A width pattern starts d cycles after the next vector instruction is
+                                          accepted, once the pattern of the previous hint has run
 ===========  ===========================  =======================================================================
+
+A width pattern changes ``i_half_req`` once in its first cycle and once more after each gap of ``+HALF_GAPS``
+(1,1 by default, so three changes in three consecutive cycles). ``+HALF_COUNT=n`` fails the run unless exactly n
+patterns have run in full. ``+HALF=3`` adds bursts of 2 to 4 changes, 1 to 3 cycles apart and 20 to 300 cycles
+after the previous burst, and a pattern that falls due during a burst starts after it.
+
+Every change of ``o_half_active`` answers the oldest change of the request that it has not yet followed, and the
+worst time between them is printed as a figure and must be at most 4 cycles. Once the request has been steady
+for 4 cycles, and ``i_rst_n`` high for as long, the width in effect must equal the request in every cycle. A
+request that the block never showed, such as a pulse of one cycle, then needs no answer.
 
 1.4 Interrupt stops
 -------------------
@@ -1149,7 +1161,9 @@ Plusarg                                Meaning
 ``+GEN_SPARSE=n``                      Share of accesses masked by a sparse v0 (section 2)
 ``+RESOLVE_MAX=n``, ``+KILL_PCT=n``    Resolve delay limit and kill probability
 ``+BUBBLE_PCT=n``, ``+WINDOW=n``       Issue bubble probability and window of unacknowledged instructions
-``+HALF=n``                            0 full width, 1 half width, 2 random toggling of ``i_half_req``
+``+HALF=n``                            0 full width, 1 half width, 2 random toggling of ``i_half_req``, 3
+                                       random bursts of fast changes (section 1.3)
+``+HALF_GAPS=a,b``, ``+HALF_COUNT=n``  Gaps of a ``TB_HALF`` pattern, number of patterns that must run
 ``+GNT_MAX=n``, ``+GNT_ZERO_PCT=n``    Grant delay limit and probability of a grant in the request cycle
 ``+LAT_MIN=n``, ``+LAT_MAX=n``         Response latency range
 ``+ERR_LO=h``, ``+ERR_HI=h``           Error region

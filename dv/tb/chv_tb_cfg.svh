@@ -16,6 +16,11 @@ class chv_tb_cfg;
   int unsigned window_max     = 12;
   int unsigned half_mode      = 0;
 
+  // Width patterns of TB_HALF hints: the gaps between the changes, and the
+  // number of patterns that the program must run
+  int unsigned half_gaps[$]   = '{1, 1};
+  int unsigned half_count     = 0;
+
   // Memory responder
   int unsigned grant_max      = 3;
   int unsigned grant_zero     = 50;
@@ -72,6 +77,8 @@ class chv_tb_cfg;
   bit [31:0]   fault_error_hi  = 0;
 
   function void read_plusargs();
+    string text;
+
     void'($value$plusargs("PROG=%s", program_path));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
@@ -81,6 +88,8 @@ class chv_tb_cfg;
     void'($value$plusargs("BUBBLE_PCT=%d", bubble_percent));
     void'($value$plusargs("WINDOW=%d", window_max));
     void'($value$plusargs("HALF=%d", half_mode));
+    void'($value$plusargs("HALF_COUNT=%d", half_count));
+    if ($value$plusargs("HALF_GAPS=%s", text)) read_half_gaps(text);
     void'($value$plusargs("GNT_MAX=%d", grant_max));
     void'($value$plusargs("GNT_ZERO_PCT=%d", grant_zero));
     void'($value$plusargs("LAT_MIN=%d", latency_min));
@@ -131,6 +140,23 @@ class chv_tb_cfg;
     tb_handler = $test$plusargs("TB_HANDLER") || fault_percent > 0 || trim_percent > 0 || bus_err_percent > 0;
   endfunction
 
+  // Gaps in cycles, separated by commas, each at least 1
+  function void read_half_gaps(string text);
+    int unsigned gap = 0;
+    half_gaps.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (gap == 0) $fatal(1, "tb: +HALF_GAPS=%s needs gaps of at least one cycle", text);
+        half_gaps.push_back(gap);
+        gap = 0;
+      end else if (text[i] >= "0" && text[i] <= "9") begin
+        gap = gap * 10 + int'(text[i]) - int'("0");
+      end else begin
+        $fatal(1, "tb: +HALF_GAPS=%s is not a list of numbers", text);
+      end
+    end
+  endfunction
+
   // Every request is granted in its request cycle
   function bit one_cycle_grant();
     return grant_max == 0;
@@ -147,6 +173,12 @@ class chv_tb_cfg;
                                    stop_delay_max);
     if (stop_every > 0) $display("tb: stop %0d cycles after every resume", stop_every);
     if (stop_half >= 0) $display("tb: width switch %0d cycles into every stop", stop_half);
+    if (half_count > 0) begin
+      string gaps = "";
+      foreach (half_gaps[i]) gaps = $sformatf("%s%s%0d", gaps, i == 0 ? "" : ",", half_gaps[i]);
+      $display("tb: %0d width patterns with gaps %s", half_count, gaps);
+    end
+    if (half_mode == 3) $display("tb: width bursts of 2 to 4 changes, 1 to 3 cycles apart");
     if (reset_count > 0) $display("tb: %0d resets of 1..%0d cycles, 20..%0d cycles apart", reset_count,
                                   reset_length, reset_gap);
     for (int r = 0; r < 2; r++) begin

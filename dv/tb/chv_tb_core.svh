@@ -74,6 +74,7 @@ class chv_tb_core;
   localparam int        HINT_FFLAGS       = 'h200;
   localparam int        HINT_FFLAGS_ACK   = 'h240;
   localparam int        HINT_FAULT        = 'h300;
+  localparam int        HINT_HALF         = 'h400;
 
   // Fault kinds of TB_FAULT(kind, selector), selector in the low five bits
   localparam int        FAULT_DENY_ALL    = 0;
@@ -143,6 +144,11 @@ class chv_tb_core;
   bit        stop_hint_used[bit [31:0]];
   bit        trace;
   bit        reset_check;
+
+  // Width pattern of a TB_HALF hint, due in cycle half_due until the
+  // environment has run it
+  int        half_hint_delay;
+  int        half_due;
 
   // Trap taken, handled once the state check is done
   bit        trap_pending;
@@ -215,6 +221,8 @@ class chv_tb_core;
     stop_due          = -1;
     stop_hint_delay   = -1;
     stop_due_pc       = NO_PC;
+    half_hint_delay   = -1;
+    half_due          = -1;
     check_queue.delete();
     reset_check       = 0;
     pmp_checker.reset();
@@ -807,6 +815,13 @@ class chv_tb_core;
       pc += 4;
       return;
     end
+    if (code >= HINT_HALF && code < HINT_HALF + 'h100) begin
+      // A width hint waits until the pattern of the previous one has run
+      if (half_due >= 0 || half_hint_delay >= 0) return;
+      half_hint_delay = code - HINT_HALF;
+      pc += 4;
+      return;
+    end
     if (code >= HINT_FFLAGS && code < HINT_FFLAGS + 'h20) begin
       // A retiring scalar FP instruction, so it waits for the retire rule
       if (window.size() != 0 || strobe_now) return;
@@ -915,6 +930,10 @@ class chv_tb_core;
       end else begin
         pc += 4;
         if (stop_state == STOP_IDLE) arm_stop(cycle);
+        if (half_hint_delay >= 0) begin
+          half_due        = cycle + half_hint_delay;
+          half_hint_delay = -1;
+        end
       end
       next_tag++;
       presenting = 0;

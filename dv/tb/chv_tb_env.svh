@@ -41,8 +41,15 @@ class chv_tb_env;
   int half_countdown;
   bit was_reset;
   bit last_half;
-  int half_toggle_cycle;
   int stop_seen;
+
+  // Width requests not yet followed, the cycle since which the request and
+  // the reset have been steady, and the changes left of a running pattern
+  int half_requests[$];
+  int half_settle;
+  int half_next;
+  int unsigned half_gaps[$];
+  bit half_hinted;
 
   // Resets in mid-traffic
   int          resets_left;
@@ -100,7 +107,9 @@ class chv_tb_env;
     reset_hold       = RESET_CYCLES;
     reset_countdown  = -1;
     half_countdown   = $urandom_range(300, 20);
-    half_toggle_cycle = -1;
+    half_settle      = -1;
+    half_next        = -1;
+    half_hinted      = 0;
     stop_seen        = -1;
     resets_left      = cfg.reset_count;
     reset_armed      = -1;
@@ -130,17 +139,19 @@ class chv_tb_env;
     idle = core.window.size() == 0 && !core.presenting && vif.idle === 1'b1 && !store && !load &&
            core.stop_state != chv_tb_core::STOP_WAIT;
     meter.on_reset(idle, store, load, core.stop_state == chv_tb_core::STOP_WAIT,
-                   half_toggle_cycle >= 0, trim_in_progress());
+                   half_requests.size() != 0, trim_in_progress());
     $display("tb: reset asserted at cycle %0d for %0d cycles, %0d in flight%s%s%s%s%s", cycle, length,
              core.window.size(), store ? ", store outstanding" : "", load ? ", load outstanding" : "",
              core.stop_state == chv_tb_core::STOP_WAIT ? ", stop requested" : "",
-             half_toggle_cycle >= 0 ? ", width switch" : "", trim_in_progress() ? ", fof trim" : "");
+             half_requests.size() != 0 ? ", width switch" : "", trim_in_progress() ? ", fof trim" : "");
 
     if (!mid_reset) noise_seed = int'($urandom);
     reset_hold        = length;
     reset_low         = 0;
     mid_reset         = 1;
-    half_toggle_cycle = -1;
+    half_requests.delete();
+    half_next         = -1;
+    half_hinted       = 0;
     core.restart();
     mem.reset();
     restore_memory();
@@ -215,7 +226,7 @@ class chv_tb_env;
         foreach (mem.responses[i]) if (mem.responses[i].write) hit = 1;
       end
       TARGET_STOP:  hit = core.stop_state == chv_tb_core::STOP_WAIT;
-      TARGET_WIDTH: hit = half_toggle_cycle >= 0 && in_traffic();
+      TARGET_WIDTH: hit = half_requests.size() != 0 && in_traffic();
       TARGET_TRIM:  hit = trim_in_progress();
       default:      hit = in_traffic();
     endcase
@@ -356,12 +367,7 @@ class chv_tb_env;
         end
         core.sample(cycle);
       end
-      if (vif.half_active !== last_half) begin
-        meter.count_half_changes++;
-        if (half_toggle_cycle >= 0) meter.on_width_change(cycle - half_toggle_cycle);
-        half_toggle_cycle = -1;
-        last_half = vif.half_active;
-      end
+      sample_width();
 
       if (core.done()) begin
         finish();
@@ -396,7 +402,8 @@ class chv_tb_env;
       accepts_since_reset  = 0;
       accesses_since_reset = 0;
       if (mid_reset) cfg.bubble_percent = 0;
-      if (vif.half_active !== vif.half_req) half_toggle_cycle = cycle;
+      half_settle = cycle;
+      if (vif.half_active !== vif.half_req) half_requests.push_back(cycle);
     end
     core.drive(cycle, was_reset);
     cfg.bubble_percent = bubbles;
@@ -405,14 +412,21 @@ class chv_tb_env;
 
   function void drive_half();
     if (cfg.stop_half >= 0) drive_half_in_stop();
+    if (cfg.half_mode == 3) start_half_burst();
+    drive_half_pattern();
     if (cfg.half_mode != 2) return;
     if (half_countdown > 0) begin
       half_countdown--;
     end else begin
-      vif.half_req      = !vif.half_req;
+      toggle_half();
       half_countdown    = $urandom_range(300, 20);
-      half_toggle_cycle = cycle;
     end
+  endfunction
+
+  function void toggle_half();
+    vif.half_req = !vif.half_req;
+    half_requests.push_back(cycle);
+    half_settle = cycle;
   endfunction
 
   // One width switch in every stop, a fixed number of cycles after the request
@@ -420,9 +434,65 @@ class chv_tb_env;
     if (core.stop_state != chv_tb_core::STOP_WAIT || core.stop_begin == stop_seen) return;
     if (cycle < core.stop_begin + cfg.stop_half) return;
     stop_seen         = core.stop_begin;
-    vif.half_req      = !vif.half_req;
-    half_toggle_cycle = cycle;
+    toggle_half();
     meter.count_stop_switches++;
+  endfunction
+
+  // With +HALF=3, bursts of 2 to 4 changes 1 to 3 cycles apart, 20 to 300
+  // cycles after the previous burst
+  function void start_half_burst();
+    if (half_next >= 0) return;
+    if (half_countdown > 0) begin
+      half_countdown--;
+      return;
+    end
+    half_countdown = $urandom_range(300, 20);
+    half_gaps.delete();
+    repeat ($urandom_range(3, 1)) half_gaps.push_back($urandom_range(3, 1));
+    half_next = cycle;
+  endfunction
+
+  // The pattern of a TB_HALF hint starts in the cycle that the core model
+  // set, after a burst that is still running
+  function void drive_half_pattern();
+    if (half_next < 0 && core.half_due >= 0 && cycle >= core.half_due) begin
+      half_gaps   = cfg.half_gaps;
+      half_next   = cycle;
+      half_hinted = 1;
+    end
+    if (half_next < 0 || cycle < half_next) return;
+    toggle_half();
+    if (half_gaps.size() != 0) begin
+      half_next = cycle + half_gaps.pop_front();
+      return;
+    end
+    half_next = -1;
+    if (half_hinted) begin
+      half_hinted   = 0;
+      core.half_due = -1;
+      meter.count_half_patterns++;
+    end
+  endfunction
+
+  // Each change of the width in effect answers the oldest request not yet
+  // followed. Once the request and the reset have been steady for the switch
+  // time, the width in effect must equal the request, and a request that it
+  // never showed, such as a pulse, needs no answer.
+  function void sample_width();
+    if (vif.half_active !== last_half) begin
+      meter.count_half_changes++;
+      if (half_requests.size() != 0) meter.on_width_change(cycle - half_requests.pop_front());
+      last_half = vif.half_active;
+    end
+    if (vif.rst_n !== 1'b1 || half_settle < 0 || cycle - half_settle < chv_tb_meter::WIDTH_LATENCY_MAX) return;
+    if (vif.half_active !== vif.half_req) begin
+      if (meter.width_unsettled == 0) begin
+        $display("tb: cycle %0d width in effect %b, request %b since cycle %0d", cycle, vif.half_active,
+                 vif.half_req, half_settle);
+      end
+      meter.width_unsettled++;
+    end
+    half_requests.delete();
   endfunction
 
   // ===========================================================================
@@ -460,6 +530,7 @@ class chv_tb_env;
     if (cfg.stop_every > 0) meter.report_progress();
     if (cfg.stop_count > 0) failures += meter.check_stop_count(cfg.stop_count, cfg.stop_half >= 0);
     failures += meter.check_width();
+    if (cfg.half_count > 0) failures += meter.check_half_patterns(cfg.half_count);
     if (cfg.check_elements > 0) failures += meter.check_elements(cfg.check_elements);
     if (cfg.image_path != "") write_image(cfg.image_path);
     meter.report_resets();

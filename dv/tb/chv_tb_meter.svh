@@ -49,8 +49,12 @@ class chv_tb_meter;
   int unsigned count_half_changes   = 0;
 
   // Width switch, from the request edge to the width in effect
+  localparam int WIDTH_LATENCY_MAX  = 4;
+
   int unsigned width_switches       = 0;
   int          width_worst          = 0;
+  int unsigned width_unsettled      = 0;
+  int unsigned count_half_patterns  = 0;
   int unsigned count_removed        = 0;
   int unsigned count_strobes        = 0;
   int unsigned count_strobe_write   = 0;
@@ -239,14 +243,27 @@ class chv_tb_meter;
   endfunction
 
   function int check_width();
-    if (width_switches == 0) return 0;
+    if (width_switches == 0 && width_unsettled == 0) return 0;
     $display("FIGURE width: %0d switches, worst %0d cycles from the request to the width in effect",
              width_switches, width_worst);
-    if (width_worst > 4) begin
-      $error("width: a switch took %0d cycles, above 4", width_worst);
+    if (width_worst > WIDTH_LATENCY_MAX) begin
+      $error("width: a switch took %0d cycles, above %0d", width_worst, WIDTH_LATENCY_MAX);
+      return 1;
+    end
+    if (width_unsettled > 0) begin
+      $error("width: %0d cycles in which the width in effect differed from a request held for %0d cycles",
+             width_unsettled, WIDTH_LATENCY_MAX);
       return 1;
     end
     return 0;
+  endfunction
+
+  // Every width pattern of the program's hints ran in full
+  function int check_half_patterns(int unsigned expected);
+    $display("FIGURE width: %0d of %0d hinted patterns run", count_half_patterns, expected);
+    if (count_half_patterns == expected) return 0;
+    $error("width: %0d hinted patterns run, expected %0d", count_half_patterns, expected);
+    return 1;
   endfunction
 
   function int check_stream(int unsigned minimum_run);

@@ -21,6 +21,10 @@
 #define TB_FFLAGS(flags)        slti x0, x0, 0x200 + (flags)
 #define TB_FFLAGS_ON_ACK(flags) slti x0, x0, 0x240 + (flags)
 
+/* Width pattern on i_half_req a number of cycles after the next vector
+ * instruction is accepted, with the gaps of +HALF_GAPS between its changes */
+#define TB_HALF(cycles)         slti x0, x0, 0x400 + (cycles)
+
 /* Data addresses are absolute because the reference simulator runs the code
  * at another base, where la would form them relative to the pc. */
 .macro la_data register, symbol
