@@ -487,6 +487,23 @@ Test                        Checks                                              
                             16 with no active element, then with one, over signaling and quiet NaNs
                             with payloads, infinities, zeros and ordinary values in vs1[0], each
                             read back with ``vfmv.f.s`` and fflags
+``half_toggle_fma``         ``vfmacc.vf`` and a ``vfmul.vv`` that reads its result, at e16, m8 and vl    one-cycle memory,
+                            64, with three changes of ``i_half_req`` on consecutive cycles (gaps 1,1)    width patterns
+                            at every offset from 1 to 96 cycles after the ``vsetvli``, from both widths
+``half_toggle_fma_21``      The same with gaps of 2 and 1 cycles                                         one-cycle memory,
+                                                                                                         width patterns
+``half_toggle_fma_12``      The same with gaps of 1 and 2 cycles                                         one-cycle memory,
+                                                                                                         width patterns
+``half_toggle_mix``         A load, ``vfmacc.vf``, ``vmacc.vv``, ``vadd.vv``, ``vfredosum``,             one-cycle memory,
+                            ``vfredusum``, ``vfredmin``, ``vfredmax``, ``vredsum``, ``vrgather.vv`` and  width patterns
+                            a store at e16, m2, with every reduction read back, under three changes on
+                            consecutive cycles at every second offset from 1 to 219 cycles
+``half_toggle_mix_21``      The same with gaps of 2 and 1 cycles                                         one-cycle memory,
+                                                                                                         width patterns
+``half_toggle_mix_12``      The same with gaps of 1 and 2 cycles                                         one-cycle memory,
+                                                                                                         width patterns
+``half_toggle_mix_random``  ``half_toggle_mix`` with random bursts of fast changes as well (``HALF=3``)  default, width
+                                                                                                         patterns, bursts
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
@@ -494,7 +511,10 @@ cycles (half of them 0) and a latency of 1 to 4 cycles. One-cycle memory grants 
 answers one cycle later, and has no kills. Long delays are grants of 0 to 6 cycles and latencies of 1 to 8 cycles,
 and slow responses are grants of 0 to 2 cycles and latencies of 4 to 8 cycles, both without random kills. Removed
 resolves and kills use a resolve delay of up to 12 cycles, so that younger instructions are still unresolved at a
-trap.
+trap. Width patterns are the ``TB_HALF`` patterns of section 1.3, one per block, with every resolve in the cycle
+after acceptance. Each block of the ``half_toggle`` programs ends with a ``csrr`` of fflags and a scalar
+instruction, as in the stop sweeps, so an offset always meets the same cycle of its block. Every offset is used
+twice, so that a pattern of three changes starts once from each width.
 
 The GEMM kernels hold four LMUL-4 accumulators (v16 to v28, four output rows) and stream rows of the other
 operand through v0 and v4 in turn, each row multiplied into all four accumulators with ``vfmacc.vf``. Every access

@@ -343,6 +343,35 @@ top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1))
            $(if $(TEST_STATE_$(1)),$(call TOP_SIM_RANDOM_STATE,$$seed))
 
 # =============================================================================
+# Fast width changes
+# =============================================================================
+
+# A pattern of three changes of i_half_req, with the gaps of HALF_GAPS between
+# them, at every offset of a window after the start of each block, with
+# one-cycle memory and every resolve in the cycle after acceptance, so an
+# offset always meets the same cycle of its block. HALF_COUNT is the number of
+# width hints in the program. The random run adds bursts of changes 1 to 3
+# cycles apart (HALF=3) to the default settings.
+HALF_TOGGLE                      := $(ONE_CYCLE_MEMORY) +RESOLVE_MAX=0 +MAX_CYCLES=150000
+HALF_TOGGLE_TESTS                := half_toggle_fma half_toggle_fma_21 half_toggle_fma_12 \
+                                    half_toggle_mix half_toggle_mix_21 half_toggle_mix_12 \
+                                    half_toggle_mix_random
+TOP_TESTS                        += $(HALF_TOGGLE_TESTS)
+
+TEST_ARGS_half_toggle_fma        := $(HALF_TOGGLE) +HALF_COUNT=192 +HALF_GAPS=1,1
+TEST_PROG_half_toggle_fma_21     := half_toggle_fma
+TEST_ARGS_half_toggle_fma_21     := $(HALF_TOGGLE) +HALF_COUNT=192 +HALF_GAPS=2,1
+TEST_PROG_half_toggle_fma_12     := half_toggle_fma
+TEST_ARGS_half_toggle_fma_12     := $(HALF_TOGGLE) +HALF_COUNT=192 +HALF_GAPS=1,2
+TEST_ARGS_half_toggle_mix        := $(HALF_TOGGLE) +HALF_COUNT=220 +HALF_GAPS=1,1
+TEST_PROG_half_toggle_mix_21     := half_toggle_mix
+TEST_ARGS_half_toggle_mix_21     := $(HALF_TOGGLE) +HALF_COUNT=220 +HALF_GAPS=2,1
+TEST_PROG_half_toggle_mix_12     := half_toggle_mix
+TEST_ARGS_half_toggle_mix_12     := $(HALF_TOGGLE) +HALF_COUNT=220 +HALF_GAPS=1,2
+TEST_PROG_half_toggle_mix_random := half_toggle_mix
+TEST_ARGS_half_toggle_mix_random := +MAX_CYCLES=150000 +HALF=3 +HALF_COUNT=220 +HALF_GAPS=1,1
+
+# =============================================================================
 # Known failures
 # =============================================================================
 
