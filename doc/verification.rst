@@ -86,7 +86,19 @@ N            Name                         Effect
 0x200 + f    ``TB_FFLAGS(f)``             A scalar FP instruction retires with flags f
 0x240 + f    ``TB_FFLAGS_ON_ACK(f)``      Flags f are strobed in the acknowledge cycle of the next vector
                                           instruction
+0x400 + d    ``TB_HALF(d)``               A width pattern starts d cycles after the next vector instruction is
+                                          accepted, once the pattern of the previous hint has run
 ===========  ===========================  =======================================================================
+
+A width pattern changes ``i_half_req`` once in its first cycle and once more after each gap of ``+HALF_GAPS``
+(1,1 by default, so three changes in three consecutive cycles). ``+HALF_COUNT=n`` fails the run unless exactly n
+patterns have run in full. ``+HALF=3`` adds bursts of 2 to 4 changes, 1 to 3 cycles apart and 20 to 300 cycles
+after the previous burst, and a pattern that falls due during a burst starts after it.
+
+Every change of ``o_half_active`` answers the oldest change of the request that it has not yet followed, and the
+worst time between them is printed as a figure and must be at most 4 cycles. Once the request has been steady
+for 4 cycles, and ``i_rst_n`` high for as long, the width in effect must equal the request in every cycle. A
+request that the block never showed, such as a pulse of one cycle, then needs no answer.
 
 1.4 Interrupt stops
 -------------------
@@ -471,7 +483,27 @@ Test                        Checks                                              
 ``reduce_empty_nan``        FP16 sum, min and max reductions with every element masked off and a NaN     width toggling
                             or signaling NaN in vs1[0] at LMUL 1, 2 and 8, sums with two active
                             elements, vl 0, then a mask compare into one result and a ``vs8r.v``
-                            from an odd base
+                            from an odd base. ``vfredmin`` and ``vfredmax`` at e16, m2 for vl 1 to
+                            16 with no active element, then with one, over signaling and quiet NaNs
+                            with payloads, infinities, zeros and ordinary values in vs1[0], each
+                            read back with ``vfmv.f.s`` and fflags
+``half_toggle_fma``         ``vfmacc.vf`` and a ``vfmul.vv`` that reads its result, at e16, m8 and vl    one-cycle memory,
+                            64, with three changes of ``i_half_req`` on consecutive cycles (gaps 1,1)    width patterns
+                            at every offset from 1 to 96 cycles after the ``vsetvli``, from both widths
+``half_toggle_fma_21``      The same with gaps of 2 and 1 cycles                                         one-cycle memory,
+                                                                                                         width patterns
+``half_toggle_fma_12``      The same with gaps of 1 and 2 cycles                                         one-cycle memory,
+                                                                                                         width patterns
+``half_toggle_mix``         A load, ``vfmacc.vf``, ``vmacc.vv``, ``vadd.vv``, ``vfredosum``,             one-cycle memory,
+                            ``vfredusum``, ``vfredmin``, ``vfredmax``, ``vredsum``, ``vrgather.vv`` and  width patterns
+                            a store at e16, m2, with every reduction read back, under three changes on
+                            consecutive cycles at every second offset from 1 to 219 cycles
+``half_toggle_mix_21``      The same with gaps of 2 and 1 cycles                                         one-cycle memory,
+                                                                                                         width patterns
+``half_toggle_mix_12``      The same with gaps of 1 and 2 cycles                                         one-cycle memory,
+                                                                                                         width patterns
+``half_toggle_mix_random``  ``half_toggle_mix`` with random bursts of fast changes as well (``HALF=3``)  default, width
+                                                                                                         patterns, bursts
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
@@ -479,7 +511,10 @@ cycles (half of them 0) and a latency of 1 to 4 cycles. One-cycle memory grants 
 answers one cycle later, and has no kills. Long delays are grants of 0 to 6 cycles and latencies of 1 to 8 cycles,
 and slow responses are grants of 0 to 2 cycles and latencies of 4 to 8 cycles, both without random kills. Removed
 resolves and kills use a resolve delay of up to 12 cycles, so that younger instructions are still unresolved at a
-trap.
+trap. Width patterns are the ``TB_HALF`` patterns of section 1.3, one per block, with every resolve in the cycle
+after acceptance. Each block of the ``half_toggle`` programs ends with a ``csrr`` of fflags and a scalar
+instruction, as in the stop sweeps, so an offset always meets the same cycle of its block. Every offset is used
+twice, so that a pattern of three changes starts once from each width.
 
 The GEMM kernels hold four LMUL-4 accumulators (v16 to v28, four output rows) and stream rows of the other
 operand through v0 and v4 in turn, each row multiplied into all four accumulators with ``vfmacc.vf``. Every access
@@ -1100,7 +1135,7 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. The list holds no test on the current design.
+run. On the current design the list holds the tests of the faults that are not yet fixed.
 
 7. Running
 ==========
@@ -1146,7 +1181,9 @@ Plusarg                                Meaning
 ``+GEN_SPARSE=n``                      Share of accesses masked by a sparse v0 (section 2)
 ``+RESOLVE_MAX=n``, ``+KILL_PCT=n``    Resolve delay limit and kill probability
 ``+BUBBLE_PCT=n``, ``+WINDOW=n``       Issue bubble probability and window of unacknowledged instructions
-``+HALF=n``                            0 full width, 1 half width, 2 random toggling of ``i_half_req``
+``+HALF=n``                            0 full width, 1 half width, 2 random toggling of ``i_half_req``, 3
+                                       random bursts of fast changes (section 1.3)
+``+HALF_GAPS=a,b``, ``+HALF_COUNT=n``  Gaps of a ``TB_HALF`` pattern, number of patterns that must run
 ``+GNT_MAX=n``, ``+GNT_ZERO_PCT=n``    Grant delay limit and probability of a grant in the request cycle
 ``+LAT_MIN=n``, ``+LAT_MAX=n``         Response latency range
 ``+ERR_LO=h``, ``+ERR_HI=h``           Error region
