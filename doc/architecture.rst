@@ -62,8 +62,10 @@ The holds at D are listed in the table below.
 ====================================  ==========================================================================
 Hold                                  Released
 ====================================  ==========================================================================
-A fault-only-first load has left D    When the final vl of that load is known. Every instruction waits, so no
-                                      report slot can save a vl that the load later trims.
+A fault-only-first load has left D    When the final vl of that load is known, or when a kill, trap or stop
+                                      removes the load. Every instruction waits, so no report slot can save a vl
+                                      that the load later trims. A final vl that arrives after the removal is
+                                      dropped, so the restored vl stands.
 Access to vxsat, fflags, vcsr, fcsr   When the sequencer is empty, because in-flight instructions accrue flags
 The same access has left D            When it has been acknowledged, since it reads and writes at its report
 ====================================  ==========================================================================
