@@ -27,6 +27,7 @@ Meter                    ``chv_tb_meter.svh``       Figures and cover counters
 Cover points             ``chv_tb_cov.svh``         Covergroups of the test plan
 Environment              ``chv_tb_env.svh``         Cycle loop, resets in mid-traffic and their checks, watchdog
 Request watch            ``chv_tb_request_watch``   Request and bus-error checks of section 3.4, bound into the top
+Pending watch            ``chv_tb_pending_watch``   Pending-output checks of section 1.8, bound into the top
 =======================  =========================  ==============================================================
 
 1.1 Cycle loop
@@ -47,8 +48,8 @@ by an unacknowledged vector instruction waits for that acknowledge. A scalar loa
 ``o_vstore_pending`` is high, and a scalar store while ``o_vaccess_pending`` is high. Every scalar load is compared
 with the reference model's memory.
 
-Each accepted instruction is resolved in order after a random delay of 0 to ``RESOLVE_MAX`` cycles counted from
-the cycle after acceptance. With probability ``KILL_PCT`` the resolve is a kill, after which the core model fetches
+Each accepted instruction is resolved in order after a random delay of ``RESOLVE_MIN`` (0 by default) to
+``RESOLVE_MAX`` cycles counted from the cycle after acceptance. With probability ``KILL_PCT`` the resolve is a kill, after which the core model fetches
 again from the killed instruction. The core model presents nothing in a kill cycle or in a trap-report cycle. On a
 trap report it drops every younger instruction, sets mepc, mcause and mtval, and runs the architectural-state check
 of section 1.4 with the reported vstart, before any handler runs. It then jumps to mtvec, where a trap with mtvec at
@@ -346,6 +347,33 @@ Label                       Property
 ``chv_tb_outputs_known``    Control outputs are known outside reset
 ``chv_tb_reset_quiet``      From the second reset cycle, no ready, acknowledge, memory request or PMP check
 ==========================  ==================================================================================
+
+1.8 Pending outputs
+-------------------
+
+The pending watch (``chv_tb_pending_watch``) checks ``o_vaccess_pending`` and ``o_vstore_pending`` against section 6
+of the interface specification in every top-level run, and ``+PENDING_CHECK=0`` turns it off. It decodes every
+accepted instruction from its word at the issue port, without the core model. LOAD-FP and STORE-FP instructions
+with width 0, 5, 6 or 7 are vector loads and stores whatever their other fields, so illegal forms are counted as
+well. A report or kill names its instruction by tag, and a stop done removes every instruction that is still
+unacknowledged.
+
+The checks are listed in the table below. Each applies to ``o_vaccess_pending`` for every load and store, and to
+``o_vstore_pending`` for stores and write requests.
+
+=====================  ==========================================================================================
+Event                  Output high
+=====================  ==========================================================================================
+Acceptance             In the cycle after the acceptance
+Request on the port    In every cycle from the one after the acceptance of the youngest load or store (of the
+                       youngest store, for a write) accepted before the request, up to the request. The request
+                       belongs to that access or an older one, which is unfinished all that time.
+Unanswered request     In every cycle from the grant up to the response, also for reads of removed loads
+Trap report            In every cycle from the one after the acceptance up to the trap-report cycle, for an
+                       illegal or faulting load or store that no kill, older trap or stop removed first
+=====================  ==========================================================================================
+
+The watch does not check when an output falls.
 
 2. Programs
 ===========
@@ -1145,6 +1173,8 @@ Plusarg                                Meaning
                                        fault-only-first accesses
 ``+GEN_SPARSE=n``                      Share of accesses masked by a sparse v0 (section 2)
 ``+RESOLVE_MAX=n``, ``+KILL_PCT=n``    Resolve delay limit and kill probability
+``+RESOLVE_MIN=n``                     Lowest resolve delay (0)
+``+PENDING_CHECK=0``                   No pending-output checks (section 1.8)
 ``+BUBBLE_PCT=n``, ``+WINDOW=n``       Issue bubble probability and window of unacknowledged instructions
 ``+HALF=n``                            0 full width, 1 half width, 2 random toggling of ``i_half_req``
 ``+GNT_MAX=n``, ``+GNT_ZERO_PCT=n``    Grant delay limit and probability of a grant in the request cycle

@@ -26,6 +26,7 @@ TB_SOURCES := dv/model/chv_ref_pkg.sv \
               dv/tb/chv_tb_pkg.sv \
               dv/tb/chv_tb_top.sv \
               dv/tb/chv_tb_request_watch.sv \
+              dv/tb/chv_tb_pending_watch.sv \
               formal/chv_seq_props.sv \
               formal/chv_seq_bind.sv
 

@@ -10,6 +10,7 @@ class chv_tb_cfg;
   bit [7:0]    hart_id        = 8'h5a;
 
   // Core model
+  int unsigned resolve_min    = 0;
   int unsigned resolve_max    = 4;
   int unsigned kill_percent   = 0;
   int unsigned bubble_percent = 0;
@@ -76,6 +77,7 @@ class chv_tb_cfg;
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     void'($value$plusargs("HART_ID=%h", hart_id));
+    void'($value$plusargs("RESOLVE_MIN=%d", resolve_min));
     void'($value$plusargs("RESOLVE_MAX=%d", resolve_max));
     void'($value$plusargs("KILL_PCT=%d", kill_percent));
     void'($value$plusargs("BUBBLE_PCT=%d", bubble_percent));
@@ -118,6 +120,7 @@ class chv_tb_cfg;
     // Latency below one cycle would answer in the grant cycle
     if (latency_min == 0) latency_min = 1;
     if (latency_max < latency_min) latency_max = latency_min;
+    if (resolve_max < resolve_min) resolve_max = resolve_min;
     if (window_max > 24) window_max = 24;
     if (reset_length == 0) reset_length = 1;
     if (reset_gap < 20) reset_gap = 20;
@@ -138,8 +141,8 @@ class chv_tb_cfg;
 
   function void print();
     if (program_path != "") $display("tb: program %s", program_path);
-    $display("tb: resolve delay 0..%0d, kill %0d%%, issue bubbles %0d%%, window %0d, half mode %0d",
-             resolve_max, kill_percent, bubble_percent, window_max, half_mode);
+    $display("tb: resolve delay %0d..%0d, kill %0d%%, issue bubbles %0d%%, window %0d, half mode %0d",
+             resolve_min, resolve_max, kill_percent, bubble_percent, window_max, half_mode);
     $display("tb: grant delay 0..%0d (%0d%% zero), latency %0d..%0d", grant_max, grant_zero,
              latency_min, latency_max);
     if (error_enable) $display("tb: error region %h..%h", error_lo, error_hi);

@@ -904,7 +904,7 @@ class chv_tb_core;
       entry_t entry = presented;
       if (vif.stop_done === 1'b1) fail($sformatf("pc %h accepted in a stop-done cycle", entry.pc));
       entry.accept_cycle = cycle;
-      entry.resolve_due  = cycle + 1 + $urandom_range(cfg.resolve_max);
+      entry.resolve_due  = cycle + 1 + $urandom_range(cfg.resolve_max, cfg.resolve_min);
       window.push_back(entry);
       meter.count_accepts++;
       if (trace) $display("tb: cycle %0d accept tag %0d pc %h instr %h", cycle, entry.tag, entry.pc, entry.instr);
