@@ -500,6 +500,22 @@ Test                        Checks                                              
                             or signaling NaN in vs1[0] at LMUL 1, 2 and 8, sums with two active
                             elements, vl 0, then a mask compare into one result and a ``vs8r.v``
                             from an odd base
+``stop_ff_vl``              Stops at offsets 1 to 40 of the block vsetvli (vl 2), vrgatherei16.vv,       stop sweep
+                            vsbc.vvm, vsmul.vv, vssra.vv, vsetivli (vl 31), vle32ff.v, at e16 m4, at
+                            e32 m1, and with vxrm and frm written before the vsetivli. vl, vtype,
+                            vstart, vxrm and frm are checked after every stop that removes the load
+``stop_ff_trim``            The same with vl 28 at e8 m2, vredsum.vs or vadd.vv, and a vle8ff.v          stop sweep, deny
+                            that the PMP trims to 5                                                      0xA040-0xA07F
+``ff_removed``              vle32ff.v removed by the trap of an older byte load at element 1 to 24,      one-cycle memory,
+                            and vle8ff.v trimmed at element 1 to 24 ahead of a killed vsetvli, with      deny 0xA040-0xA07F
+                            vl read after each
+``stop_commit_ff``          Stops at offsets 1 to 56 (vl 29, m2) and 1 to 156 (vl 128, m8) after a       stop sweep, deny
+                            masked vle8ff.v whose range check fails because masked-off elements 6 to 9   0xA040-0xA043
+                            lie on the denied word, past its acknowledge, every stop within 24 cycles
+``stop_commit_access``      The same for masked unit-stride, strided (stride 3) and indexed loads and    stop sweep, deny
+                            stores                                                                       0xA040-0xA043
+``illegal_pending``         vse64.v, vse32.v, vle64.v and vle32.v at e8 m8, alone and behind legal       resolve after 6
+                            stores and loads, with the pending outputs high up to each trap report       cycles
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
@@ -507,7 +523,10 @@ cycles (half of them 0) and a latency of 1 to 4 cycles. One-cycle memory grants 
 answers one cycle later, and has no kills. Long delays are grants of 0 to 6 cycles and latencies of 1 to 8 cycles,
 and slow responses are grants of 0 to 2 cycles and latencies of 4 to 8 cycles, both without random kills. Removed
 resolves and kills use a resolve delay of up to 12 cycles, so that younger instructions are still unresolved at a
-trap.
+trap. A stop sweep has the settings of section 1.4.1 (one-cycle memory, every resolve in the cycle after
+acceptance) and one ``TB_STOP`` hint per block, and every hint must give a stop and a state check. The ``ff_removed``
+test also resolves in the cycle after acceptance. ``illegal_pending`` resolves every instruction six cycles after its
+acceptance, with no kills or issue bubbles.
 
 The GEMM kernels hold four LMUL-4 accumulators (v16 to v28, four output rows) and stream rows of the other
 operand through v0 and v4 in turn, each row multiplied into all four accumulators with ``vfmacc.vf``. Every access

@@ -344,6 +344,34 @@ top_opts = $(TEST_ARGS_$(1)) $(TOP_ARGS) +PROG=$(DV_BUILD)/$(call top_prog,$(1))
            $(if $(TEST_STATE_$(1)),$(call TOP_SIM_RANDOM_STATE,$$seed))
 
 # =============================================================================
+# Fault-only-first removal, commit of element-checked accesses, pending outputs
+# =============================================================================
+
+# Stop sweeps that remove a fault-only-first load, with vl and the other CSRs
+# checked after every stop, and the same loads removed by traps and kills
+FF_REMOVAL_TESTS                  := stop_ff_vl stop_ff_trim ff_removed
+TOP_TESTS                         += $(FF_REMOVAL_TESTS)
+STOP_SWEEP_TESTS                  += stop_ff_vl stop_ff_trim
+FF_DENY                           := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f
+TEST_ARGS_stop_ff_vl              := $(STOP_SWEEP) +STOP_COUNT=120
+TEST_ARGS_stop_ff_trim            := $(STOP_SWEEP) +STOP_COUNT=80 $(FF_DENY)
+TEST_ARGS_ff_removed              := $(ONE_CYCLE_MEMORY) +RESOLVE_MAX=0 $(FF_DENY)
+
+# Stops around the commit of accesses whose range check fails on a masked-off
+# element, so their active elements are checked one per cycle, under the
+# 24-cycle stop latency of one-cycle memory
+COMMIT_DENY                       := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a043
+TOP_TESTS                         += stop_commit_ff stop_commit_access
+STOP_SWEEP_TESTS                  += stop_commit_ff stop_commit_access
+TEST_ARGS_stop_commit_ff          := $(STOP_SWEEP) +STOP_COUNT=212 $(COMMIT_DENY)
+TEST_ARGS_stop_commit_access      := $(STOP_SWEEP) +STOP_COUNT=1272 $(COMMIT_DENY)
+
+# Illegal loads and stores resolved six cycles after acceptance, for the
+# pending outputs up to their trap reports
+TOP_TESTS                         += illegal_pending
+TEST_ARGS_illegal_pending         := +RESOLVE_MIN=5 +RESOLVE_MAX=5 +KILL_PCT=0 +BUBBLE_PCT=0
+
+# =============================================================================
 # Known failures
 # =============================================================================
 
