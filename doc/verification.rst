@@ -27,6 +27,7 @@ Meter                    ``chv_tb_meter.svh``       Figures and cover counters
 Cover points             ``chv_tb_cov.svh``         Covergroups of the test plan
 Environment              ``chv_tb_env.svh``         Cycle loop, resets in mid-traffic and their checks, watchdog
 Request watch            ``chv_tb_request_watch``   Request and bus-error checks of section 3.4, bound into the top
+Pending watch            ``chv_tb_pending_watch``   Pending-output checks of section 1.8, bound into the top
 =======================  =========================  ==============================================================
 
 1.1 Cycle loop
@@ -47,8 +48,8 @@ by an unacknowledged vector instruction waits for that acknowledge. A scalar loa
 ``o_vstore_pending`` is high, and a scalar store while ``o_vaccess_pending`` is high. Every scalar load is compared
 with the reference model's memory.
 
-Each accepted instruction is resolved in order after a random delay of 0 to ``RESOLVE_MAX`` cycles counted from
-the cycle after acceptance. With probability ``KILL_PCT`` the resolve is a kill, after which the core model fetches
+Each accepted instruction is resolved in order after a random delay of ``RESOLVE_MIN`` (0 by default) to
+``RESOLVE_MAX`` cycles counted from the cycle after acceptance. With probability ``KILL_PCT`` the resolve is a kill, after which the core model fetches
 again from the killed instruction. The core model presents nothing in a kill cycle or in a trap-report cycle. On a
 trap report it drops every younger instruction, sets mepc, mcause and mtval, and runs the architectural-state check
 of section 1.4 with the reported vstart, before any handler runs. It then jumps to mtvec, where a trap with mtvec at
@@ -359,6 +360,33 @@ Label                       Property
 ``chv_tb_reset_quiet``      From the second reset cycle, no ready, acknowledge, memory request or PMP check
 ==========================  ==================================================================================
 
+1.8 Pending outputs
+-------------------
+
+The pending watch (``chv_tb_pending_watch``) checks ``o_vaccess_pending`` and ``o_vstore_pending`` against section 6
+of the interface specification in every top-level run, and ``+PENDING_CHECK=0`` turns it off. It decodes every
+accepted instruction from its word at the issue port, without the core model. LOAD-FP and STORE-FP instructions
+with width 0, 5, 6 or 7 are vector loads and stores whatever their other fields, so illegal forms are counted as
+well. A report or kill names its instruction by tag, and a stop done removes every instruction that is still
+unacknowledged.
+
+The checks are listed in the table below. Each applies to ``o_vaccess_pending`` for every load and store, and to
+``o_vstore_pending`` for stores and write requests.
+
+=====================  ==========================================================================================
+Event                  Output high
+=====================  ==========================================================================================
+Acceptance             In the cycle after the acceptance
+Request on the port    In every cycle from the one after the acceptance of the youngest load or store (of the
+                       youngest store, for a write) accepted before the request, up to the request. The request
+                       belongs to that access or an older one, which is unfinished all that time.
+Unanswered request     In every cycle from the grant up to the response, also for reads of removed loads
+Trap report            In every cycle from the one after the acceptance up to the trap-report cycle, for an
+                       illegal or faulting load or store that no kill, older trap or stop removed first
+=====================  ==========================================================================================
+
+The watch does not check when an output falls.
+
 2. Programs
 ===========
 
@@ -504,6 +532,22 @@ Test                        Checks                                              
                                                                                                          width patterns
 ``half_toggle_mix_random``  ``half_toggle_mix`` with random bursts of fast changes as well (``HALF=3``)  default, width
                                                                                                          patterns, bursts
+``stop_ff_vl``              Stops at offsets 1 to 40 of the block vsetvli (vl 2), vrgatherei16.vv,       stop sweep
+                            vsbc.vvm, vsmul.vv, vssra.vv, vsetivli (vl 31), vle32ff.v, at e16 m4, at
+                            e32 m1, and with vxrm and frm written before the vsetivli. vl, vtype,
+                            vstart, vxrm and frm are checked after every stop that removes the load
+``stop_ff_trim``            The same with vl 28 at e8 m2, vredsum.vs or vadd.vv, and a vle8ff.v          stop sweep, deny
+                            that the PMP trims to 5                                                      0xA040-0xA07F
+``ff_removed``              vle32ff.v removed by the trap of an older byte load at element 1 to 24,      one-cycle memory,
+                            and vle8ff.v trimmed at element 1 to 24 ahead of a killed vsetvli, with      deny 0xA040-0xA07F
+                            vl read after each
+``stop_commit_ff``          Stops at offsets 1 to 56 (vl 29, m2) and 1 to 156 (vl 128, m8) after a       stop sweep, deny
+                            masked vle8ff.v whose range check fails because masked-off elements 6 to 9   0xA040-0xA043
+                            lie on the denied word, past its acknowledge, every stop within 24 cycles
+``stop_commit_access``      The same for masked unit-stride, strided (stride 3) and indexed loads and    stop sweep, deny
+                            stores                                                                       0xA040-0xA043
+``illegal_pending``         vse64.v, vse32.v, vle64.v and vle32.v at e8 m8, alone and behind legal       resolve after 6
+                            stores and loads, with the pending outputs high up to each trap report       cycles
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
@@ -514,7 +558,10 @@ resolves and kills use a resolve delay of up to 12 cycles, so that younger instr
 trap. Width patterns are the ``TB_HALF`` patterns of section 1.3, one per block, with every resolve in the cycle
 after acceptance. Each block of the ``half_toggle`` programs ends with a ``csrr`` of fflags and a scalar
 instruction, as in the stop sweeps, so an offset always meets the same cycle of its block. Every offset is used
-twice, so that a pattern of three changes starts once from each width.
+twice, so that a pattern of three changes starts once from each width. A stop sweep has the settings of section
+1.4.1 (one-cycle memory, every resolve in the cycle after acceptance) and one ``TB_STOP`` hint per block, and every
+hint must give a stop and a state check. The ``ff_removed`` test also resolves in the cycle after acceptance.
+``illegal_pending`` resolves every instruction six cycles after its acceptance, with no kills or issue bubbles.
 
 The GEMM kernels hold four LMUL-4 accumulators (v16 to v28, four output rows) and stream rows of the other
 operand through v0 and v4 in turn, each row multiplied into all four accumulators with ``vfmacc.vf``. Every access
@@ -1180,6 +1227,8 @@ Plusarg                                Meaning
                                        fault-only-first accesses
 ``+GEN_SPARSE=n``                      Share of accesses masked by a sparse v0 (section 2)
 ``+RESOLVE_MAX=n``, ``+KILL_PCT=n``    Resolve delay limit and kill probability
+``+RESOLVE_MIN=n``                     Lowest resolve delay (0)
+``+PENDING_CHECK=0``                   No pending-output checks (section 1.8)
 ``+BUBBLE_PCT=n``, ``+WINDOW=n``       Issue bubble probability and window of unacknowledged instructions
 ``+HALF=n``                            0 full width, 1 half width, 2 random toggling of ``i_half_req``, 3
                                        random bursts of fast changes (section 1.3)
