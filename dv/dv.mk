@@ -383,7 +383,7 @@ TOP_TESTS                         += $(FF_REMOVAL_TESTS)
 STOP_SWEEP_TESTS                  += stop_ff_vl stop_ff_trim
 FF_DENY                           := +PMP_DENY0_LO=a040 +PMP_DENY0_HI=a07f
 TEST_ARGS_stop_ff_vl              := $(STOP_SWEEP) +STOP_COUNT=120
-TEST_ARGS_stop_ff_trim            := $(STOP_SWEEP) +STOP_COUNT=80 $(FF_DENY)
+TEST_ARGS_stop_ff_trim            := $(STOP_SWEEP) +STOP_COUNT=81 $(FF_DENY)
 TEST_ARGS_ff_removed              := $(ONE_CYCLE_MEMORY) +RESOLVE_MAX=0 $(FF_DENY)
 
 # Stops around the commit of accesses whose range check fails on a masked-off

@@ -39,4 +39,8 @@ main:
         trim_sweep "vredsum.vs v24, v8, v24"
         trim_sweep "vadd.vv v24, v8, v24"
 
+        # The core waits at a stop hint until the stop of the last block is
+        # taken, so one more block keeps the program from ending before it
+        trim_block 1, "vadd.vv v24, v8, v24"
+
         ecall
