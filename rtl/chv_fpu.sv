@@ -170,11 +170,15 @@ module chv_fpu
   // The request is granted only when the operand stage and a write-back slot
   // are free in that cycle, so both are checked a cycle ahead. A reduction
   // element may wait in the operand stage, so a reduction step is requested
-  // only once the one before it has left.
+  // only once the one before it has left. The next beat of a two-beat step
+  // waits while pipe 1 drains at half width, and the width may change before
+  // that beat, so the step is only counted as leaving when pipe 1 is empty.
   assign step_single = (step.kind != KIND_RED) &&
                        !(step.half && (step.src_size != SIZE_32) && (step.dst_size != SIZE_32));
 
-  assign stage_free = issue ? step_single : (!d_valid_r || d_finish || (d_r.kind != KIND_RED));
+  assign stage_free = issue ? step_single :
+                      (!d_valid_r || d_finish ||
+                       ((d_r.kind != KIND_RED) && (d_r.preload || !pipe1_busy)));
 
   // At half width nothing new starts while pipe 1 still drains full-width work.
   // A request loaded just before a switch to half width may still be granted,

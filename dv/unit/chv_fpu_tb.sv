@@ -10,10 +10,12 @@ module chv_fpu_tb;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned MAX_CYCLES = 2000000;
-  localparam int unsigned HALT_PCT   = 15;
-  localparam int unsigned STALL_PCT  = 20;
-  localparam int unsigned SWITCH_PCT = 2;
+  localparam int unsigned INSTR_CYCLES = 20000;
+  localparam int unsigned HALT_PCT     = 15;
+  localparam int unsigned STALL_PCT    = 20;
+  localparam int unsigned SWITCH_PCT   = 2;
+  localparam int unsigned BURST_PCT    = 5;
+  localparam int unsigned MAX_GAP      = 3;
 
   localparam int unsigned VS1_REG = 2;
   localparam int unsigned VS2_REG = 4;
@@ -129,9 +131,59 @@ module chv_fpu_tb;
         end
       end
     end
-    if ($urandom_range(99) < SWITCH_PCT) begin
-      half <= !half;
-    end
+  end
+
+  // ===========================================================================
+  // Width switching
+  // ===========================================================================
+
+  // Every pass of the vectors switches the width in its own pattern. A burst
+  // is three switches with gaps of 1 to MAX_GAP cycles between them.
+  typedef enum int {
+    WIDTH_RARE,
+    WIDTH_BURST,
+    WIDTH_TOGGLE
+  } width_mode_e;
+
+  width_mode_e width_mode;
+  int unsigned burst_left;
+  int unsigned burst_wait;
+  int unsigned burst_gap  [2];
+  int unsigned burst_seen [MAX_GAP][MAX_GAP];
+
+  always @(posedge i_clk) begin
+    case (width_mode)
+      WIDTH_RARE: begin
+        if ($urandom_range(99) < SWITCH_PCT) begin
+          half <= !half;
+        end
+      end
+      WIDTH_TOGGLE: begin
+        if ($urandom_range(1) == 1) begin
+          half <= !half;
+        end
+      end
+      default: begin
+        if (burst_left == 0) begin
+          if ($urandom_range(99) < BURST_PCT) begin
+            burst_gap[0] = $urandom_range(1, MAX_GAP);
+            burst_gap[1] = $urandom_range(1, MAX_GAP);
+            half       <= !half;
+            burst_left <= 2;
+            burst_wait <= burst_gap[0] - 1;
+          end
+        end else if (burst_wait == 0) begin
+          half       <= !half;
+          burst_left <= burst_left - 1;
+          burst_wait <= burst_gap[1] - 1;
+          if (burst_left == 1) begin
+            burst_seen[burst_gap[0]-1][burst_gap[1]-1]++;
+          end
+        end else begin
+          burst_wait <= burst_wait - 1;
+        end
+      end
+    endcase
   end
 
   // ===========================================================================
@@ -222,10 +274,7 @@ module chv_fpu_tb;
   int unsigned errors;
   int unsigned tests;
   int unsigned halts;
-  int unsigned cycle;
   logic [WIN_IDX_W-1:0] entry_next;
-
-  always_ff @(posedge i_clk) cycle <= cycle + 1;
 
   task automatic run_one(vector_t v, input int vstart, output bit halted, output int next_vstart,
                          output bit wrote);
@@ -262,8 +311,10 @@ module chv_fpu_tb;
         wrote       = evt.halted_wrote;
         next_vstart = evt.halted_vstart;
       end
-      if (cycle > MAX_CYCLES) begin
-        $error("timeout");
+      if (c > INSTR_CYCLES) begin
+        $error("%s: entry %0d op %0d not finished after %0d cycles", width_mode.name(),
+               entry_next, v.op, INSTR_CYCLES);
+        $display("FAIL");
         $finish;
       end
     end
@@ -273,15 +324,53 @@ module chv_fpu_tb;
     entry_next = entry_next + 1'b1;
   endtask
 
+  vector_t vectors[$];
+
+  task automatic run_vector(int t, vector_t v);
+    bit halted;
+    int next_vstart;
+    bit wrote;
+    int vstart;
+
+    @(negedge i_clk);
+    vreg[0] = v.v0;
+    for (int r = 0; r < 4; r++) begin
+      vreg[VS1_REG+r] = (r < 2) ? v.vs1[r*128+:128] : vreg[VS1_REG+r];
+      vreg[VS2_REG+r] = v.vs2[r*128+:128];
+      vreg[VD_REG+r]  = v.vd[r*128+:128];
+    end
+    flags_seen = '0;
+
+    vstart = v.vstart;
+    do begin
+      run_one(v, vstart, halted, next_vstart, wrote);
+      if (halted) begin
+        halts++;
+        vstart = wrote ? next_vstart : vstart;
+      end
+    end while (halted);
+
+    tests++;
+    for (int r = 0; r < 4; r++) begin
+      if (vreg[VD_REG+r] !== v.expect_vd[r*128+:128]) begin
+        errors++;
+        $error("%s test %0d op %0d rm %0d vl %0d vstart %0d vm %0d: v%0d = %h, expected %h",
+               width_mode.name(), t, v.op, v.rm, v.vl, v.vstart, v.vm, VD_REG + r,
+               vreg[VD_REG+r], v.expect_vd[r*128+:128]);
+        break;
+      end
+    end
+    if (flags_seen !== v.expect_flags) begin
+      errors++;
+      $error("%s test %0d op %0d rm %0d: fflags %b, expected %b", width_mode.name(), t, v.op,
+             v.rm, flags_seen, v.expect_flags);
+    end
+  endtask
+
   initial begin
     int      fd;
     int      count;
     vector_t v;
-    bit      halted;
-    int      next_vstart;
-    bit      wrote;
-    int      vstart;
-    int      dst_bits;
 
     if (!$value$plusargs("VECTORS=%s", vector_file)) begin
       vector_file = "fp16_vectors.txt";
@@ -289,16 +378,27 @@ module chv_fpu_tb;
     fd = $fopen(vector_file, "r");
     if (fd == 0) begin
       $error("cannot open %s", vector_file);
+      $display("FAIL");
       $finish;
     end
     void'($fscanf(fd, "%d\n", count));
+    for (int t = 0; t < count; t++) begin
+      void'($fscanf(fd, "%d %d %d %d %d %d %d %d %h %h %h %h %h %h %h\n", v.op, v.rm, v.sew,
+                    v.lmul, v.vl, v.vstart, v.vm, v.src1_vec, v.scalar, v.v0, v.vs1, v.vs2, v.vd,
+                    v.expect_vd, v.expect_flags));
+      vectors.push_back(v);
+    end
+    $fclose(fd);
 
     errors     = 0;
     tests      = 0;
     halts      = 0;
-    cycle      = 0;
     entry_next = '0;
     half       = 1'b0;
+    width_mode = WIDTH_RARE;
+    burst_left = 0;
+    burst_wait = 0;
+    burst_seen = '{default: 0};
     disp_valid = 1'b0;
     disp_entry = '0;
     disp_uop   = '0;
@@ -312,44 +412,25 @@ module chv_fpu_tb;
     repeat (3) @(posedge i_clk);
     i_rst_n = 1'b1;
 
-    for (int t = 0; t < count; t++) begin
-      void'($fscanf(fd, "%d %d %d %d %d %d %d %d %h %h %h %h %h %h %h\n", v.op, v.rm, v.sew,
-                    v.lmul, v.vl, v.vstart, v.vm, v.src1_vec, v.scalar, v.v0, v.vs1, v.vs2, v.vd,
-                    v.expect_vd, v.expect_flags));
+    // One pass of the vectors for each pattern of width switches
+    for (int m = WIDTH_RARE; m <= WIDTH_TOGGLE; m++) begin
       @(negedge i_clk);
-      vreg[0] = v.v0;
-      for (int r = 0; r < 4; r++) begin
-        vreg[VS1_REG+r] = (r < 2) ? v.vs1[r*128+:128] : vreg[VS1_REG+r];
-        vreg[VS2_REG+r] = v.vs2[r*128+:128];
-        vreg[VD_REG+r]  = v.vd[r*128+:128];
+      width_mode = width_mode_e'(m);
+      $display("pass %s from %0t", width_mode.name(), $time);
+      for (int t = 0; t < vectors.size(); t++) begin
+        run_vector(t, vectors[t]);
+        if (errors > 400) break;
       end
-      flags_seen = '0;
+    end
 
-      vstart = v.vstart;
-      do begin
-        run_one(v, vstart, halted, next_vstart, wrote);
-        if (halted) begin
-          halts++;
-          vstart = wrote ? next_vstart : vstart;
-        end
-      end while (halted);
-
-      tests++;
-      for (int r = 0; r < 4; r++) begin
-        if (vreg[VD_REG+r] !== v.expect_vd[r*128+:128]) begin
+    // Every pair of burst gaps must have occurred
+    for (int g = 0; g < MAX_GAP; g++) begin
+      for (int k = 0; k < MAX_GAP; k++) begin
+        if (burst_seen[g][k] == 0) begin
           errors++;
-          $error("test %0d op %0d rm %0d vl %0d vstart %0d vm %0d: v%0d = %h, expected %h", t,
-                 v.op, v.rm, v.vl, v.vstart, v.vm, VD_REG + r, vreg[VD_REG+r],
-                 v.expect_vd[r*128+:128]);
-          break;
+          $error("no burst of width switches with gaps %0d and %0d", g + 1, k + 1);
         end
       end
-      if (flags_seen !== v.expect_flags) begin
-        errors++;
-        $error("test %0d op %0d rm %0d: fflags %b, expected %b", t, v.op, v.rm,
-               flags_seen, v.expect_flags);
-      end
-      if (errors > 400) break;
     end
 
     $display("chv_fpu_tb: %0d tests, %0d halts, %0d errors", tests, halts, errors);
