@@ -493,8 +493,8 @@ write. Multiply-adds read the accumulator EG one step ahead, and a multiply-add 
 accumulator EG together with its first step. The reductions run in lane 0 at both widths, in the
 fixed orders of the table below, so that their results do not depend on the width. A sum reduction without an
 active element performs no addition, so it writes vs1[0] unchanged, a NaN included, and sets no flag, as RVV 1.0
-defines for ``vfredosum`` and ``vfredusum``. ``vfredmin`` and ``vfredmax`` apply the minimum or maximum to vs1[0]
-even then, so a NaN vs1[0] is written as the canonical NaN.
+defines for ``vfredosum`` and ``vfredusum``. ``vfredmin`` and ``vfredmax`` without an active element likewise write
+vs1[0] unchanged, a NaN included, and set no flag.
 
 =================  ================================================================================================
 Reduction          Order

@@ -63,14 +63,18 @@ module chv_fpu_red
   logic       [RED_REGS-1:0]       inflight_r;
   logic       [         4:0]       fflags_r;
   logic       [         2:0]       tree_op_r;
+  logic                            scalar_snan_r;
+  logic                            elem_seen_r;
   logic                            unordered;
   logic                            ordered;
   logic                            acc_nan;
   logic                            min_op;
+  logic                            select_op;
 
   assign unordered = i_op == FPU_REDUSUM;
   assign ordered   = i_op == FPU_REDOSUM;
   assign min_op    = i_op == FPU_REDMIN;
+  assign select_op = !(unordered || ordered);
 
   // ===========================================================================
   // Operand reads with forwarding from the pipe output. The result held at
@@ -171,7 +175,7 @@ module chv_fpu_red
     if (state_r == RED_ELEMS && i_elem_valid && !i_scalar_valid) begin
       if (!i_elem_active) begin
         o_elem_ready = 1'b1;
-      end else if (!(unordered || ordered)) begin
+      end else if (select_op) begin
         o_elem_ready = 1'b1;
       end else if (unordered && empty_r[elem_dst]) begin
         elem_store   = 1'b1;
@@ -193,20 +197,24 @@ module chv_fpu_red
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= RED_IDLE;
-      empty_r    <= '1;
-      inflight_r <= '0;
-      fflags_r   <= '0;
-      tree_op_r  <= '0;
+      state_r       <= RED_IDLE;
+      empty_r       <= '1;
+      inflight_r    <= '0;
+      fflags_r      <= '0;
+      tree_op_r     <= '0;
+      scalar_snan_r <= 1'b0;
+      elem_seen_r   <= 1'b0;
     end else if (i_clear) begin
       state_r    <= RED_IDLE;
       inflight_r <= '0;
     end else if (i_start) begin
-      state_r    <= RED_ELEMS;
-      empty_r    <= '1;
-      inflight_r <= '0;
-      fflags_r   <= '0;
-      tree_op_r  <= '0;
+      state_r       <= RED_ELEMS;
+      empty_r       <= '1;
+      inflight_r    <= '0;
+      fflags_r      <= '0;
+      tree_op_r     <= '0;
+      scalar_snan_r <= 1'b0;
+      elem_seen_r   <= 1'b0;
     end else begin
       // Results of additions
       if (i_res_valid) begin
@@ -216,14 +224,13 @@ module chv_fpu_red
       end
 
       if (i_scalar_valid) begin
-        value_r[ACC] <= i_scalar;
-        empty_r[ACC] <= 1'b0;
-        if (!(unordered || ordered)) begin
-          fflags_r[FFLAG_NV] <= is_snan16(i_scalar[14:0]);
-        end
+        value_r[ACC]  <= i_scalar;
+        empty_r[ACC]  <= 1'b0;
+        scalar_snan_r <= select_op && is_snan16(i_scalar[14:0]);
       end
 
       if (o_elem_ready && i_elem_active) begin
+        elem_seen_r <= 1'b1;
         if (elem_store) begin
           value_r[elem_dst] <= i_elem;
           empty_r[elem_dst] <= 1'b0;
@@ -269,11 +276,17 @@ module chv_fpu_red
   // Result
   // ===========================================================================
 
+  // Without an active element vs1[0] is written unchanged and raises no flag,
+  // a NaN included, as RVV defines for every floating-point reduction
   assign o_result_valid = (state_r == RED_WAIT) && !inflight_r[ACC];
   assign acc_nan        = is_nan16(value_r[ACC][14:0]);
-  assign o_result       = (!(unordered || ordered) && acc_nan) ? F16_QNAN : value_r[ACC];
-  assign o_fflags       = fflags_r;
+  assign o_result       = (select_op && elem_seen_r && acc_nan) ? F16_QNAN : value_r[ACC];
   assign o_busy         = inflight_r != '0;
+
+  always_comb begin
+    o_fflags           = fflags_r;
+    o_fflags[FFLAG_NV] = fflags_r[FFLAG_NV] || (scalar_snan_r && elem_seen_r);
+  end
 
   // ===========================================================================
   // Assertions

@@ -248,6 +248,10 @@ def reduce(op, scalar, elems, rm):
         tree = plus(plus(plus(part[0], part[1]), plus(part[2], part[3])),
                     plus(plus(part[4], part[5]), plus(part[6], part[7])))
         return plus(scalar, tree), flags
+    # With no active element vs1[0] is copied as it is, a NaN included, and
+    # raises no flag (RVV 1.0, floating-point max and min reductions)
+    if not elems:
+        return scalar, 0
     acc = scalar
     flags = NV if is_snan16(scalar) else 0
     for _, v in elems:
@@ -319,15 +323,20 @@ def put(reg, idx, bits, value):
     return (reg & ~mask) | ((value << (idx * bits)) & mask)
 
 
-def make_instr(rng, op, rm):
+def make_instr(rng, op, rm, fixed=None):
+    """fixed: lmul, vl, vm, v0 and vs1[0] of a directed case."""
     sew = 8 if op in WIDEN8 + NARROW8 else 16
-    lmul = rng.choice([1, 2]) if op not in RED else rng.choice([1, 2])
-    vlmax = (128 // sew) * lmul
-    vl = rng.randrange(0, vlmax + 1) if rng.random() < 0.2 else rng.randrange(1, vlmax + 1)
+    if fixed:
+        lmul, vl, vm = fixed["lmul"], fixed["vl"], fixed["vm"]
+    else:
+        lmul = rng.choice([1, 2]) if op not in RED else rng.choice([1, 2])
+        vlmax = (128 // sew) * lmul
+        vl = rng.randrange(0, vlmax + 1) if rng.random() < 0.2 else rng.randrange(1, vlmax + 1)
     vstart = 0
-    if op not in RED and rng.random() < 0.25 and vl > 0:
+    if not fixed and op not in RED and rng.random() < 0.25 and vl > 0:
         vstart = rng.randrange(0, vl + 1)
-    vm = 1 if rng.random() < 0.6 else 0
+    if not fixed:
+        vm = 1 if rng.random() < 0.6 else 0
     src1_vec = 1
     if op in SCALAR_ONLY:
         src1_vec = 0
@@ -335,7 +344,7 @@ def make_instr(rng, op, rm):
         src1_vec = 0
     scalar = rand16(rng)
 
-    v0 = rng.getrandbits(128)
+    v0 = fixed["v0"] if fixed else rng.getrandbits(128)
     vs1 = 0
     vs2 = 0
     vd = rng.getrandbits(512)
@@ -347,6 +356,8 @@ def make_instr(rng, op, rm):
         src_bits = 16
     for i in range(512 // 16):
         vs1 = put(vs1, i, 16, rand16(rng))
+    if fixed:
+        vs1 = put(vs1, 0, 16, fixed["vs1_0"])
     for i in range(512 // src_bits):
         if src_bits == 16:
             value = rand16(rng) if op not in ("CVT_F_XU", "CVT_F_X") else rng.getrandbits(16)
@@ -431,6 +442,26 @@ def make_instr(rng, op, rm):
     return text
 
 
+# Min and max reductions with NaN and other values in vs1[0], with no active
+# element (every element masked off, and vl 0) and with exactly one
+NAN_SCALARS = [0x7D00, 0xFD55, 0x7C01, 0x7E01, 0xFF80, 0x7E00, 0x3C00, 0x8000]
+
+
+def directed(rng):
+    lines = []
+    for op in ["REDMIN", "REDMAX"]:
+        for scalar in NAN_SCALARS:
+            lmul = rng.choice([1, 2])
+            vl = rng.randrange(1, 8 * lmul + 1)
+            one = rng.randrange(vl)
+            cases = [(lmul, vl, 0, 0), (2, 16, 0, 0), (2, 1, 0, 0), (lmul, 0, 0, 0),
+                     (lmul, 0, 1, 0), (lmul, vl, 0, 1 << one)]
+            for lmul, vl, vm, v0 in cases:
+                fixed = {"lmul": lmul, "vl": vl, "vm": vm, "v0": v0, "vs1_0": scalar}
+                lines.append(make_instr(rng, op, rng.randrange(5), fixed))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -445,6 +476,7 @@ def main():
             for _ in range(args.count):
                 lines.append(make_instr(rng, op, rm))
     rng.shuffle(lines)
+    lines += directed(rng)
     with open(args.out, "w") as out:
         out.write("%d\n" % len(lines))
         for line in lines:
