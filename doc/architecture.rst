@@ -93,7 +93,8 @@ An instruction writes an element, to a register or to memory, only when every ol
 committed. At most one uncommitted instruction, the oldest, can therefore be writing. The acknowledge to the core is
 sent when an instruction commits, in program order, so the core can retire it. Arithmetic and configuration
 instructions are trap-free once decoded legal. A unit-stride access is trap-free when one PMP check of its whole
-range passes.
+range passes. When that check fails, it is trap-free once its last element has passed its own check or, for a
+fault-only-first load, once a later element has trimmed vl (section 3.3).
 
 2.4 Traps
 ---------
@@ -238,8 +239,12 @@ within 14 cycles in that run and in the test as it stands.
 A unit-stride load that is trap-free and has written its first EG streams one word per cycle with its memory latency
 already paid, so its own work is left + 1, the last cycle being the done report. The extra word of a base that is
 not word-aligned costs nothing here, because it is the first word of the access, which only fills the realignment
-window and is always taken before the first EG is written. A load whose range check failed is not trap-free until
-its last element is checked, so the streaming rate never applies to it.
+window and is always taken before the first EG is written.
+
+A unit-stride access whose range check failed has its elements checked one per cycle, which the rates do not count,
+so it becomes trap-free only once the checks are over and only its word steps are left. A fault-only-first load
+waits for this as well, although it can no longer trap once element 0 has passed, because at e8 its remaining checks
+take four cycles per EG. The streaming rate applies to such a load only from then on.
 
 The commit check is registered. An entry is ready to commit when its bound is at most 16. Because the bound trails
 the pointers by two cycles, an entry that was allowed to write in both of those cycles has been running since the

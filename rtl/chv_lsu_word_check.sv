@@ -123,9 +123,11 @@ module chv_lsu_word_check
       end
     end
 
-    c_trap_free = c_live && !c_trap_free_sent_r
-                  && (c_finished || c_trim_r || (i_stream_ff && (c_elem_r != '0)));
-    c_ff_vl = c_live && i_stream_ff && !c_ff_vl_sent_r && (c_finished || c_trim_r);
+    // A fault-only-first load past element 0 can no longer trap, but it is
+    // reported trap-free only once its checks are over or have trimmed vl,
+    // because the work bound does not count the element checks still to come
+    c_trap_free = c_live && !c_trap_free_sent_r && (c_finished || c_trim_r);
+    c_ff_vl     = c_live && i_stream_ff && !c_ff_vl_sent_r && (c_finished || c_trim_r);
   end
 
   // ===========================================================================

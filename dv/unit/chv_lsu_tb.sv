@@ -1391,6 +1391,139 @@ module chv_lsu_tb;
     compare_state("next flush");
   endtask
 
+  // ===========================================================================
+  // Work left at commit
+  // ===========================================================================
+
+  // Work bound of the probed entry, with the load-store rates of the commit
+  // rule, from the pointers of this cycle
+  localparam int unsigned PORT_CYCLES = 3;
+
+  logic        bound_probe;
+  logic        bound_commit_seen;
+  int unsigned bound_commit_at;
+  int unsigned bound_done_after;
+  logic        bound_done_seen;
+  int unsigned bound_worst;
+  string       bound_worst_name;
+
+  function automatic int unsigned work_bound(logic [WIN_IDX_W-1:0] entry);
+    instr_t      instr;
+    int unsigned left;
+    int unsigned beats;
+    int unsigned fixed;
+    logic        started;
+    instr = prog[prog_index[entry]];
+    left  = 0;
+    if (!instr.store) begin
+      left = dst_hi(instr) + 1 - wr_ptr[entry];
+    end else begin
+      left = dst_hi(instr) + 1 - rd_ptr[entry];
+    end
+    if (is_indexed(instr) && index_hi(instr) + 1 - index_ptr[entry] > left) begin
+      left = index_hi(instr) + 1 - index_ptr[entry];
+    end
+    started = !instr.store && (wr_ptr[entry] != dst_lo(instr));
+    if (instr.op == LSU_UNIT && !instr.store && trap_free[entry] && started) begin
+      return left + 1 + PORT_CYCLES;
+    end
+    beats = is_indexed(instr) ? (4 >> instr.eew) : (instr.op == LSU_STRIDED) ? 4 : 1;
+    fixed = is_indexed(instr) ? 8 : 4;
+    return left * beats + fixed + PORT_CYCLES;
+  endfunction
+
+  // The entry counts as committed in the first cycle in which it may write,
+  // is trap-free and has a bound within the limit. Sampled between edges, when
+  // the pointers and events of the edge are settled.
+  always @(negedge clk) begin
+    if (rst_n && bound_probe && live[0] && !finished[0]) begin
+      if (!bound_commit_seen && trap_free[0] && may_write[0] && work_bound(0) <= COMMIT_BOUND) begin
+        bound_commit_seen  = 1'b1;
+        bound_commit_at    = cycle;
+      end
+      if (evt.done && evt.done_entry == 0 && !bound_done_seen) begin
+        bound_done_seen  = 1'b1;
+        bound_done_after = bound_commit_seen ? cycle - bound_commit_at : 0;
+      end
+    end
+  end
+
+  // One masked access alone, with a PMP hole over one element and one-cycle
+  // ports. The hole fails the range check, so the elements are checked one by
+  // one. Elements from mask_from up to mask_to are masked off, the element
+  // of the hole too unless it is to trim a fault-only-first load. From the
+  // cycle in which the access would commit, it must be done within the bound.
+  task automatic commit_work(lsu_op_e op, logic store, logic [1:0] eew, logic [3:0] regs,
+                             logic [31:0] base, logic [31:0] stride, int unsigned hole,
+                             logic hole_active, int unsigned mask_from, int unsigned mask_to);
+    instr_t      instr;
+    int unsigned elems;
+    logic [31:0] saved[NUM_EGS];
+    string       name;
+    reset_state();
+    fast_ports();
+    saved = vrf;
+    elems = (int'(regs) * VLENB) >> eew;
+    instr = '{op: op, store: store, eew: eew, index_eew: eew, regs: regs, index_regs: regs,
+              vd: 5'd8, vs2: 5'(INDEX_REG), vm: 1'b0, base: base, stride: stride,
+              vl: 8'(elems), vstart: '0};
+
+    // Mask, and indices of consecutive elements
+    for (int unsigned elem = 0; elem < 128; elem++) begin
+      ref_vrf[elem / 8][elem % 8] = !((elem >= mask_from && elem <= mask_to)
+                                      || (elem == hole && !hole_active));
+    end
+    if (is_indexed(instr)) begin
+      for (int unsigned elem = 0; elem < elems; elem++) begin
+        for (int unsigned byte_index = 0; byte_index < (1 << eew); byte_index++) begin
+          ref_vrf[INDEX_REG * VLENB + elem * (1 << eew) + byte_index] =
+            8'((elem << eew) >> (8 * byte_index));
+        end
+      end
+    end
+    for (int eg = 0; eg < NUM_EGS; eg++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        vrf[eg][8*lane+:8] = ref_vrf[eg * 4 + lane];
+      end
+    end
+    pmp_lo = elem_addr(instr, hole);
+    pmp_hi = pmp_lo + (1 << eew);
+
+    prog[0]            = instr;
+    prog_len           = 1;
+    bound_probe        = 1'b1;
+    bound_commit_seen  = 1'b0;
+    bound_done_seen    = 1'b0;
+    bound_done_after   = 0;
+    run_program(2000);
+    bound_probe = 1'b0;
+    pmp_lo      = 32'hFFFF_0000;
+    pmp_hi      = 32'hFFFF_0100;
+
+    name = $sformatf("%s %s e%0d m%0d hole %0d%s, mask off %0d-%0d", op.name(),
+                     store ? "store" : "load", 8 << eew, regs, hole, hole_active ? " active" : "",
+                     mask_from, mask_to);
+    checks++;
+    if (bound_done_after > bound_worst) begin
+      bound_worst      = bound_done_after;
+      bound_worst_name = name;
+    end
+    if (!bound_done_seen || bound_done_after > COMMIT_BOUND) begin
+      $error("commit work, %s: done %0d cycles after commit (seen %0b), limit %0d", name,
+             bound_done_after, bound_done_seen, COMMIT_BOUND);
+      errors++;
+    end
+    compare_state($sformatf("commit work %s", name));
+
+    // The random programs see the registers they had before
+    vrf = saved;
+    for (int eg = 0; eg < NUM_EGS; eg++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        ref_vrf[eg * 4 + lane] = vrf[eg][8*lane+:8];
+      end
+    end
+  endtask
+
   // Halt input to the halted event of a load that has nothing in flight
   localparam int unsigned HALT_ANSWER_CYCLES = 8;
 
@@ -1696,6 +1829,8 @@ module chv_lsu_tb;
     permit_hold   = 1'b0;
     flush_next_arm = 1'b0;
     flush_next_hit = 1'b0;
+    bound_probe    = 1'b0;
+    bound_worst    = 0;
     rst_n      = 1'b0;
     gnt_pct    = 100;
     lat_max    = 0;
@@ -1740,6 +1875,35 @@ module chv_lsu_tb;
     masked_halt_progress(LSU_UNIT, 1'b0, 16);
     halt_after_read_ahead();
     next_flush_reuse();
+
+    // Accesses checked element by element commit only with their remaining
+    // work within the bound, at every EEW and LMUL
+    for (int eew = 0; eew < 3; eew++) begin
+      for (int regs = 1; regs <= 8; regs = regs * 2) begin
+        int unsigned elems;
+        int unsigned hole;
+        elems = (regs * VLENB) >> eew;
+        hole  = 6 >> eew;
+        commit_work(LSU_UNIT_FF, 1'b0, 2'(eew), 4'(regs), 32'h9000, 32'd0, hole, 1'b0, 0, 0);
+        commit_work(LSU_UNIT_FF, 1'b0, 2'(eew), 4'(regs), 32'h9000, 32'd0, elems - 1, 1'b1, 1, 1);
+        commit_work(LSU_UNIT_FF, 1'b0, 2'(eew), 4'(regs), 32'h9000, 32'd0, hole, 1'b0, 1, elems - 2);
+        commit_work(LSU_UNIT, 1'b0, 2'(eew), 4'(regs), 32'h9000, 32'd0, hole, 1'b0, 1, elems - 2);
+        commit_work(LSU_UNIT, 1'b1, 2'(eew), 4'(regs), 32'h9000, 32'd0, hole, 1'b0, 0, 0);
+        commit_work(LSU_STRIDED, 1'b0, 2'(eew), 4'(regs), 32'h9000, 32'd3 << eew, hole, 1'b0, 1,
+                    elems - 2);
+        commit_work(LSU_STRIDED, 1'b1, 2'(eew), 4'(regs), 32'h9400, -(32'd1 << eew), hole, 1'b0, 0,
+                    0);
+        commit_work(LSU_INDEXED_UNORD, 1'b0, 2'(eew), 4'(regs), 32'h9000, 32'd0, hole, 1'b0, 1,
+                    elems - 2);
+        commit_work(LSU_INDEXED_ORD, 1'b1, 2'(eew), 4'(regs), 32'h9000, 32'd0, hole, 1'b0, 0, 0);
+      end
+    end
+    // Misaligned fault-only-first load, trimmed after a long masked-off run
+    commit_work(LSU_UNIT_FF, 1'b0, 2'd1, 4'd2, 32'h9001, 32'd0, 15, 1'b1, 0, 14);
+    commit_work(LSU_UNIT_FF, 1'b0, 2'd1, 4'd8, 32'h9001, 32'd0, 60, 1'b1, 0, 59);
+    commit_work(LSU_UNIT_FF, 1'b0, 2'd2, 4'd2, 32'h9002, 32'd0, 7, 1'b1, 0, 6);
+    $display("FIGURE commit work: done at most %0d cycles after commit (%s)", bound_worst,
+             bound_worst_name);
 
     // Random programs: plain, then with traps, PMP holes and bus errors, then with halts
     for (int index = 0; index < 40; index++) begin
