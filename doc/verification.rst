@@ -1287,10 +1287,18 @@ Proof         Properties                                                        
               commits in program order, committed never drops
 ``window``    Allocation only when not full, frees only at the head when done and           Unbounded, k-induction
               committed, exact flush mask, one dispatch per entry to its own unit
-``stop``      No younger entry lives while O is halted, halt and answer only for O          Unbounded, k-induction
+``stop``      No younger entry lives while O is halted, halt and answer only for O, and     Unbounded, k-induction
+              once answered O writes nothing more while the halt is requested
 ``progress``  A committed entry is done within 16 cycles of its commit (fair units)         Bounded, depth 24
 ``reach``     A committed entry finishes behind an older one                                Cover, depth 14
 ============  ============================================================================  ========================
+
+The unbounded proofs pass by k-induction at depth 4. The harness sends no resolve while the halt is requested,
+because the issue unit holds every resolve from the cycle after the core raises its stop request until the cycle
+after the core drops it. The stop proof depends on this rule, because the sequencer answers at once for an
+unresolved target, which could otherwise be resolved and written after the answer. The simulations check the rule at
+the sequencer's ports with ``chv_seq_resolve_held``. The stop proof also asserts one lemma of the harness (a trapped
+entry is stopped in its unit), which makes it inductive and has no simulation form.
 
 The progress property holds only when memory grants within one cycle, so the simulations check it only in the
 tests with one-cycle memory. The load-store, FP16 and permutation units are not in the harness.

@@ -12,13 +12,18 @@
 #   war       write limits are sound against older readers and writers
 #   commit    may_write, commit order, one uncommitted writer
 #   window    allocation, free, flush mask and dispatch
-#   stop      nothing younger than the halted entry, halt answer
+#   stop      nothing younger than the halted entry, halt answer, no write
+#             by the halted entry once answered
 #   progress  done within 16 cycles of the commit, with every unit taking
 #             one EG step per cycle once the limits allow (bounded, depth 24)
 #   reach     a committed entry finishes behind an older one (cover, depth 14)
 #
 # The unbounded proofs leave the work bound free (cutpoint), so commit_ok may
 # pass or refuse an entry at any bound and the proof covers every choice.
+#
+# The harness's issue unit sends no resolve while the halt is requested, as
+# the real one does. The stop proof needs this rule, because the sequencer
+# answers at once for an unresolved entry.
 
 [tasks]
 raw      unbounded

@@ -309,8 +309,11 @@ module chv_seq_formal
   assign alloc_valid = pick_alloc && (stop_r != STOP_HALT) && !take;
   assign alloc_fire  = alloc_valid && alloc_ready && !flush;
 
-  // Resolves in program order, the newest entry possibly in its allocation cycle
-  assign resolve_ok    = pick_resolve && (unresolved_found || alloc_fire);
+  // Resolves in program order, the newest entry possibly in its allocation
+  // cycle. None is sent while the halt is requested, because the issue unit
+  // holds every resolve from the cycle after the core raises its stop request
+  // until the cycle after the core drops it.
+  assign resolve_ok    = pick_resolve && (unresolved_found || alloc_fire) && !halt_req;
   assign resolve_entry = unresolved_found ? unresolved_entry : alloc_ptr[WIN_IDX_W-1:0];
 
   // Commits in program order, only of entries that may commit
@@ -574,9 +577,16 @@ module chv_seq_formal
     end
   end
 
+  // A trapped entry is stopped in its unit. The stop proof needs this lemma
+  // to be inductive.
+  logic trap_stopped_ok;
+
+  assign trap_stopped_ok = (trapped & ~stopped_r) == '0;
+
   always_comb begin
     if (rst_n_r) begin
       if (GROUPS[0]) assert (mask_raw_ok);
+      if (GROUPS[4]) assert (trap_stopped_ok);
     end
   end
 

@@ -455,6 +455,7 @@ module chv_seq_props
   logic halt_ok;
   logic halted_ok;
   logic quiet_ok;
+  logic resolve_held_ok;
 
   // Conditions under which the halt answer may be given for the requested
   // entry: the sequencer answers for an entry no unit holds, a unit answers
@@ -491,10 +492,14 @@ module chv_seq_props
                                  && !model_done_r[i_halt_entry]);
   assign halted_ok = !o_halted || (halt_req_prev_r && (halted_prev_r || answer_prev_r));
 
-  // Once answered, the target writes nothing more while the request is held.
-  // Checked in simulation only, because it is not inductive at the depth of
-  // the unbounded proofs.
+  // Once answered, the target writes nothing more while the request is held
   assign quiet_ok  = !(i_halt_req && o_halted && write_seen[i_halt_entry]);
+
+  // The sequencer answers at once for an unresolved target, so quiet_ok holds
+  // only because the issue unit sends no resolve while the halt is requested.
+  // The formal harness is built to the same rule, and the simulations check
+  // the issue unit against it.
+  assign resolve_held_ok = !(i_halt_req && i_resolve_ok);
 
   // ===========================================================================
   // Progress
@@ -585,6 +590,8 @@ module chv_seq_props
       if (GROUPS[4]) assert (younger_ok);
       if (GROUPS[4]) assert (halt_ok);
       if (GROUPS[4]) assert (halted_ok);
+      if (GROUPS[4]) assert (quiet_ok);
+      if (GROUPS[4]) assert (resolve_held_ok);
       if (GROUPS[5]) assert (agree_ok);
       if (GROUPS[6]) assert (progress_ok);
     end
@@ -611,6 +618,7 @@ module chv_seq_props
   chv_seq_halt_target : assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_ok);
   chv_seq_halted_answer : assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_ok);
   chv_seq_halted_quiet : assert property (@(posedge i_clk) disable iff (!i_rst_n) quiet_ok);
+  chv_seq_resolve_held : assert property (@(posedge i_clk) disable iff (!i_rst_n) resolve_held_ok);
 
   chv_seq_model_agree : assert property (@(posedge i_clk) disable iff (!i_rst_n) agree_ok);
 
