@@ -291,8 +291,8 @@ whole-register and mask accesses, and, when that check fails and for every index
 the active elements in order up to the first one that fails, which checks of later active elements may follow
 within eight cycles. Address, length and access type must be equal. The checks of one access must come in that
 order, but checks of a younger access may come between them. An access whose first faulting element is misaligned
-may trap before any check. A fault-only-first load may be acknowledged once element 0 is past, so its later checks
-are matched as they come. A check that matches no access fails the test, except a check made before or within two
+may trap before any check. The checks of a fault-only-first load are matched as they come, up to the element that
+trims vl. A check that matches no access fails the test, except a check made before or within two
 cycles after a kill, trap or stop, which may belong to a removed instruction.
 
 1.6 Reset
