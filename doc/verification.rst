@@ -548,6 +548,8 @@ Test                        Checks                                              
                             stores                                                                       0xA040-0xA043
 ``illegal_pending``         vse64.v, vse32.v, vle64.v and vle32.v at e8 m8, alone and behind legal       resolve after 6
                             stores and loads, with the pending outputs high up to each trap report       cycles
+``misaligned_masked``       ``vle16.v``, ``vse16.v``, ``vle32.v`` and ``vse32.v`` from an odd base with   default
+                            every element masked off, each with its one range check over the body
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
@@ -1182,7 +1184,7 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. On the current design the list holds the tests of the faults that are not yet fixed.
+run. On the current design the list holds ``misaligned_masked``, whose fault is a known issue of the README.
 
 7. Running
 ==========

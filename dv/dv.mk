@@ -400,6 +400,10 @@ TEST_ARGS_stop_commit_access      := $(STOP_SWEEP) +STOP_COUNT=1272 $(COMMIT_DEN
 TOP_TESTS                         += illegal_pending
 TEST_ARGS_illegal_pending         := +RESOLVE_MIN=5 +RESOLVE_MAX=5 +KILL_PCT=0 +BUBBLE_PCT=0
 
+# Misaligned unit-stride accesses with every element masked off, for the range
+# check of interface section 8
+TOP_TESTS                         += misaligned_masked
+
 # =============================================================================
 # Known failures
 # =============================================================================

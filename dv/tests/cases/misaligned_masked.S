@@ -1,0 +1,30 @@
+# =============================================================================
+# misaligned_masked.S : misaligned unit-stride accesses with every element off
+# =============================================================================
+
+#include "chv_test.h"
+
+        .text
+        .globl  main
+main:
+        TRAP_SKIP_ON
+        la_data a5, result
+        addi    a1, a5, 1
+
+        vsetivli x0, 4, e32, m1, ta, ma
+        vmv.v.i v0, 0
+
+        li      a0, 8
+        vsetvli t0, a0, e16, m1, ta, mu
+        vle16.v v8, (a1), v0.t
+        vse16.v v8, (a1), v0.t
+        vsetvli t0, a0, e32, m2, ta, mu
+        vle32.v v8, (a1), v0.t
+        vse32.v v8, (a1), v0.t
+        csrr    t1, vstart
+        ecall
+
+        .data
+        .align  4
+result:
+        .space  64
