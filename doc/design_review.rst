@@ -503,3 +503,73 @@ well, so a load that steps masked-off elements ahead of its permission and is th
 is covered by reading only. HP-5 and HP-6 have no dedicated test. The forward-progress tests were run with seed 1
 only, and the mutants, the formal proofs and ``make test-random`` were not run on the fix. The address stage split
 that followed the fix, and the halt answers of the other units beyond the point of HP-8, were not reviewed.
+
+5. Faults found after the release
+=================================
+
+The faults listed in the table below were shown at the ports of ``chv_top`` with legal input after release 1.0, or
+found in the timing constraints and the layout check. Each fix was made at the cause, and each row names the test
+that fails without it. The tests were written from the specification by verifiers who did not read the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 28 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-28
+     - ``vsetvli`` to vl 2 at e16, m4, four arithmetic instructions, ``vsetivli`` to vl 31 and ``vle32ff.v``, with
+       every resolve one cycle after acceptance. A stop about 20 cycles in removes the last three. vl is restored
+       to 2, but the final-vl report of the removed load arrives in the next cycle, before the flush, and sets vl
+       to 31. A load trimmed to 5 behind ``vredsum.vs`` leaves vl 5 in the same way.
+     - high
+     - The stop trim that removes issued slots ends the fault-only-first wait like a kill or trap, so the final
+       vl of a removed load is dropped.
+     - ``stop_ff_vl``, ``stop_ff_trim``, ``ff_removed``, assertion ``chv_issue_ff_vl_of_live_slot``
+   * - DR-29
+     - ``vfmacc.vf`` and ``vfmul.vv`` at e16, m8, vl 64, with ``i_half_req`` changing on three consecutive cycles
+       (or with gaps of 2 and 1). A request loaded at full width is granted at half width into an operand stage
+       whose two-beat step still waits for pipe 1 to drain, and the waiting step is lost. The block hangs.
+     - high
+     - A two-beat step in the operand stage counts as leaving in the next cycle only when pipe 1 is empty, so a
+       request never meets an occupied stage, whatever the width does in between.
+     - ``half_toggle_fma``, ``half_toggle_mix`` and their gap variants, the width bursts of ``test-unit-fpu``
+   * - DR-30
+     - ``vle8ff.v`` with vl 29 at e8, m2, whose range check fails on a masked-off element, is acknowledged after
+       element 0 passes its check while its other elements still wait for their checks at one per cycle. A stop
+       in the acknowledge cycle takes 35 cycles, and 42 at m8.
+     - medium
+     - A fault-only-first load is reported trap-free only once its element checks are over or a later element
+       has trimmed vl, as every other unit-stride access is.
+     - ``stop_commit_ff``, ``stop_commit_access``, ``commit work`` in ``test-unit-lsu``, assertion
+       ``chv_seq_progress``
+   * - DR-31
+     - ``vfredmin.vs`` or ``vfredmax.vs`` with no active element and a signaling or payload NaN in vs1[0] writes
+       0x7E00, and NV for the signaling NaN. RVV 1.0 copies vs1[0] unchanged with no flag.
+     - medium
+     - The canonical NaN and the NV of a signaling vs1[0] apply only once an active element has been taken.
+     - ``reduce_empty_nan``, the directed reductions of ``test-unit-fpu``
+   * - DR-32
+     - An illegal vector store (EEW 64, or EMUL 32 at e8, m8) resolved six cycles after acceptance lowers
+       ``o_vstore_pending`` two cycles after acceptance, six cycles before its trap report. Loads and
+       ``o_vaccess_pending`` behave the same.
+     - medium
+     - An illegal access that leaves decode is counted in its own flip-flops until its trap report or removal.
+     - ``illegal_pending``, the pending-output watch of every top-level test, assertions
+       ``chv_issue_illegal_access_counted`` and ``chv_issue_illegal_store_counted``
+   * - DR-33
+     - The false path from ``i_rst_n`` to the three gated request outputs hid a path to ``o_pmp_valid`` that
+       arrives at 0.4T and is required by 0.3T, so it fails by construction.
+     - medium
+     - ``o_pmp_valid`` leaves its flip-flop ungated and is low from the first edge of reset. The false path is
+       removed, so the reset paths to ``o_mem_req`` and ``o_report_valid`` are timed.
+     - ``make pnr``, assertion ``chv_no_pmp_check_in_reset``, ``reset_traffic``
+   * - DR-34
+     - The layout check printed the max-slew and max-capacitance violation counts but passed with either above
+       zero.
+     - low
+     - Either count above zero fails the check.
+     - ``make pnr`` (``pnr-check``)
