@@ -395,6 +395,15 @@ STOP_SWEEP_TESTS                  += stop_commit_ff stop_commit_access
 TEST_ARGS_stop_commit_ff          := $(STOP_SWEEP) +STOP_COUNT=212 $(COMMIT_DENY)
 TEST_ARGS_stop_commit_access      := $(STOP_SWEEP) +STOP_COUNT=1272 $(COMMIT_DENY)
 
+# Stop sweeps that remove a fault-only-first load trimmed at a misaligned element
+TOP_TESTS                         += stop_ff_misalign stop_ff_misalign_half stop_ff_misalign_switch
+STOP_SWEEP_TESTS                  += stop_ff_misalign stop_ff_misalign_half stop_ff_misalign_switch
+TEST_ARGS_stop_ff_misalign        := $(STOP_SWEEP) +STOP_COUNT=81
+TEST_PROG_stop_ff_misalign_half   := stop_ff_misalign
+TEST_ARGS_stop_ff_misalign_half   := $(STOP_SWEEP) +STOP_COUNT=81 +HALF=1
+TEST_PROG_stop_ff_misalign_switch := stop_ff_misalign
+TEST_ARGS_stop_ff_misalign_switch := $(STOP_SWEEP) +STOP_COUNT=81 +STOP_HALF=1
+
 # Illegal loads and stores resolved six cycles after acceptance, for the
 # pending outputs up to their trap reports
 TOP_TESTS                         += illegal_pending
