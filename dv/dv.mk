@@ -403,6 +403,10 @@ TEST_PROG_stop_ff_misalign_half   := stop_ff_misalign
 TEST_ARGS_stop_ff_misalign_half   := $(STOP_SWEEP) +STOP_COUNT=81 +HALF=1
 TEST_PROG_stop_ff_misalign_switch := stop_ff_misalign
 TEST_ARGS_stop_ff_misalign_switch := $(STOP_SWEEP) +STOP_COUNT=81 +STOP_HALF=1
+# Misaligned unit-stride loads with every element masked off, which still get
+# the range check of their body
+TOP_TESTS                         += misalign_masked
+TEST_ARGS_misalign_masked         := $(ONE_CYCLE_MEMORY)
 
 # Illegal loads and stores resolved six cycles after acceptance, for the
 # pending outputs up to their trap reports
