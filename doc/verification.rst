@@ -538,6 +538,9 @@ Test                        Checks                                              
                             vstart, vxrm and frm are checked after every stop that removes the load
 ``stop_ff_trim``            The same with vl 28 at e8 m2, vredsum.vs or vadd.vv, and a vle8ff.v          stop sweep, deny
                             that the PMP trims to 5                                                      0xA040-0xA07F
+``stop_ff_misalign``        Stops at offsets 1 to 40 of blocks whose e16 vle16ff.v is trimmed from 16    stop sweep, also
+                            to 5 by a misaligned element, checked as ``stop_ff_trim``                    half width and
+                                                                                                         switch
 ``ff_removed``              vle32ff.v removed by the trap of an older byte load at element 1 to 24,      one-cycle memory,
                             and vle8ff.v trimmed at element 1 to 24 ahead of a killed vsetvli, with      deny 0xA040-0xA07F
                             vl read after each

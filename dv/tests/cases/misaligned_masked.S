@@ -17,6 +17,7 @@ main:
         li      a0, 8
         vsetvli t0, a0, e16, m1, ta, mu
         vle16.v v8, (a1), v0.t
+        vle16ff.v v10, (a1), v0.t
         vse16.v v8, (a1), v0.t
         vsetvli t0, a0, e32, m2, ta, mu
         vle32.v v8, (a1), v0.t
