@@ -1344,8 +1344,8 @@ them. The other files were not analysed.
 =================  ==========================================================================================
 Figure             Result
 =================  ==========================================================================================
-Lines              99.1 % (5079 of 5125)
-Branches           92.3 % (14227 of 15410)
+Lines              99.0 % (5088 of 5138)
+Branches           92.3 % (14242 of 15429)
 Cover bins         210 of 210 hit
 Runs               Every run passes, and no unit testbench run is listed in the known failures
 =================  ==========================================================================================
