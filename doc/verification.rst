@@ -710,16 +710,16 @@ part of CI. Its last run was made on the current RTL, with the progress groups a
 ====================  ========================================================================================
 Total                 ``make regress``, 2,558 runs, current RTL
 ====================  ========================================================================================
-Traps                 67,619: illegal 38,352, load-misaligned 5,949, load-fault 13,488, store-misaligned 2,441,
+Traps                 67,620: illegal 38,352, load-misaligned 5,949, load-fault 13,489, store-misaligned 2,441,
                       store-fault 7,389
 Stops                 29,226 with one-cycle grants, worst latency 17 cycles
-Resets                2,880 in traffic: store outstanding 705, load outstanding 653, stop 647, width switch 744,
-                      fof trim 237
-Compared              1,634,485 program instructions
+Resets                2,880 in traffic: store outstanding 707, load outstanding 655, stop 649, width switch 740,
+                      fof trim 241
+Compared              1,634,772 program instructions
 Error responses       4,519
-Width switches        484,484 under random traffic, worst 3 cycles to take effect
-Runs                  2,558, every one passing (2,563 verdicts with the totals), in 1,803 s of wall-clock time on
-                      3 jobs with other work running
+Width switches        485,247 under random traffic, worst 3 cycles to take effect
+Runs                  2,558, every one passing (2,563 verdicts with the totals), in 1,677 s of wall-clock time on
+                      8 jobs
 ====================  ========================================================================================
 
 An earlier run, on the RTL with the fixes DR-18 and DR-19 and before the load read-ahead, is listed in the table
