@@ -509,9 +509,9 @@ that followed the fix, and the halt answers of the other units beyond the point 
 
 The faults listed in the table below were shown at the ports of ``chv_top`` with legal input after release 1.0, or
 found in the timing constraints and the layout check. Each fix was made at the cause. Where the fault shows in
-simulation, the first test that a row names fails without the fix. The tests were written from the specification without reading the RTL. The merged fixes
-were then worked through once more with kills, traps, stops, resets and width changes around each one, and no
-further fault was found in them.
+simulation, the first test that a row names fails without the fix. The tests were written from the specification
+without reading the RTL. The merged fixes were then worked through once more with kills, traps, stops, resets and
+width changes around each one, and no further fault was found in them.
 
 .. list-table::
    :header-rows: 1
