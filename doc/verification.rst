@@ -292,8 +292,9 @@ the active elements in order up to the first one that fails, which checks of lat
 within eight cycles. Address, length and access type must be equal. The checks of one access must come in that
 order, but checks of a younger access may come between them. An access whose first faulting element is misaligned
 may trap before any check. The checks of a fault-only-first load are matched as they come, up to the element that
-trims vl. A check that matches no access fails the test, except a check made before or within two
-cycles after a kill, trap or stop, which may belong to a removed instruction.
+trims vl. A check that matches no access fails the test, except one that may belong to a load or store removed by
+a kill, trap or stop. That is a check of the same type made after the acceptance of the removed access, or any
+check made within two cycles after the removal.
 
 1.6 Reset
 ---------

@@ -458,7 +458,7 @@ class chv_tb_core;
 
     // Kill and re-fetch
     if (trace) $display("tb: cycle %0d kill tag %0d pc %h", cycle, oldest.tag, oldest.pc);
-    pmp_checker.removal(cycle);
+    removed_checks(index, cycle);
     meter.count_kills++;
     if (vif.vstore_pending === 1'b1) meter.count_kills_store++;
     if (vif.vstore_pending === 1'b1 && meter.outstanding > 0) meter.count_kills_request++;
@@ -480,6 +480,21 @@ class chv_tb_core;
     end
     while (window.size() > index) void'(window.pop_back());
     presenting = 0;
+  endfunction
+
+  // Oldest removed load and store from window entry first on, for the PMP checker
+  function void removed_checks(int first, int cycle);
+    int first_load  = -1;
+    int first_store = -1;
+
+    for (int i = first; i < window.size(); i++) begin
+      bit [31:0] instr  = window[i].instr;
+      int        accept = window[i].accept_cycle;
+      if (!is_vector(instr)) continue;
+      if (instr[6:0] == OPC_LOAD_FP && (first_load < 0 || accept < first_load)) first_load = accept;
+      if (instr[6:0] == OPC_STORE_FP && (first_store < 0 || accept < first_store)) first_store = accept;
+    end
+    pmp_checker.removal(cycle, first_load, first_store);
   endfunction
 
   // The flag strobe armed for an instruction goes out in its acknowledge cycle
@@ -547,7 +562,7 @@ class chv_tb_core;
     $display("tb: cycle %0d stop done after %0d cycles, restart %0d tag %0d vstart %0d, %0d unacknowledged, oldest pc %h",
              cycle, latency, restart, vif.stop_tag, vif.stop_vstart, window.size(),
              (window.size() != 0) ? window[0].pc : NO_PC);
-    pmp_checker.removal(cycle);
+    removed_checks(0, cycle);
 
     // Only the restart candidate may be acknowledged once the stop is taken
     if (stop_acks > 1 || (restart && stop_acks > 0)) begin
@@ -1010,8 +1025,8 @@ class chv_tb_core;
     $display("tb: cycle %0d pc %h trap cause %0d tval %h vstart %0d, %0d younger removed", cycle,
              entry.pc, vif.report_cause, vif.report_tval, vif.report_vstart, window.size() - 1);
     removed_loads(1, cycle);
+    removed_checks(0, cycle);
     window.delete();
-    pmp_checker.removal(cycle);
     presenting        = 0;
     wrong_path        = 0;
     wrong_path_closed = 0;

@@ -44,8 +44,10 @@ endclass
 // state at its issue known. The checks of one access come in order, but those
 // of a younger access may come between them. A fault-only-first load past
 // element 0 can no longer trap, so it may be acknowledged before its last
-// checks, which are matched as they come. Checks near a removal may belong to
-// a removed instruction, so they may go unmatched.
+// checks, which are matched as they come. A check of the same kind made after
+// the acceptance of a removed load or store, or within two cycles of the
+// removal, may belong to it, so it may go unmatched. Every other check must
+// match an access.
 class chv_tb_pmp_checker;
 
   localparam int REMOVAL_SLACK = 2;
@@ -116,9 +118,15 @@ class chv_tb_pmp_checker;
     end
   endfunction
 
-  // Instructions were removed in this cycle
-  function void removal(int cycle);
-    foreach (log[k]) log[k].loose = 1'b1;
+  // Instructions were removed in this cycle, the oldest removed load accepted
+  // in cycle first_load and the oldest removed store in first_store, -1 for
+  // none. A removal of anything else excuses no check.
+  function void removal(int cycle, int first_load, int first_store);
+    if (first_load < 0 && first_store < 0) return;
+    foreach (log[k]) begin
+      int first = log[k].write ? first_store : first_load;
+      if (first >= 0 && log[k].cycle > first) log[k].loose = 1'b1;
+    end
     loose_until = cycle + REMOVAL_SLACK;
   endfunction
 
