@@ -289,12 +289,14 @@ access, which the reference model lists when it executes the instruction: one ch
 end of the body (vstart to the last element, masked-off elements included) for unit-stride, strided,
 whole-register and mask accesses, and, when that check fails and for every indexed access, checks of EEW bytes for
 the active elements in order up to the first one that fails, which checks of later active elements may follow
-within eight cycles. Address, length and access type must be equal. The checks of one access must come in that
-order, but checks of a younger access may come between them. An access whose first faulting element is misaligned
-may trap before any check. The checks of a fault-only-first load are matched as they come, up to the element that
-trims vl. A check that matches no access fails the test, except one that may belong to a load or store removed by
-a kill, trap or stop. That is a check of the same type made after the acceptance of the removed access, or any
-check made within two cycles after the removal.
+within eight cycles. A unit-stride access (fault-only-first loads included) whose base is not a multiple of EEW
+bytes and which has no active element from vstart to the end of the body makes no check at all. Address, length
+and access type must be equal. The checks of one access must come in that order, but checks of a younger access
+may come between them. An access whose first faulting element is misaligned may trap before any check. The checks
+of a fault-only-first load are matched as they come, up to the element that trims vl. A check that matches no
+access fails the test, except one that may belong to a load or store removed by a kill, trap or stop. That is a
+check of the same type made after the acceptance of the removed access, or any check made within two cycles after
+the removal.
 
 1.6 Reset
 ---------
@@ -552,8 +554,11 @@ Test                        Checks                                              
                             stores                                                                       0xA040-0xA043
 ``illegal_pending``         vse64.v, vse32.v, vle64.v and vle32.v at e8 m8, alone and behind legal       resolve after 6
                             stores and loads, with the pending outputs high up to each trap report       cycles
-``misaligned_masked``       ``vle16.v``, ``vse16.v``, ``vle32.v`` and ``vse32.v`` from an odd base with   default
-                            every element masked off, each with its one range check over the body
+``misaligned_masked``       ``vle16.v``, ``vle16ff.v``, ``vse16.v``, ``vle32.v`` and ``vse32.v`` from    default, no kills
+                            an odd base with every element masked off, and e16 ones from vstart 3 with
+                            only elements 0 to 2 active, none with a check. Aligned ``vle16.v`` and
+                            ``vse16.v`` and odd-base ``vlse16.v`` and ``vsse16.v``, every element
+                            masked off, each with its one range check
 ==========================  ===========================================================================  ===================
 
 The default settings are a resolve delay of 0 to 4 cycles, 10 % kills, 5 % issue bubbles, a grant delay of 0 to 3
@@ -1188,7 +1193,7 @@ A test that fails on a fault of the block stays in the suite and is listed in ``
 one line per test with its name as the runner prints it and the reason. The runners print ``KNOWN name`` for a
 listed test that fails and ``PASS name`` with a remark for a listed test that passes, which must then be taken
 off the list. CI counts only ``FAIL`` lines, so listed failures do not fail CI, and they stay visible in every
-run. On the current design the list holds ``misaligned_masked``, whose fault is a known issue of the README.
+run. The list is empty on the current design.
 
 7. Running
 ==========

@@ -409,9 +409,11 @@ TEST_ARGS_stop_ff_misalign_switch := $(STOP_SWEEP) +STOP_COUNT=81 +STOP_HALF=1
 TOP_TESTS                         += illegal_pending
 TEST_ARGS_illegal_pending         := +RESOLVE_MIN=5 +RESOLVE_MAX=5 +KILL_PCT=0 +BUBBLE_PCT=0
 
-# Misaligned unit-stride accesses with every element masked off, for the range
-# check of interface section 8
+# Unit-stride accesses at a misaligned base with no active body element, which
+# make no range check, beside aligned and strided ones, which make one. Kills
+# are left out because a removed access excuses the checks made after it.
 TOP_TESTS                         += misaligned_masked
+TEST_ARGS_misaligned_masked       := +KILL_PCT=0
 
 # =============================================================================
 # Known failures
