@@ -285,18 +285,17 @@ reports an error when more than two requests are outstanding. The PMP denies eve
 that touches a deny region. The reference model is given the same regions.
 
 Every PMP check is also matched against the checks that section 8 of the interface specification defines for the
-access, which the reference model lists when it executes the instruction: one check from the lower to the higher
-end of the body (vstart to the last element, masked-off elements included) for unit-stride, strided,
-whole-register and mask accesses, and, when that check fails and for every indexed access, checks of EEW bytes for
-the active elements in order up to the first one that fails, which checks of later active elements may follow
-within eight cycles. A unit-stride access (fault-only-first loads included) whose base is not a multiple of EEW
-bytes and which has no active element from vstart to the end of the body makes no check at all. Address, length
-and access type must be equal. The checks of one access must come in that order, but checks of a younger access
-may come between them. An access whose first faulting element is misaligned may trap before any check. The checks
-of a fault-only-first load are matched as they come, up to the element that trims vl. A check that matches no
-access fails the test, except one that may belong to a load or store removed by a kill, trap or stop. That is a
-check of the same type made after the acceptance of the removed access, or any check made within two cycles after
-the removal.
+access, which the reference model lists when it executes the instruction: one check from the lower to the higher end
+of the body (vstart to the last element, masked-off elements included) for unit-stride, strided, whole-register and
+mask accesses, and, when that check fails and for every indexed access, checks of EEW bytes for the active elements
+in order up to the first one that fails, which checks of later active elements may follow within eight cycles. A
+unit-stride access (fault-only-first loads included) whose base is not a multiple of EEW bytes makes no check at
+all. Address, length and access type must be equal. The checks of one access must come in that order, but checks of
+a younger access may come between them. An access whose first faulting element is misaligned may trap before any
+check. The checks of a fault-only-first load are matched as they come, up to the element that trims vl. A check that
+matches no access fails the test, except one that may belong to a load or store removed by a kill, trap or stop.
+That is a check of the same type made after the acceptance of the removed access, or any check made within two
+cycles after the removal.
 
 1.6 Reset
 ---------

@@ -204,12 +204,9 @@ function chv_ref_access chv_ref_model::access_of(bit [31:0] instr, bit [31:0] rs
   end
   if (access.index.size() == 0) return access;
 
-  // A unit-stride access at a misaligned base with no active body element
-  // makes no check at all, because nothing in it can trap or be accessed
-  if (dec.mode inside {MODE_UNIT, MODE_UNIT_FF} && rs1_value % access.width != 0 &&
-      access.first_active() < 0) begin
-    return access;
-  end
+  // A unit-stride access at a misaligned base makes no check at all. Its first
+  // active element traps or trims vl, and with none active nothing is accessed.
+  if (dec.mode inside {MODE_UNIT, MODE_UNIT_FF} && rs1_value % access.width != 0) return access;
 
   // One range check over the body, masked-off elements included, from the
   // lower of the first and last element address
