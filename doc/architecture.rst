@@ -378,12 +378,12 @@ n + 1 words. A word without an enabled byte is not requested. The unit writes no
 write. A store also sends no request before it may write, and a load sends none before it is resolved without kill
 (read-ahead, described below).
 
-The address stage checks each access once over the bytes from its first element at or above vstart to its last
-element, masked-off elements included. A strided access needs stride x vstart and stride x (vl - 1) for its range.
-Each product is formed as two partial products of the stride, by the low four and the high three bits of the element
-index. The partial products are registered and summed in the next cycle, and the base is added in the cycle after,
-because a sum of the base and both partial products does not fit in one cycle. The answer of the range check is
-registered, so a passing access is trap-free two cycles after its request.
+The address stage checks each access, except a unit-stride one at a misaligned base, once over the bytes from its
+first element at or above vstart to its last element, masked-off elements included. A strided access needs stride x
+vstart and stride x (vl - 1) for its range. Each product is formed as two partial products of the stride, by the low
+four and the high three bits of the element index. The partial products are registered and summed in the next cycle,
+and the base is added in the cycle after, because a sum of the base and both partial products does not fit in one
+cycle. The answer of the range check is registered, so a passing access is trap-free two cycles after its request.
 
 If the check fails, or the range crosses the top of the address space, each active element is checked on its own, in
 order, by the element checker of the address stage (``chv_lsu_word_check``). One check is issued per cycle and its answer is registered two cycles later, so two more elements can be in

@@ -370,6 +370,9 @@ EEW, at most one per cycle, and the first one that fails traps with an access fa
 that follow a failing one may be checked as well, and their answers are ignored. Masked-off elements are never
 checked and never fault.
 
+A unit-stride access at a misaligned base makes no check. Its first active element traps or trims vl as a
+misaligned element (section 11.2), and with every element masked off the access completes.
+
 9. Width sideband
 =================
 
