@@ -313,10 +313,13 @@ after the last response of the store. ``o_vaccess_pending`` does the same for an
 count an illegal vector load or store until its trap is reported. ``o_idle`` is high when no accepted instruction is
 unfinished and no memory access is outstanding.
 
-When memory grants every request in the cycle in which it is made and answers it in the next cycle, a pending output
-falls at the latest in cycle L + n after the last response of the access. Here n is the number of masked-off words
-(unit-stride, whole-register and mask accesses) or elements (strided and indexed accesses) that the access steps
-after its last request, and L is listed in the table below.
+When memory grants every request in the cycle in which it is made and answers it in the next cycle, every access
+that a pending output counts sets a bound, which is cycle L + n after its last response, or cycle 18 after its end
+if that is later. The output falls at the latest in the last of these cycles. An access ends with its acknowledge or
+its trap report, or with the kill, the trap report of an older instruction or the ``o_stop_done`` that removes it.
+Here n is the number of masked-off words (unit-stride, whole-register and mask accesses) or elements (strided and
+indexed accesses) that the access steps after its last request, and L is listed in the table below. For an access
+that sends no request only its end counts.
 
 ========================================  ===
 Access                                    L
@@ -326,8 +329,7 @@ Unit-stride, whole-register or mask load  5
 Strided or indexed load                   6
 ========================================  ===
 
-An access that sends no request falls no later than the same access with every element active. With slower memory
-the outputs can fall later, which is safe for the core's ordering.
+With slower memory the outputs can fall later, which is safe for the core's ordering.
 
 7. Memory port
 ==============
