@@ -482,17 +482,17 @@ class chv_tb_core;
     presenting = 0;
   endfunction
 
-  // Oldest removed load and store from window entry first on, for the PMP checker
+  // Oldest removed load and store from window entry first on, for the PMP
+  // checker. The window is in acceptance order, so the first found is oldest.
   function void removed_checks(int first, int cycle);
     int first_load  = -1;
     int first_store = -1;
 
     for (int i = first; i < window.size(); i++) begin
-      bit [31:0] instr  = window[i].instr;
-      int        accept = window[i].accept_cycle;
+      bit [31:0] instr = window[i].instr;
       if (!is_vector(instr)) continue;
-      if (instr[6:0] == OPC_LOAD_FP && (first_load < 0 || accept < first_load)) first_load = accept;
-      if (instr[6:0] == OPC_STORE_FP && (first_store < 0 || accept < first_store)) first_store = accept;
+      if (instr[6:0] == OPC_LOAD_FP && first_load < 0) first_load = window[i].accept_cycle;
+      if (instr[6:0] == OPC_STORE_FP && first_store < 0) first_store = window[i].accept_cycle;
     end
     pmp_checker.removal(cycle, first_load, first_store);
   endfunction
